@@ -1,0 +1,314 @@
+Decoding algorithm
+==================
+
+The decoder runs a layered, relaxed Min-max algorithm on fixed-point
+reliability vectors. This chapter defines that arithmetic exactly. The Python
+reference model implements it line for line, and the RTL must match the model
+bit for bit on every frame. Where this chapter and the model disagree, this
+chapter decides.
+
+The method follows "Low-complexity decoding algorithms and architectures for
+non-binary LDPC codes" (F. Cai, Case Western Reserve University, 2013),
+Chapter 3 for the relaxed Min-max check node and Chapter 5 for the power
+representation. Only the rules below are used.
+
+Symbols and fields
+------------------
+
+A field GF(q) has q = 2^p elements with p = 4, 5 or 6 (p = 3 is used only by
+the basis proof). The primitive polynomials are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - polynomial
+   * - GF(8)
+     - x^3 + x + 1
+   * - GF(16)
+     - x^4 + x + 1
+   * - GF(32)
+     - x^5 + x^2 + 1
+   * - GF(64)
+     - x^6 + x + 1
+
+Inside the block a symbol travels as a power-order index of p bits. Index 0 is
+the zero element and index i (1 to q-1) is alpha^(i-1), where alpha is the
+root of the primitive polynomial. The polynomial form of a symbol is the p-bit
+vector of its coefficients (bit b is the coefficient of x^b). Host memory
+always holds symbols in polynomial form, one per byte, in the low p bits.
+Addition is XOR of polynomial forms.
+
+Multiplication by a base-matrix coefficient alpha^e (0 <= e < q-1) maps index
+0 to 0 and index i to ((i - 1 + e) mod (q - 1)) + 1. Division by alpha^e is
+the opposite rotation. The *check domain* of an edge is the variable domain
+multiplied by that edge's coefficient.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - meaning
+   * - ``W``
+     - 6
+     - width of a stored LLR
+   * - ``SAT``
+     - 63
+     - saturation value, also the LLR of a delta outside the basis span
+   * - ``NM``
+     - 8, 12 or 16 (16 by default)
+     - entries kept in a truncated vector
+   * - ``DC_MAX``
+     - 32
+     - largest row degree, so an edge position has 5 bits
+
+Truncated vectors
+-----------------
+
+A reliability vector L(x) over the q symbols is stored in truncated form:
+
+- ``mask``: q bits, exactly NM set, bit i set when index i is stored
+  (for q < NM every bit below q is set and the unused high bits are clear).
+- ``dec``: the position, among the set mask bits counted from bit 0, of the
+  designated hard decision.
+- ``llr[0..NM-2]``: the LLRs of the other stored symbols, in increasing index
+  order, skipping the decision.
+
+The decision's LLR is 0 by definition and every stored LLR lies in 0 to SAT.
+The smallest stored LLR is therefore 0, and the decision always holds it.
+
+Reading a stored vector as a full vector gives, for every symbol x:
+
+- 0 for the decision,
+- its listed LLR for any other stored symbol,
+- the *fill value* F for a symbol that is not stored, where F is the largest
+  of the NM-1 listed LLRs (0 when all are 0).
+
+Unstored symbols read as F rather than as SAT because a vector whose stored
+entries all tie (an erased symbol) would otherwise rule out q - NM symbols
+that are as likely as the kept ones. The reader also keeps, per symbol, the
+flag *unstored*, which the variable node uses below.
+
+When q <= NM nothing is truncated and F is never read.
+
+Multiplying a truncated vector by alpha^e rotates the q-1 nonzero mask bits
+by e positions, keeps bit 0 in place, and reorders the list and the decision
+position so that they again follow increasing index order. The values do not
+change.
+
+Selecting the NM entries
+------------------------
+
+Every writer of a truncated vector (the channel converter and the variable
+node) starts from a full vector v(x) of values in 0 to SAT and a priority
+order, and selects:
+
+- the NM symbols that come first when sorted by (v(x), priority of x),
+- as decision, the symbol with the highest priority among those with v(x) = 0.
+
+The priority of a symbol is its index *in the variable domain*: index 0 first,
+then 1, 2 and so on. A vector processed in the check domain of an edge with
+coefficient alpha^e compares check-domain index j by its variable-domain index
+(j = 0 stays 0, otherwise ((j - 1 - e) mod (q - 1)) + 1). Fixing the tie rule
+in one domain keeps the same symbol designated wherever the vector is read,
+even when several symbols tie at 0. The hardware performs this select as a
+radix select over the W bit planes.
+
+Channel vectors
+---------------
+
+The demapper delivers one 6-bit two's complement LLR l_b per bit, b = 0 to
+p-1, for every symbol. A positive LLR favours bit value 0. The byte in memory
+carries the LLR in its low 6 bits, and the two high bits are ignored. The bit
+hard decision is h_b = 1 when l_b < 0, else 0.
+
+The channel vector of the symbol is
+
+   c(x) = min(SAT, sum of |l_b| over the bits b where bit b of x differs from h_b)
+
+where |-32| = 32. The symbol whose bits equal h has c = 0, so no
+renormalization is needed. The NM entries and the decision are then selected
+with priority in the variable domain.
+
+Two kinds of symbol get a fixed vector instead:
+
+- a *punctured* symbol (first ``punct_cols`` block columns) is an erasure. Its
+  bit LLRs are 0, so every c(x) is 0. Selection keeps indices 0 to NM-1, the
+  decision is index 0 and every listed LLR is 0.
+- a *shortened* symbol (the last ``short_syms`` information symbols) is a known
+  zero. Its vector stores indices 0 to NM-1 with the decision at index 0 and
+  every listed LLR at SAT, whatever the staged LLRs hold.
+
+The decision of each channel vector is kept as the symbol's *channel
+decision* for the symbols-changed count.
+
+Check-node processing
+---------------------
+
+All check-node arithmetic is done in the check domain. A check row has edges
+n = 0 to dc-1, numbered in base-matrix table order. Edge n delivers a
+truncated variable-to-check vector u_n with decision y_n (check domain).
+
+Deviations
+   For each stored symbol x of u_n other than y_n the edge contributes a
+   deviation with delta = poly(x) XOR poly(y_n) and LLR u_n(x). The
+   decision itself contributes nothing.
+
+Trellis table
+   For every nonzero delta (1 to q-1, polynomial form) the table keeps
+   ``min1``, ``edge`` and ``min2``, initialized to SAT, none and SAT. A
+   deviation (delta, L, n) updates its entry by: if L < min1 then
+   min2 = min1, min1 = L, edge = n; otherwise if L < min2 then min2 = L. Only
+   the edge field can depend on the order in which edges arrive (on a tie of
+   min1), and no output depends on it.
+
+Syndrome
+   S = XOR of poly(y_n) over all edges.
+
+Minimum basis
+   Candidates are the table entries with min1 < SAT. They are sorted by
+   (min1, delta) ascending and taken greedily: a candidate is added when its
+   delta is linearly independent over GF(2) of the deltas already taken. The
+   selection stops at p elements or when the candidates run out. The number
+   taken is the rank r (0 to p). An entry at SAT never enters the basis,
+   which gives the same LLRs as including it because a delta outside the span
+   reads SAT.
+
+Coordinate matrix
+   The basis deltas b_0 to b_{r-1}, in selection order, are completed to a
+   basis of GF(2)^p by adding the unit vectors e_0, e_1, ... in order,
+   skipping any that lie in the span of those already present. For every
+   unit vector e_i the coordinate vector coord_i (p bits, bit k the
+   coefficient of the k-th basis vector) expresses e_i in that completed
+   basis. Any delta D then has coordinates c(D) = XOR of coord_i over the set
+   bits i of D. D lies in the span of the minimum basis exactly when c(D) has
+   no bit set at k >= r.
+
+Check state
+   The compressed state of the row is S, r, coord_0 to coord_{p-1}, and for
+   k < r the element values min1_k, min2_k and edge_k. Fields for k >= r, and
+   for i or k >= p in a build with larger GF_PMAX, are zero. At GF_PMAX = 6
+   the state has 6 + 3 + 36 + 6 x (6 + 6 + 5) = 147 bits.
+
+Basis recovery
+   The check-to-variable LLR of edge n at check-domain symbol x is computed
+   from the state and the y_n that the state was built with:
+
+   1. D = poly(x) XOR S XOR poly(y_n).
+   2. D = 0 gives 0.
+   3. If c(D) has a bit set at k >= r, the result is SAT.
+   4. Otherwise the result is the largest value_k over the set bits k of c(D),
+      where value_k is min2_k if edge_k = n and min1_k otherwise.
+
+   Recovery of a whole vector gives q values, one per symbol, in 0 to SAT.
+
+Variable-node processing
+------------------------
+
+The APP memory holds one truncated vector per symbol in the variable domain.
+The variable node works on full vectors of q values in the check domain of
+the edge being processed, after the APP vector has been rotated by the edge's
+coefficient. Let a(x) be the APP vector read as a full vector, with its
+unstored flags, and c2v_old(x) the old check-to-variable vector recovered from
+the previous check state of the row and the y_n stored for the edge when that
+state was built.
+
+First iteration
+   In the first iteration of a job no row has a check state, and c2v_old is 0
+   for every symbol, in phase 1 and phase 2.
+
+Phase 1 (variable to check)
+   1. Saturation-aware subtraction: u_raw(x) = a(x) when x is unstored or
+      a(x) = SAT, and u_raw(x) = a(x) - c2v_old(x) otherwise.
+   2. Renormalize and saturate: u(x) = min(SAT, u_raw(x) - m) with
+      m = min over all x of u_raw(x).
+   3. Select NM entries and the decision with variable-domain priority. The
+      truncated u with its decision y_n goes to the check node.
+
+Phase 2 (APP update)
+   1. Recompute u(x) as in phase 1 from the same APP vector and old state.
+   2. w(x) = u(x) + c2v_new(x), where c2v_new is recovered from the row's new
+      check state and the new y_n.
+   3. Renormalize and saturate: app(x) = min(SAT, w(x) - m2) with
+      m2 = min over all x of w(x).
+   4. Select NM entries and the decision with variable-domain priority,
+      rotate back to the variable domain and write the APP.
+
+   The new y_n (the decision of u) is written to the edge memory for the next
+   iteration.
+
+Saturated and unstored entries pass through the subtraction unchanged
+because their true value is unknown beyond the stored one. Plain subtraction
+would turn a saturated 63 minus an old message of 60 into a reliability of 3,
+which the check node would treat as its best alternative.
+
+Schedule as seen by the algorithm
+---------------------------------
+
+Layers are the block rows in table order. Within a layer every check row sees
+the APP vectors as written by all earlier layers of the same iteration and by
+all layers of earlier iterations, and a layer writes every one of its
+variables exactly once. Because of this, results do not depend on how the
+rows of a layer are grouped onto lanes or on the order of edges within a row.
+
+Syndrome, flips and termination
+-------------------------------
+
+Phase 1 evaluates each check row on the APP decisions that it reads: the row
+is satisfied when the XOR over its edges of poly(decision of the rotated APP
+vector) is 0. Phase 2 marks a *flip* when the decision it writes (variable
+domain) differs from the decision of the APP vector that it read.
+
+An iteration is *clean* when every check row of every layer was satisfied and
+no write flipped a decision. A clean iteration proves that the APP decisions
+form a codeword, because the decisions did not change during the iteration
+and every check was evaluated on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - stop
+     - status
+     - iterations reported
+   * - ``et`` = 1
+     - after the first clean iteration
+     - OK
+     - the number of that iteration
+   * - ``et`` = 1
+     - after ``max_iter`` iterations, none clean
+     - MAX_ITER
+     - ``max_iter``
+   * - ``et`` = 0
+     - after ``max_iter`` iterations
+     - OK if the last was clean, MAX_ITER otherwise
+     - ``max_iter``
+
+The output of a job is the decision of every information symbol that is not
+shortened, in polynomial form. The symbols-changed count is the number of
+those symbols whose output decision differs from their channel decision.
+
+Encoding
+--------
+
+The codeword c of a code with rows x cols block entries and circulant size Z
+has N = cols x Z symbols. Symbol k of block column b has index b x Z + k.
+Check row k of block row i connects to symbol (k + s) mod Z of every block
+column that has an entry (s, e) in block row i, with coefficient alpha^e, and
+the row equation is the sum of those products equal to 0.
+
+The first K = (cols - rows) x Z symbols are information and the last rows x Z
+are parity. Block column cols - rows + i holds the parity of block row i. Its
+entry in row i is a scaled identity (shift 0, coefficient alpha^e_i), and
+block rows above i have no entry in it. Parity is found by forward
+substitution: for i = 0 to rows-1, the parity symbol of check row k is
+alpha^(-e_i) times the sum of every other product in that row.
+
+The encoder's input holds the K - short_syms unshortened information symbols
+and the shortened ones are 0. Its output is the codeword symbols that are
+transmitted: every symbol from index punct_cols x Z to N-1 except the
+shortened information symbols, in index order.
