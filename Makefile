@@ -14,8 +14,21 @@ LINT_WAIVE := -Wno-SYNCASYNCNET
 
 TESTS :=
 
-.PHONY: all lint test elab sim accuracy model cases clean
+.PHONY: all ci lint test elab sim accuracy model cases clean
 all: lint test elab
+
+CI_STEPS ?= lint test elab
+
+# Run every CI step, report each, fail if any failed
+ci:
+	@passed=0; failed=0; \
+	for step in $(CI_STEPS); do \
+	  echo "ci: step $$step"; \
+	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
+	  else echo "ci: step $$step FAILED"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "ci: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 include $(sort $(wildcard dv/mk/*.mk))
 

@@ -1,0 +1,270 @@
+Design
+======
+
+Kamsack-LDPC decodes and encodes non-binary quasi-cyclic LDPC codes over
+GF(16), GF(32) and GF(64) on one clock. Firmware places descriptors in a
+submission ring in host memory. The block fetches them, moves data over a
+128-bit AXI4 master, decodes or encodes, and writes one completion record per
+descriptor, in order, to a completion ring. Registers are on AXI4-Lite. What
+you see at the ports is specified in the interface chapter, and the arithmetic
+of the decoder in the chapter "Decoding algorithm".
+
+Block diagram
+-------------
+
+::
+
+   AXI4-Lite --> nbl_host --- registers, rings, job table, code slots, irq
+                   |  ^ descriptors, completions
+                   v  |
+   AXI4 <------> nbl_dma --- read engine (8 bursts outstanding), write engine
+                   |  ^ LLR and HARQ streams        ^ output, HARQ write-back,
+                   v  |                             | codewords, completions
+               nbl_ratemat --> staging RAM --+--> nbl_symllr --> APP init
+                                             +--> nbl_enc --> codeword stream
+   decode core (nbl_core):
+     nbl_code --> nbl_ctrl --> nbl_app (LANES banks) <--> nbl_perm
+                                  <--> nbl_vnu x LANES <--> nbl_cnu x LANES
+                  check-state RAM, edge RAM, channel-decision RAM
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - function
+   * - ``nbl_host``
+     - AXI4-Lite registers, submission ring fetch, descriptor validation, the
+       in-order job table, code slots with the shadow table, completions,
+       error status and interrupt
+   * - ``nbl_dma``
+     - AXI4 master with read and write clients, unaligned buffers, at most 8
+       reads outstanding, bursts that never cross 4 KB, per-request errors
+   * - ``nbl_ratemat``
+     - staging of a DECODE: depuncturing, deshortening, HARQ combining and
+       write-back into the staging RAM
+   * - ``nbl_symllr``
+     - staged bit LLRs to channel vectors and the APP init
+   * - ``nbl_enc``
+     - systematic encoder with forward substitution
+   * - ``nbl_out``
+     - output of decoded information symbols and the symbols-changed count
+   * - ``nbl_code``
+     - walk of the active code, edge orders, addresses
+   * - ``nbl_ctrl``
+     - slot schedule, interlocks, iterations, syndrome and termination
+   * - ``nbl_app``
+     - APP memory in LANES banks
+   * - ``nbl_perm``
+     - circulant rotator and coefficient multiply
+   * - ``nbl_vnu``
+     - variable-node unit, one per lane
+   * - ``nbl_cnu``
+     - check-node unit with trellis, minimum basis and check state, one per
+       lane
+
+Job pipeline
+------------
+
+Jobs flow in order through four stages. At most one job is in stage and at
+most one in execute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - fetch
+     - ``nbl_host`` reads descriptors through ``nbl_dma``, validates them and
+       places them in the job table (depth 4).
+   * - stage
+     - DECODE: ``nbl_dma`` reads the LLR stream and, when ``combine`` is set,
+       the HARQ stream. ``nbl_ratemat`` fills the staging RAM and writes the
+       combined stream back to the HARQ buffer. ENCODE: ``nbl_enc`` reads the
+       information symbols, encodes and writes the codeword, and the job then
+       waits in the job table for retirement, which frees the stage.
+   * - execute
+     - DECODE only: ``nbl_symllr`` turns the staged LLRs into APP vectors,
+       which releases the staging RAM, and the core decodes.
+   * - retire
+     - DECODE: ``nbl_out`` writes the information symbols. Then ``nbl_host``
+       writes the completion record. Records are written strictly in job
+       order, so a finished encode waits for the decode ahead of it.
+
+Staging of job k+1 starts once the staging RAM is free and completes while
+job k decodes. The output of job k is read from the APP and overlaps the init
+of job k+1, which writes only rows that the output has already read.
+
+A job that fails takes one abort path wherever it is. It issues no new
+transfers, its outstanding read data is absorbed, every write burst whose
+address was accepted still gets all its data beats (with WSTRB = 0 after the
+error), and it releases the staging RAM at once. It then passes execute as a
+bubble and retires in order with its status. An error on the output write of
+job k never blocks the init of job k+1.
+
+Decode core
+-----------
+
+Lanes, groups and the slot
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A layer is one block row. Its Z check rows are split into G = ceil(Z/LANES)
+groups, and lane l processes check row LANES x g + l of group g. A lane holds
+one check node at a time and takes one truncated vector every 4 cycles, which
+is the *slot*. A group therefore takes dc slots. When Z is not a multiple of
+LANES the last group has idle lanes, and their memory accesses are
+suppressed.
+
+Each slot carries two streams. Phase 1 reads the APP vectors of the group
+being accumulated and sends the variable-to-check vectors to the check-node
+units. Phase 2 re-reads the APP vectors of the group whose new check state has
+just been built, computes the updated vectors and writes them back. The
+re-read costs one more APP read per edge and removes a variable-to-check
+buffer of about 45 kbit, which the memory budget cannot hold. Phase 2
+recomputes u bit-exactly because a layer writes each variable once, after its
+own re-read.
+
+Phase 1 and phase 2 are independent streams. A phase-1 stall on a hazard
+never stops phase 2, because phase 2 is what clears the hazard.
+
+APP memory and rotation
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Symbol k of block column b has global index b x Z + k and is held in bank
+(b x Z + k) mod LANES at address (b x Z + k) div LANES, so N = 1,512 fills 189
+words per bank at LANES = 8. The lanes of group g read symbols
+(LANES x g + l + s) mod Z of the column, where s is the circulant shift. That
+window is at most two runs of consecutive global indices, so one bank sees at
+most two accesses per window, for every Z including 63.
+
+The banks are two-port memories with one read and one write port. Within a
+slot the read port serves up to two phase-1 reads in cycles 0 and 1 and up to
+two phase-2 reads in cycles 2 and 3, and the write port serves up to two
+phase-2 writes. The schedule is fixed, so bank conflicts never stall the
+core.
+
+``nbl_perm`` routes bank outputs to lanes (the circulant rotator with the
+two-run wrap) and multiplies each vector by its coefficient by rotating the
+truncated form. It applies the inverse on the write path.
+
+Check state and edge memories
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The check-state RAM holds one word per (layer, group) with the states of all
+lanes side by side. It is read at the start of phase 1 and written at the end
+of phase 2. The edge RAM holds y_n for every edge, one word per (layer, group,
+edge) with all lanes side by side. It is read in phase 1 and in phase 2 and
+written in phase 2. A lane keeps the old state of its row in registers until
+phase 2 has finished with it.
+
+Schedule
+--------
+
+Walk
+^^^^
+
+``nbl_code`` walks the active code slot: layers in table order, then groups,
+then the edges of the row. For each window it produces the two runs, the
+edge-RAM and check-state addresses, the exponent and the edge position for
+both streams. The trellis does not depend on the order of edges, so phase 1
+and phase 2 use different orders, derived once per code when it is committed.
+
+Column c of layer L *feeds* the next layer L' (layer 0 after the last) when
+the symbols that the last group of L writes for c intersect the symbols that
+group 0 of L' reads for c. The phase-2 order of L puts the feeding columns
+first and the others after them. The phase-1 order of L' puts the columns fed
+by L last and the others first. Each part keeps table order. With these
+orders the first phase-1 reads of a layer touch variables that the previous
+layer wrote early, and the boundary stall is near zero for the default code.
+
+Interlocks
+^^^^^^^^^^
+
+``nbl_ctrl`` keeps the invariant that a layer never reads an APP vector before
+the previous layer has written it. Every variable read in phase 1 is marked
+pending until its phase-2 write, and a phase-1 read of a pending variable
+stalls the phase-1 stream. The check-state word of each (layer, group) is
+pending from its phase-1 read until its phase-2 write, because with one or
+two layers and few groups the next iteration reaches the same rows before
+their state is written. An edge-RAM read is issued only together with its
+interlocked APP read. Correctness never depends on the order that
+``nbl_code`` chose.
+
+Termination
+^^^^^^^^^^^
+
+Phase 1 of iteration i+1 runs ahead while iteration i finishes. The first
+phase-2 write of iteration i+1 therefore waits until the verdict on iteration
+i is final. When decoding stops, the work of iteration i+1 that has started is
+abandoned: its pending marks, trellis buffers and lane states are cleared,
+and the APP holds exactly the result of iteration i.
+
+Memories
+--------
+
+Every SRAM sits behind a wrapper (``nbl_ram_1p`` or ``nbl_ram_2p``) with a
+simulation model of the project's own. The sizes below are for the largest
+code of the envelope at LANES = 8, NM = 16, GF_PMAX = 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - organization
+     - ports
+     - bits
+   * - APP
+     - 8 banks x 189 words x 158 bits
+     - 1R1W
+     - 238,896
+   * - check state
+     - 32 words x 8 lanes x 147 bits
+     - 1RW
+     - 37,632
+   * - edge decisions
+     - 720 words x 8 lanes x 6 bits
+     - 1RW
+     - 34,560
+   * - staging
+     - 756 words x 72 bits
+     - 1RW
+     - 54,432
+   * - channel decisions
+     - 189 words x 8 x 6 bits
+     - 1RW
+     - 9,072
+   * - total
+     -
+     -
+     - 374,592
+
+The requirement is 380 kbit, which leaves 5,408 bits. A stored vector is 158
+bits (64 mask bits, a 4-bit decision position and 15 LLRs of 6 bits) and a
+check state 147 bits (6-bit syndrome, 3-bit rank, 36-bit coordinate matrix
+and six elements of min1, min2 and edge position). Code slots, trellis
+tables, the pending marks and FIFOs are flops.
+
+Throughput budget
+-----------------
+
+For the default code (GF(64), Z = 63, 4 x 24, 90 circulants, 5,670 edges) one
+iteration is 4 layers x 8 groups x 22.5 edges on average x 4 cycles = 2,880
+cycles, and 10 iterations take 28,800. The requirement of 32,000 cycles per
+codeword leaves 3,200 cycles for the APP init (756 cycles at LANES/4 = 2
+symbols per cycle), the stalls at 40 layer boundaries and the final drain.
+The AXI traffic per job is about 1,740 beats, which the staging of the next
+job completes well inside one decode.
+
+Reset
+-----
+
+The block has one clock and one active-low asynchronous reset, released
+through ``nbl_sync_reset``. Reset empties every queue, invalidates every code
+slot and returns the registers to their defaults. No port accepts a transfer
+while its logic is in reset, and the AXI4 master issues nothing until reset
+has ended. An AXI burst cannot be abandoned by one side, so the reset of the
+block must also be the reset of its AXI4 and AXI4-Lite peers, as the AMBA
+protocol requires, and transfers outstanding at reset are discarded by both
+sides.

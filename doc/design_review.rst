@@ -1,0 +1,154 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan added rows 13 to 15.
+Each row gives the failing case, its severity, the fix now in the design and
+the test or run that covers it. The last column says whether that test exists
+and passes today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - The job table holds four jobs on slot 1 and a fifth descriptor on slot
+       2 waits unfetched. A commit into slot 2 is accepted and the fifth job
+       silently decodes with the new code.
+     - high
+     - A job is queued from the producer-index update. A commit resolves only
+       when fetching has reached the producer index sampled at the commit, and
+       is refused if any job in the table then uses the slot. Validation and
+       insertion are atomic with the commit.
+     - Top-level test with a commit behind a full job table (load status
+       busy, then BAD_CODE, jobs decode with the old code). Not built yet.
+   * - 2
+     - One layer with Z = LANES and dc = 4 or 12. The next iteration reads the
+       check-state word before phase 2 of the previous iteration wrote it and
+       rebuilds c2v_old from a stale state.
+     - high
+     - Pending interlock on every (layer, group) check-state word from its
+       phase-1 read to its phase-2 write. Edge reads go only with their
+       interlocked APP read.
+     - ``make test_core``: one-layer and two-layer codes with Z = LANES and
+       small dc, bit-exact over several iterations, and the SVA property that
+       no pending check-state word is read.
+   * - 3
+     - SLVERR in the middle of an LLR fetch with jobs queued leaves the
+       staging RAM owned forever. SLVERR on an output-write response stops
+       the next init. A write burst whose AW was accepted loses its W beats.
+     - high
+     - One abort path: no new transfers, read data absorbed, accepted write
+       bursts completed with WSTRB = 0, staging RAM released, the job passes
+       execute as a bubble and retires in order with AXI_ERR.
+     - ``make test_dma`` for the DMA's side of the contract. The top-level
+       error tests are not built yet.
+   * - 4
+     - Reset of the block alone with reads outstanding and a half-sent write
+       burst feeds stale beats into the next transfers.
+     - high
+     - The block's reset is also the reset of its AXI peers. Transfers
+       outstanding at reset are discarded by both sides.
+     - ``make test_dma`` resets the DMA and its memory model together in
+       mid-traffic. The top-level reset test is not built yet.
+   * - 5
+     - SLVERR on the completion write of job k. If retire continues, job k
+       completes zero times or twice.
+     - high
+     - Retire stops at job k without advancing the ring, the error status and
+       interrupt are raised and fetching halts. After the clear, the record
+       is written again.
+     - Top-level test with a completion-write error. Not built yet.
+   * - 6
+     - A vector holds zeros at two symbols. "Lowest index holding 0" picks one
+       symbol in the variable domain and another after rotation, so OK is
+       reported with a failing check.
+     - high
+     - Every stored vector carries its designated decision, rotated with the
+       list. Writers choose it by a tie rule fixed in the variable domain.
+     - ``make test_core`` with frames that contain zero bit LLRs, every OK
+       compared with the model's galois-checked output. SVA on the stored
+       decision.
+   * - 7
+     - Early termination after a clean iteration leaves pending marks of the
+       next iteration set, so the next job stalls, or a write of the next
+       iteration lands before the verdict.
+     - high
+     - The first phase-2 write of iteration i+1 waits for the verdict on
+       iteration i. On stop, the started work is abandoned and its marks,
+       trellis buffers and lane states are cleared.
+     - ``make test_core``: an et = 1 frame that converges early, followed at
+       once by another job, and the SVA property on the verdict gate.
+   * - 8
+     - DECODE, ENCODE, DECODE: the encode holds the stage and the second
+       decode cannot stage, so the core idles.
+     - medium
+     - Execute holds only decodes. An encode runs in the stage slot and waits
+       in the job table for retirement.
+     - Top-level sequence test. Not built yet.
+   * - 9
+     - An ENCODE cannot know which symbols a later DECODE with puncturing and
+       shortening expects.
+     - medium
+     - ``punct_cols`` and ``short_syms`` are in every descriptor, ENCODE
+       included.
+     - Top-level encode test with puncturing and shortening, then decoded in
+       loopback. Not built yet.
+   * - 10
+     - With edges in rank order, a column with shift difference 55 between
+       layers stalls nearly every boundary by P1 + P2 + 36 cycles and the
+       codeword takes about 32,300 cycles.
+     - high
+     - Phase-2 order puts the columns that feed the next layer first, phase-1
+       order of the next layer puts them last. P1 is at most 16 cycles and P2
+       at most 20. The model predicts the stall cycles.
+     - ``make test_core`` measures cycles per codeword on the default code and
+       compares them with the model's prediction.
+   * - 11
+     - A saturated competitor (true APP 150 stored as 63) minus an old message
+       of 60 becomes 3 and is the check's best basis element.
+     - high
+     - Saturation-aware subtraction. The fixed-point format is frozen only
+       after the model shows the 0.3 dB target.
+     - ``make accuracy`` (outside CI).
+   * - 12
+     - Two adds per stage leave nothing for flop overhead and clock
+       uncertainty at the slow corner.
+     - medium
+     - At most about 1.6 ns of logic per stage, within the depth limits.
+     - ``make synth`` at 400 MHz at the slow corner. Not built yet.
+   * - 13
+     - A punctured GF(64) symbol keeps indices 0 to 15 at 0 and reads the
+       other 48 as saturated. If the true symbol is one of the 48, phase 2
+       can never promote it, because its entry stays at the saturation value.
+     - high
+     - An unstored symbol reads as the largest stored LLR of its vector (the
+       fill value) and no old message is subtracted from it, so an erasure
+       keeps all q symbols equally likely.
+     - Model unit tests of the fill value, ``make test_vnu`` on erased
+       vectors, the punctured case of ``make test_core``, and a punctured
+       point in ``make accuracy``.
+   * - 14
+     - A DECODE writes buffer X and a queued ENCODE reads X. The encode is
+       staged during the decode and reads old data. Two attempts sharing a
+       HARQ buffer race in the same way.
+     - medium
+     - Staging of a job starts only after the previous stage's HARQ write
+       responses, so HARQ reads never pass HARQ writes. Other input reads may
+       pass earlier jobs' writes, and firmware must wait for the earlier
+       completion before reusing an output buffer as an input.
+     - Interface rule. The top-level HARQ sequence test is not built yet.
+   * - 15
+     - Firmware waits inside a code load while the completion ring is full.
+       Retire stops, the job table fills, fetching stops short of the sampled
+       producer index and the load never resolves.
+     - medium
+     - Firmware must keep consuming completions and clearing errors while
+       the load status reads busy, and the firmware task does so.
+     - Top-level test of a load with the completion ring full. Not built yet.

@@ -1,0 +1,20 @@
+# OpenROAD flow configuration for one unit or the top
+export PLATFORM = asap7
+export DESIGN_NAME ?= nbl_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_FILES = $(SYN_SOURCES)
+export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl
+export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.5
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export SKIP_LAST_GASP = 1
