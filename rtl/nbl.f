@@ -3,3 +3,8 @@ rtl/nbl_ram_1p.sv
 rtl/nbl_ram_2p.sv
 rtl/nbl_sync_reset.sv
 rtl/nbl_fifo.sv
+rtl/nbl_host_regs.sv
+rtl/nbl_host_fetch.sv
+rtl/nbl_host_jobs.sv
+rtl/nbl_host_slots.sv
+rtl/nbl_host.sv

@@ -2,6 +2,9 @@
 
 package nbl_pkg;
 
+  // Constants here serve every unit, so any one build leaves some unused
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build configuration
   typedef struct packed {
     int unsigned LANES;
@@ -312,5 +315,7 @@ package nbl_pkg;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,886 @@
+Interface
+=========
+
+Kamsack-LDPC is a decoder and encoder that you drive through descriptors in
+host memory. You place a descriptor in the submission ring and advance the
+producer index. The block fetches it, checks it against the code slot that it
+names, moves its data over the AXI4 master and writes one completion record
+per descriptor, in order, to the completion ring. Registers are on AXI4-Lite.
+Codes are loaded at run time into one of four code slots through a shadow
+table. The arithmetic of decoding and encoding is defined in "Decoding
+algorithm". This chapter covers everything that is seen at the ports.
+
+Ports and parameters
+--------------------
+
+The top module is ``nbl_top``. Every port belongs to the clock ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``clk``
+     - input
+     - ``logic``
+     - the only clock
+   * - ``rst_n``
+     - input
+     - ``logic``
+     - active-low asynchronous reset
+   * - ``lite_req``
+     - input
+     - ``lite_req_t``
+     - AXI4-Lite slave, request channels (AW, W, AR and the B and R ready)
+   * - ``lite_rsp``
+     - output
+     - ``lite_rsp_t``
+     - AXI4-Lite slave, response channels (B, R and the AW, W and AR ready)
+   * - ``axi_req``
+     - output
+     - ``axi_req_t``
+     - AXI4 master, request channels (AW, W, AR and the B and R ready)
+   * - ``axi_rsp``
+     - input
+     - ``axi_rsp_t``
+     - AXI4 master, response channels (B, R and the AW, W and AR ready)
+   * - ``irq``
+     - output
+     - ``logic``
+     - level interrupt, high while an enabled interrupt status bit is set
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - description
+   * - ``CFG``
+     - ``nbl_pkg::CFG_DEFAULT``
+     - configuration struct ``nbl_pkg::cfg_t`` (LANES, NM, GF_PMAX and the
+       bus widths)
+   * - ``lite_req_t``, ``lite_rsp_t``
+     - ``nbl_pkg::lite_req_t``, ``nbl_pkg::lite_rsp_t``
+     - AXI4-Lite structs, 12-bit address and 32-bit data
+   * - ``axi_req_t``, ``axi_rsp_t``
+     - ``nbl_pkg::axi_req_t``, ``nbl_pkg::axi_rsp_t``
+     - AXI4 structs, 32-bit address, 128-bit data and 4-bit ID
+
+The default build has LANES = 8, NM = 16 and GF_PMAX = 6. Supported builds
+have LANES of 2, 4 or 8, NM of 8, 12 or 16 and GF_PMAX of 5 or 6. The field
+order of the structs is given in the shared package ``nbl_pkg``.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+The slave serves one transaction at a time. It accepts a write only when both
+AW and W are valid and accepts them in the same cycle. When a write and a read
+are both waiting in the same cycle, the write is performed first, so the read
+returns the written value. Address bits [1:0] and AxPROT are ignored. A write
+whose WSTRB is not 4'b1111 changes nothing and is answered with SLVERR. An
+access to an offset that is not in the register map reads 0 and is answered
+with SLVERR. Writes that a register refuses (see the register descriptions)
+change nothing and are answered with SLVERR. Every other access is answered
+with OKAY.
+
+AXI4 master
+~~~~~~~~~~~
+
+The master issues INCR bursts of full-width beats (AxSIZE = 4, 16 bytes) that
+never cross a 4 KB boundary, with at most 8 read bursts outstanding. Buffers
+can start at any byte address. A write changes only the bytes of its buffer
+(WSTRB is clear for the other bytes of a beat). A read can cover bytes outside
+a buffer within the same 16-byte word, and those bytes are discarded. Each
+DMA client of the block has its own AXI ID, so the memory can reorder
+responses of different IDs. Responses with the same ID must come back in
+order, as AXI4 requires. SLVERR and DECERR responses are
+handled as described in Errors. EXOKAY is treated as OKAY.
+
+Reset
+-----
+
+``rst_n`` resets the block asynchronously. The block releases its internal
+reset through a two-stage synchronizer, so its logic leaves reset on the
+second rising edge of ``clk`` after ``rst_n`` rises. While ``rst_n`` is low
+and until that edge, every ready and valid output is low and ``irq`` is low,
+so no port accepts or starts a transfer.
+
+An AXI burst cannot be abandoned by one side. For this reason the reset of
+the block is also the reset of its AXI4 and AXI4-Lite peers: you must reset
+the AXI4 memory (or interconnect) and the AXI4-Lite master together with the
+block, as the AMBA protocol requires. Transfers outstanding at reset are
+discarded by both sides. A request presented in the first cycle after
+``rst_n`` rises is held by its master under the AXI rules and is served once
+the block has left reset.
+
+Reset empties the job table and both rings, invalidates every code slot,
+clears the shadow table and returns every register to the reset value given
+below.
+
+Registers
+---------
+
+All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4E424C01
+     - block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - build
+     - build configuration
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - fetch enable
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x1
+     - idle flag and job count
+   * - 0x010
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - interrupt causes
+   * - 0x014
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - interrupt enables
+   * - 0x018
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - descriptor-fetch and completion-write errors
+   * - 0x01C
+     - ``ERR_POSITION``
+     - RO
+     - 0
+     - ring positions of those errors
+   * - 0x020
+     - ``SQ_BASE``
+     - RW
+     - 0
+     - submission ring base address
+   * - 0x024
+     - ``SQ_SIZE``
+     - RW
+     - 0
+     - submission ring size in descriptors
+   * - 0x028
+     - ``SQ_TAIL``
+     - RW
+     - 0
+     - submission producer index (written by you)
+   * - 0x02C
+     - ``SQ_HEAD``
+     - RO
+     - 0
+     - submission consumer index (advanced by the block)
+   * - 0x030
+     - ``CQ_BASE``
+     - RW
+     - 0
+     - completion ring base address
+   * - 0x034
+     - ``CQ_SIZE``
+     - RW
+     - 0
+     - completion ring size in records
+   * - 0x038
+     - ``CQ_TAIL``
+     - RO
+     - 0x10000
+     - completion producer index and phase (advanced by the block)
+   * - 0x03C
+     - ``CQ_HEAD``
+     - RW
+     - 0
+     - completion consumer index (written by you)
+   * - 0x040
+     - ``CODE_GEOM``
+     - RW
+     - 0
+     - shadow table geometry
+   * - 0x044
+     - ``CODE_ENTRIES``
+     - RW
+     - 0
+     - number of entries in the shadow table
+   * - 0x048
+     - ``CODE_INDEX``
+     - RW
+     - 0
+     - shadow table entry index
+   * - 0x04C
+     - ``CODE_DATA``
+     - RW
+     - 0
+     - shadow table entry at ``CODE_INDEX``
+   * - 0x050
+     - ``CODE_COMMIT``
+     - WO
+     - 0
+     - commit the shadow table into a slot
+   * - 0x054
+     - ``LOAD_STATUS``
+     - RO
+     - 0
+     - state and result of the last commit
+   * - 0x060 + 4 x s
+     - ``SLOT_GEOM[s]``
+     - RO
+     - 0
+     - geometry of the active code in slot s (s = 0 to 3)
+
+Register fields
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - description
+   * - ``ID``
+     - 31:0
+     - ``ID``
+     - reads 0x4E424C01
+   * - ``CONFIG``
+     - 7:0
+     - ``LANES``
+     - number of check-node lanes
+   * -
+     - 15:8
+     - ``NM``
+     - entries kept in a truncated vector
+   * -
+     - 19:16
+     - ``GF_PMAX``
+     - largest field exponent p
+   * -
+     - 23:20
+     - ``SLOTS``
+     - number of code slots (4)
+   * -
+     - 31:24
+     - ``JOBS``
+     - depth of the job table (4)
+   * - ``CTRL``
+     - 0
+     - ``ENABLE``
+     - 1 lets the block fetch descriptors
+   * - ``STATUS``
+     - 0
+     - ``IDLE``
+     - no job in the job table and no descriptor being fetched
+   * -
+     - 1
+     - ``HALTED``
+     - fetching is stopped by a bit of ``ERR_STATUS``
+   * -
+     - 10:8
+     - ``JOBS``
+     - number of jobs in the job table
+   * - ``INT_STATUS``, ``INT_ENABLE``
+     - 0
+     - ``COMPLETION``
+     - a completion record has been written
+   * -
+     - 1
+     - ``ERROR``
+     - a bit of ``ERR_STATUS`` has been set
+   * -
+     - 2
+     - ``LOAD``
+     - a commit has finished (``LOAD_STATUS`` left BUSY)
+   * - ``ERR_STATUS``
+     - 0
+     - ``FETCH``
+     - a descriptor fetch received SLVERR or DECERR
+   * -
+     - 1
+     - ``COMPLETION``
+     - a completion record write received SLVERR or DECERR
+   * - ``ERR_POSITION``
+     - 15:0
+     - ``SQ_INDEX``
+     - submission ring index of the descriptor whose fetch failed
+   * -
+     - 31:16
+     - ``CQ_INDEX``
+     - completion ring index of the record whose write failed
+   * - ``SQ_BASE``
+     - 31:5
+     - ``ADDR``
+     - ring base address, 32-byte aligned (bits 4:0 read 0)
+   * - ``SQ_SIZE``, ``CQ_SIZE``
+     - 15:0
+     - ``SIZE``
+     - number of ring entries, 2 to 65535
+   * - ``SQ_TAIL``, ``SQ_HEAD``, ``CQ_HEAD``
+     - 15:0
+     - ``INDEX``
+     - ring index, 0 to SIZE - 1
+   * - ``CQ_BASE``
+     - 31:4
+     - ``ADDR``
+     - ring base address, 16-byte aligned (bits 3:0 read 0)
+   * - ``CQ_TAIL``
+     - 15:0
+     - ``INDEX``
+     - index of the next record the block writes
+   * -
+     - 16
+     - ``PHASE``
+     - phase bit that the next record will carry
+   * - ``CODE_GEOM``, ``SLOT_GEOM[s]``
+     - 2:0
+     - ``P``
+     - field exponent p (q = 2^p)
+   * -
+     - 13:8
+     - ``Z``
+     - circulant size
+   * -
+     - 19:16
+     - ``ROWS``
+     - number of block rows
+   * -
+     - 29:24
+     - ``COLS``
+     - number of block columns
+   * - ``SLOT_GEOM[s]``
+     - 31
+     - ``VALID``
+     - the slot holds an active code
+   * - ``CODE_ENTRIES``
+     - 6:0
+     - ``COUNT``
+     - number of base-matrix entries (circulants)
+   * - ``CODE_INDEX``
+     - 6:0
+     - ``INDEX``
+     - entry that ``CODE_DATA`` reads and writes, 0 to 95
+   * - ``CODE_DATA``
+     - 5:0
+     - ``SHIFT``
+     - circulant shift s
+   * -
+     - 13:8
+     - ``EXPONENT``
+     - coefficient exponent e (the entry is alpha^e)
+   * -
+     - 20:16
+     - ``COLUMN``
+     - block column
+   * -
+     - 26:24
+     - ``ROW``
+     - block row
+   * - ``CODE_COMMIT``
+     - 1:0
+     - ``SLOT``
+     - slot that receives the shadow table
+   * - ``LOAD_STATUS``
+     - 1:0
+     - ``STATE``
+     - 0 IDLE (no commit since reset), 1 BUSY, 2 OK, 3 BAD_CODE
+   * -
+     - 7:4
+     - ``REASON``
+     - why the last commit was refused (table below), 0 when it was not
+   * -
+     - 9:8
+     - ``SLOT``
+     - slot of the last commit
+   * -
+     - 22:16
+     - ``INDEX``
+     - entry (or block row for DIAGONAL) at which the refusal was found
+
+Writes that are refused
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A refused write changes nothing and is answered with SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - refused when
+   * - ``SQ_BASE``, ``SQ_SIZE``, ``CQ_BASE``, ``CQ_SIZE``
+     - ``CTRL.ENABLE`` is 1, ``STATUS.IDLE`` is 0 or ``LOAD_STATUS`` is BUSY,
+       or a size below 2 is written
+   * - ``SQ_TAIL``, ``CQ_HEAD``
+     - the value is not below the ring's SIZE
+   * - ``CODE_GEOM``, ``CODE_ENTRIES``, ``CODE_INDEX``, ``CODE_DATA``,
+       ``CODE_COMMIT``
+     - ``LOAD_STATUS`` is BUSY
+   * - ``CODE_INDEX``
+     - the value is above 95
+   * - ``CODE_DATA``
+     - ``CODE_INDEX`` is above 95 (it stays there after entry 95 is written)
+   * - read-only registers
+     - always
+
+A write to ``SQ_SIZE`` also sets ``SQ_TAIL`` and ``SQ_HEAD`` to 0. A write to
+``CQ_SIZE`` also sets ``CQ_TAIL`` and ``CQ_HEAD`` to 0 and ``CQ_TAIL.PHASE``
+to 1. A write to ``CODE_DATA`` stores the entry and then increments
+``CODE_INDEX``, so you can load a table with one ``CODE_INDEX`` write
+followed by a run of ``CODE_DATA`` writes. A read of ``CODE_DATA`` returns
+the shadow entry at ``CODE_INDEX`` (0 when the index is 96) and does not
+increment it.
+
+Descriptors
+-----------
+
+A descriptor is 32 bytes (``nbl_pkg::desc_t``). Multi-byte fields are
+little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - byte
+     - field
+     - description
+   * - 0
+     - ``op``
+     - 0 DECODE, 1 ENCODE
+   * - 1
+     - flags
+     - bits 1:0 ``slot``, bit 2 ``combine``, bit 3 ``et``, bits 7:4 reserved
+   * - 2
+     - ``max_iter``
+     - iteration limit of a DECODE, 1 to 255
+   * - 3
+     - ``punct_cols``
+     - number of punctured block columns (the first ones)
+   * - 4 to 5
+     - ``tag``
+     - returned unchanged in the completion record
+   * - 6 to 7
+     - ``short_syms``
+     - number of shortened information symbols (the last ones)
+   * - 8 to 11
+     - ``in_addr``
+     - DECODE: LLR buffer. ENCODE: information buffer
+   * - 12 to 15
+     - ``harq_addr``
+     - DECODE: HARQ buffer, 0 for none. ENCODE: ignored
+   * - 16 to 19
+     - ``out_addr``
+     - DECODE: output buffer. ENCODE: codeword buffer
+   * - 20 to 31
+     - reserved
+     - write 0, ignored
+
+``combine`` (read the HARQ buffer and add it to the new LLRs) and ``et``
+(early termination) apply to DECODE only. ``punct_cols`` and ``short_syms``
+apply to both operations, and zero means the full mother codeword. A DECODE
+and an ENCODE with the same slot, ``punct_cols`` and ``short_syms`` agree on
+which symbols are transmitted.
+
+Completion records
+------------------
+
+A completion record is 16 bytes (``nbl_pkg::cpl_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - byte
+     - field
+     - description
+   * - 0 to 1
+     - ``tag``
+     - the descriptor's tag
+   * - 2
+     - ``status``
+     - bits 1:0: 0 OK, 1 MAX_ITER, 2 AXI_ERR, 3 BAD_CODE. Bits 7:2 are 0
+   * - 3
+     - ``iterations``
+     - iterations run by a DECODE
+   * - 4 to 5
+     - ``changed``
+     - symbols changed by a DECODE
+   * - 6 to 7
+     - reserved
+     - 0
+   * - 8
+     - ``phase``
+     - bit 0 is the phase bit, bits 7:1 are 0
+   * - 9 to 15
+     - reserved
+     - 0
+
+For a DECODE that ends OK or MAX_ITER, ``iterations`` and ``changed`` follow
+"Decoding algorithm" (section "Syndrome, flips and termination"). For an
+ENCODE, and for every job that ends AXI_ERR or BAD_CODE, both are 0.
+
+Rings
+-----
+
+Both rings are arrays of entries in host memory, each with a producer index
+and a consumer index from 0 to SIZE - 1. The producer writes the entry at its
+index and then advances the index, wrapping from SIZE - 1 to 0. A ring is
+empty when the two indices are equal and full when the producer index is one
+entry behind the consumer index, so a ring holds at most SIZE - 1 entries.
+
+Entry i of the submission ring is at ``SQ_BASE + 32 x i`` and entry i of the
+completion ring at ``CQ_BASE + 16 x i``.
+
+Submission ring
+~~~~~~~~~~~~~~~
+
+You write descriptors and then write ``SQ_TAIL``. The block fetches the
+descriptor at ``SQ_HEAD`` while ``CTRL.ENABLE`` is 1, no ``ERR_STATUS`` bit
+is set and the job table has a free entry. It advances ``SQ_HEAD`` when it
+places the descriptor in the job table. You can reuse a submission entry once
+``SQ_HEAD`` has passed it. You must never let ``SQ_TAIL`` catch up with
+``SQ_HEAD`` from behind. The block sees (SQ_TAIL - SQ_HEAD) mod SIZE
+descriptors waiting, whatever you meant.
+
+A job is *queued* from the moment ``SQ_TAIL`` has been advanced past its
+descriptor until its completion record is written. A job is *accepted* when
+it enters the job table. The job table holds ``CONFIG.JOBS`` jobs.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+The block writes the record of each job at ``CQ_TAIL`` and advances
+``CQ_TAIL`` once the write has received an OKAY response. Each record carries the
+phase bit of ``CQ_TAIL.PHASE``, which is 1 on the first pass through the ring
+after a reset or a ``CQ_SIZE`` write and toggles every time ``CQ_TAIL`` wraps
+to 0. If you clear the ring memory before you enable the block, the record at
+``CQ_HEAD`` is new exactly when its phase bit equals the phase that you
+expect, so you can poll memory instead of ``CQ_TAIL``. After you have read a
+record, write ``CQ_HEAD`` to free it. When the ring is full the block waits
+and drops nothing.
+
+Jobs
+----
+
+A DECODE reads the LLR buffer and, if ``combine`` is 1, the HARQ buffer,
+combines them, writes the combined LLRs to the HARQ buffer if ``harq_addr``
+is not 0, decodes, and writes the decoded information symbols to the output
+buffer. An ENCODE reads the information buffer and writes the transmitted
+codeword symbols to the codeword buffer. The decoding and encoding rules,
+including how punctured and shortened symbols enter the decoder, are those
+of "Decoding algorithm".
+
+Jobs complete strictly in the order of the submission ring, and every
+accepted descriptor produces exactly one completion record. A job's record
+is written only after every write of that job has received its response, so
+when you see a record with status OK or MAX_ITER, the job's output and HARQ
+data are in memory. Up to ``CONFIG.JOBS`` jobs are in the block at once. The
+block stages the input of the next job while the current one decodes, and an
+ENCODE runs while an earlier DECODE is decoding.
+
+Memory buffers
+~~~~~~~~~~~~~~
+
+Let Z, cols and rows be the geometry of the job's slot, p its field
+exponent, N = cols x Z and K = (cols - rows) x Z. Symbol k of block column b
+has index b x Z + k. The first K symbols carry information. Punctured symbols
+are those with index below punct_cols x Z, and shortened symbols those with
+index from K - short_syms to K - 1. The *transmitted* symbols are all other
+symbols, and there are T = N - punct_cols x Z - short_syms of them. Every
+buffer lists its symbols in increasing index order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - size in bytes
+     - contents
+   * - LLR (DECODE ``in_addr``)
+     - T x p
+     - for each transmitted symbol, p bytes holding the bit LLRs of bits 0
+       to p - 1. The low 6 bits of a byte are the LLR in two's complement,
+       the high 2 bits are ignored
+   * - HARQ (DECODE ``harq_addr``)
+     - N x p
+     - for every symbol of the mother codeword, p bytes in the LLR layout.
+       The block writes each LLR sign-extended to 8 bits
+   * - output (DECODE ``out_addr``)
+     - K - short_syms
+     - the decoded information symbols that are not shortened, one byte
+       each, polynomial form in the low p bits and 0 above
+   * - information (ENCODE ``in_addr``)
+     - K - short_syms
+     - the information symbols that are not shortened, polynomial form in
+       the low p bits, high bits ignored
+   * - codeword (ENCODE ``out_addr``)
+     - T
+     - the transmitted symbols of the codeword, one byte each, polynomial
+       form in the low p bits and 0 above
+
+The combined LLR of a bit is the sum of the new LLR and, when ``combine`` is
+1, the HARQ LLR, saturated to -32 to 31. The new LLR of a symbol that is not
+transmitted is 0. A DECODE with ``harq_addr`` not 0 writes the combined LLRs
+of all N symbols to the HARQ buffer, so a first transmission with
+``combine`` = 0 initializes the buffer for the next attempt.
+
+Buffer ordering between jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input reads of a queued job can pass the writes of earlier jobs. If a job
+reads a buffer that an earlier job writes (for example an ENCODE's codeword
+used as a DECODE's LLR buffer), you must wait for the earlier job's
+completion before you advance ``SQ_TAIL`` past the later descriptor. HARQ
+reads are the exception: a job starts staging only after every HARQ write of
+the previous job has received its response, so a DECODE that combines reads
+the HARQ data written by an earlier DECODE without any wait. The buffers of
+one job must not overlap.
+
+Validation and status
+~~~~~~~~~~~~~~~~~~~~~
+
+The block checks each descriptor when it enters the job table, against the
+code that is active in its slot at that moment. A job that fails moves no
+data and completes in order with BAD_CODE. The checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - applies to
+     - refused when
+   * - all
+     - the slot holds no active code (``SLOT_GEOM[s].VALID`` is 0)
+   * - all
+     - ``op`` is neither 0 nor 1
+   * - all
+     - punct_cols x Z + short_syms is above K, or short_syms equals or
+       exceeds K
+   * - DECODE
+     - ``max_iter`` is 0
+   * - DECODE
+     - ``combine`` is 1 and ``harq_addr`` is 0
+
+The field of a job is that of its slot, which the commit has already checked
+against GF_PMAX.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - meaning
+   * - OK (0)
+     - DECODE: decoding succeeded as "Decoding algorithm" defines.
+       ENCODE: the codeword was written
+   * - MAX_ITER (1)
+     - DECODE: no success within ``max_iter`` iterations. The output holds
+       the last decisions
+   * - AXI_ERR (2)
+     - a transfer of the job received SLVERR or DECERR
+   * - BAD_CODE (3)
+     - the descriptor failed validation
+
+Code loading
+------------
+
+A code is a base matrix of rows x cols blocks, each empty or a circulant of
+size Z with a shift s and a coefficient alpha^e, as "Decoding algorithm"
+defines (section "Encoding"). You load it into the shadow table and then
+commit the shadow table into one of the four slots:
+
+1. Write ``CODE_GEOM`` and ``CODE_ENTRIES``.
+2. Write 0 to ``CODE_INDEX`` and write each entry to ``CODE_DATA`` in table
+   order.
+3. Write the slot number to ``CODE_COMMIT``.
+4. Read ``LOAD_STATUS`` until its state is OK or BAD_CODE.
+
+The entries must be grouped by block row in increasing row order. Within a
+row the order is free. It is the edge order n of "Decoding algorithm" and
+does not change any result. The shadow table keeps its contents after a
+commit, so you can commit it again into another slot.
+
+The commit samples ``SQ_TAIL`` and ``LOAD_STATUS`` reads BUSY until the
+block has fetched every descriptor before the sampled index. The block then
+refuses the commit with reason SLOT_IN_USE if any job in the job table that
+passed validation names the slot. Otherwise it checks the whole shadow table
+and, if the table passes, makes it the active code of the slot in one step
+and then prepares its edge orders. ``LOAD_STATUS`` reads OK once the code can
+be used. A refused commit leaves the slot unchanged. Either way
+``INT_STATUS.LOAD`` is set.
+
+Descriptors before the sampled index are checked against the old code and
+decode with it. Descriptors at or after it are fetched only after the commit
+has finished and see the new code if the commit succeeded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - name
+     - refused when
+   * - 1
+     - SLOT_IN_USE
+     - a job in the job table names the slot
+   * - 2
+     - FIELD
+     - p is not 4, 5 or 6, or p exceeds GF_PMAX
+   * - 3
+     - CIRCULANT
+     - Z is below LANES (Z is at most 63 by its width)
+   * - 4
+     - SHAPE
+     - rows is 0 or above 8, cols is above 32, or rows is not below cols
+   * - 5
+     - LENGTH
+     - N = cols x Z is above 1512
+   * - 6
+     - ENTRIES
+     - the entry count is 0 or above 96
+   * - 7
+     - CHECK_ROWS
+     - rows x ceil(Z / LANES) x LANES is above 256
+   * - 8
+     - EDGES
+     - entries x ceil(Z / LANES) x LANES is above 5760
+   * - 9
+     - RANGE
+     - an entry has row >= rows, column >= cols, shift >= Z or
+       exponent >= q - 1
+   * - 10
+     - ORDER
+     - an entry's row is below the row of the entry before it
+   * - 11
+     - DUPLICATE
+     - two entries of one block row have the same column
+   * - 12
+     - PARITY
+     - parity column cols - rows + i has an entry in a row above i, or its
+       entry in row i has a shift other than 0
+   * - 13
+     - DIAGONAL
+     - block row i has no entry in parity column cols - rows + i
+
+The checks run in the order of the table. Reasons 2 to 8 concern the
+geometry. Reasons 9 to 12 are checked entry by entry in table order, and the
+first failing entry is reported in ``LOAD_STATUS.INDEX`` with the first of
+its reasons. Reason 13 reports the block row in ``LOAD_STATUS.INDEX``.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+   * - SLVERR or DECERR on any transfer of a job
+     - the job completes with AXI_ERR and issues no further transfers.
+       Other jobs continue. The job's HARQ, output and codeword buffers are
+       undefined
+   * - SLVERR or DECERR on a descriptor fetch
+     - ``ERR_STATUS.FETCH`` is set with ``ERR_POSITION.SQ_INDEX``, and
+       ``INT_STATUS.ERROR`` is set. ``SQ_HEAD`` stays on that descriptor and
+       fetching stops. Accepted jobs still complete. Writing 1 to
+       ``ERR_STATUS.FETCH`` fetches the same descriptor again
+   * - SLVERR or DECERR on a completion record write
+     - ``ERR_STATUS.COMPLETION`` is set with ``ERR_POSITION.CQ_INDEX``, and
+       ``INT_STATUS.ERROR`` is set. ``CQ_TAIL`` does not advance, no later
+       record is written and fetching stops. Writing 1 to
+       ``ERR_STATUS.COMPLETION`` writes the same record again at the same
+       index, so the job still completes exactly once
+
+A failed job keeps its place in the job order. While a bit of
+``ERR_STATUS`` is set, ``STATUS.HALTED`` reads 1. Clearing one error bit
+leaves fetching stopped while the other is set.
+
+Interrupt
+---------
+
+``irq`` is high while ``INT_STATUS & INT_ENABLE`` is not 0, one cycle after
+the status or enable changes. ``INT_STATUS.COMPLETION`` is set for every
+record written, ``ERROR`` for every bit of ``ERR_STATUS`` that is set, and
+``LOAD`` for every commit that finishes. You clear a bit by writing 1 to it.
+When the block sets a bit in the same cycle as you clear it, the bit stays
+set. To avoid losing a completion, clear ``INT_STATUS.COMPLETION`` before you
+read the completion ring, not after.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - ``SQ_TAIL`` written while a descriptor is being fetched
+     - order free. Every descriptor before the written index is fetched
+   * - ``CQ_HEAD`` written while the block waits on a full completion
+       ring
+     - the block writes the waiting record once it sees the new index
+   * - commit while jobs on the same slot are queued but not yet fetched
+     - ``LOAD_STATUS`` reads BUSY until they are fetched and then BAD_CODE
+       (SLOT_IN_USE). The jobs decode with the old code
+   * - commit while jobs on other slots are queued
+     - the commit waits for the same fetch point and then succeeds
+   * - commit while ``CTRL.ENABLE`` is 0 or fetching is halted with
+       descriptors waiting
+     - ``LOAD_STATUS`` stays BUSY until fetching resumes and reaches the
+       sampled index
+   * - shadow registers or ``CODE_COMMIT`` written while ``LOAD_STATUS`` is
+       BUSY
+     - refused with SLVERR, the commit in progress is not affected
+   * - a descriptor that names the slot being committed
+     - if it is before the sampled index it is checked against the old
+       code, otherwise against the result of the commit. Checking and
+       entering the job table never overlap the switch
+   * - ring registers written while the block is enabled or busy
+     - refused with SLVERR
+   * - ``CTRL.ENABLE`` cleared during a fetch
+     - the descriptor being fetched is still accepted, then fetching stops
+   * - AXI4-Lite write and read in the same cycle
+     - the write is performed first
+   * - the block sets an ``INT_STATUS`` bit that you clear in the same cycle
+     - the bit stays set
+   * - job k reads a buffer that an earlier job writes
+     - undefined unless you waited for the earlier completion (HARQ
+       excepted, see Buffer ordering between jobs)
+
+Keeping a commit moving
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit can wait forever if you stop consuming completions while
+``LOAD_STATUS`` reads BUSY. A full completion ring stops retirement, the job
+table then fills, and fetching stops short of the sampled index. While
+``LOAD_STATUS`` reads BUSY you must keep consuming completion records and
+clearing ``ERR_STATUS`` bits, as the firmware tasks of the testbench do.
+
+Firmware sequences
+------------------
+
+To start the block after reset:
+
+1. Clear the completion ring memory.
+2. Write ``SQ_BASE``, ``SQ_SIZE``, ``CQ_BASE`` and ``CQ_SIZE``.
+3. Write ``INT_ENABLE`` as needed and write 1 to ``CTRL.ENABLE``.
+
+To submit a job, write its descriptor at ``SQ_TAIL`` (after checking that the
+ring is not full) and then write ``SQ_TAIL`` + 1 (mod SIZE). To poll, read
+the record at ``CQ_HEAD``, compare its phase bit with the expected phase,
+and if it is new, take it and write ``CQ_HEAD`` + 1 (mod SIZE), toggling the
+expected phase when the index wraps to 0. To load a code, follow Code
+loading and poll for completions while ``LOAD_STATUS`` reads BUSY. To
+recover from an error, read ``ERR_STATUS`` and ``ERR_POSITION``, fix the
+cause (for example the ring address) and write the bits back.

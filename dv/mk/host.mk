@@ -1,0 +1,29 @@
+# Host interface: lint, elaboration and unit test
+
+LINT_TOPS += nbl_host
+ELAB_TOPS += nbl_host
+TESTS += test_host
+
+HOST_BUILD = $(BUILD)/host
+HOST_SEED ?= 1
+
+# Builds as LANES-NM-GF_PMAX
+HOST_CONFIGS := 8-16-6 2-8-5
+HOST_RUNS := $(HOST_CONFIGS:%=test_host_%)
+
+.PHONY: test_host $(HOST_RUNS)
+test_host: $(HOST_RUNS)
+
+# Build and run one configuration
+$(HOST_RUNS): test_host_%:
+	@mkdir -p $(HOST_BUILD)
+	@set -- $$(echo $* | tr - ' '); \
+	echo "test_host: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
+	$(VERILATOR) -j 0 --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -f dv/tb/host/host.f \
+	  --top-module tb_host -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(HOST_BUILD)/obj_$* -o tb_host \
+	  > $(HOST_BUILD)/$*.build.log 2>&1 \
+	  || { tail -40 $(HOST_BUILD)/$*.build.log; echo "test_host: build failed"; echo "0 passed, 1 failed"; exit 1; }
+	@echo "test_host: LANES-NM-GF_PMAX $* run (seed $(HOST_SEED))"
+	@set -o pipefail; $(HOST_BUILD)/obj_$*/tb_host +verilator+seed+$(HOST_SEED) 2>&1 \
+	  | sed -u "s/^/[$*] /" | tee $(HOST_BUILD)/$*.log
+	@grep -q " 0 failed" $(HOST_BUILD)/$*.log

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Draw mutant lines across units
+#
+# Usage: dv/mutants/draw.sh SEED COUNT UNIT... appends COUNT rows to the table.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+seed="$1"
+count="$2"
+shift 2
+table=dv/mutants/mutants.tsv
+
+# Map each unit to its RTL files and its test target
+unit_files() {
+  case "$1" in
+    cnu) ls rtl/nbl_cnu*.sv rtl/nbl_basis*.sv rtl/nbl_recover.sv ;;
+    vnu) ls rtl/nbl_vnu*.sv rtl/nbl_rsel.sv rtl/nbl_vec_pack.sv rtl/nbl_vec_unpack.sv ;;
+    app) ls rtl/nbl_app.sv rtl/nbl_perm*.sv ;;
+    dma) ls rtl/nbl_dma*.sv ;;
+    core) ls rtl/nbl_core*.sv rtl/nbl_ctrl*.sv rtl/nbl_code*.sv ;;
+    stage) ls rtl/nbl_ratemat.sv rtl/nbl_symllr.sv rtl/nbl_enc*.sv rtl/nbl_out.sv ;;
+    host) ls rtl/nbl_host*.sv ;;
+    *) echo "draw: unknown unit $1" >&2; exit 1 ;;
+  esac
+}
+
+# List candidate lines: statements inside always blocks and assigns, no assertions
+candidates() {
+  for unit in "$@"; do
+    for file in $(unit_files "$unit"); do
+      awk -v f="$file" -v u="$unit" '
+        /ifndef SYNTHESIS/ { skip = 1 }
+        /endif/ { if (skip) { skip = 0; next } }
+        skip { next }
+        /^\s*\/\// { next }
+        /(<=|=|if \(|\?)/ && !/localparam|parameter|typedef|input|output|logic \[|function|import/ {
+          printf "%s\t%s:%d:%s\n", u, f, NR, $0
+        }' "$file"
+    done
+  done
+}
+
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\n' > "$table"
+next_id=$(($(wc -l < "$table")))
+
+# Shuffle with a fixed seed, then let the operator list pick the faults
+candidates "$@" \
+  | shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null) \
+  | python3 dv/mutants/mutate.py draw "$count" "$next_id" >> "$table"
+echo "draw: table now has $(($(wc -l < "$table") - 1)) rows"

@@ -1,0 +1,1111 @@
+// Host unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_host #(
+    parameter int unsigned LANES = 8,
+    parameter int unsigned NM = 16,
+    parameter int unsigned PMAX = 6
+);
+
+  import nbl_pkg::*;
+
+  localparam cfg_t CFG = '{
+      LANES: LANES,
+      NM: NM,
+      GF_PMAX: PMAX,
+      AXI_ADDR_W: 32,
+      AXI_DATA_W: 128,
+      AXI_ID_W: 4,
+      LITE_ADDR_W: 12,
+      LITE_DATA_W: 32
+  };
+  localparam int unsigned JOBS = 4;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  // Register offsets
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] CONFIG = 12'h004;
+  localparam logic [11:0] CTRL = 12'h008;
+  localparam logic [11:0] STATUS = 12'h00C;
+  localparam logic [11:0] INT_STATUS = 12'h010;
+  localparam logic [11:0] INT_ENABLE = 12'h014;
+  localparam logic [11:0] ERR_STATUS = 12'h018;
+  localparam logic [11:0] ERR_POSITION = 12'h01C;
+  localparam logic [11:0] SQ_BASE = 12'h020;
+  localparam logic [11:0] SQ_SIZE = 12'h024;
+  localparam logic [11:0] SQ_TAIL = 12'h028;
+  localparam logic [11:0] SQ_HEAD = 12'h02C;
+  localparam logic [11:0] CQ_BASE = 12'h030;
+  localparam logic [11:0] CQ_SIZE = 12'h034;
+  localparam logic [11:0] CQ_TAIL = 12'h038;
+  localparam logic [11:0] CQ_HEAD = 12'h03C;
+  localparam logic [11:0] CODE_GEOM = 12'h040;
+  localparam logic [11:0] CODE_ENTRIES = 12'h044;
+  localparam logic [11:0] CODE_INDEX = 12'h048;
+  localparam logic [11:0] CODE_DATA = 12'h04C;
+  localparam logic [11:0] CODE_COMMIT = 12'h050;
+  localparam logic [11:0] LOAD_STATUS = 12'h054;
+  localparam logic [11:0] SLOT_GEOM = 12'h060;
+
+  localparam logic [31:0] SQ_ADDR = 32'h0001_0000;
+  localparam logic [31:0] CQ_ADDR = 32'h0002_0000;
+  localparam int unsigned SQ_ENTRIES = 8;
+  localparam int unsigned CQ_ENTRIES = 4;
+
+  localparam int unsigned LOAD_BUSY = 1;
+  localparam int unsigned LOAD_OK = 2;
+  localparam int unsigned LOAD_BAD = 3;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Device ports
+  lite_req_t lite_req;
+  lite_rsp_t lite_rsp;
+  logic irq;
+  logic fetch_req_valid;
+  logic fetch_req_ready;
+  logic [31:0] fetch_req_addr;
+  logic [15:0] fetch_req_bytes;
+  logic fetch_data_valid;
+  logic fetch_data_ready;
+  logic [127:0] fetch_data;
+  logic fetch_data_last;
+  logic fetch_done_valid;
+  logic fetch_done_err;
+  logic fetch_cancel;
+  logic cpl_req_valid;
+  logic cpl_req_ready;
+  logic [31:0] cpl_req_addr;
+  logic [15:0] cpl_req_bytes;
+  logic cpl_data_valid;
+  logic cpl_data_ready;
+  logic [127:0] cpl_data;
+  logic cpl_done_valid;
+  logic cpl_done_err;
+  logic cpl_cancel;
+  geom_t [SLOTS-1:0] slot_geom;
+  table_t [SLOTS-1:0] slot_table;
+  logic commit_valid;
+  logic [SLOT_W-1:0] commit_slot;
+  logic commit_busy;
+  logic dec_stage_valid;
+  logic dec_stage_ready;
+  job_t dec_stage_job;
+  logic dec_stage_done_valid;
+  logic dec_stage_done_err;
+  logic enc_stage_valid;
+  logic enc_stage_ready;
+  job_t enc_stage_job;
+  logic enc_stage_done_valid;
+  logic enc_stage_done_err;
+  logic exec_valid;
+  logic exec_ready;
+  job_t exec_job;
+  logic done_valid;
+  logic done_ready;
+  status_e done_status;
+  logic [ITER_W-1:0] done_iterations;
+  logic ret_valid;
+  logic ret_ready;
+  job_t ret_job;
+  logic ret_done_valid;
+  logic ret_done_err;
+  logic [15:0] ret_done_changed;
+
+  nbl_host #(
+      .CFG (CFG),
+      .JOBS(JOBS)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lite_req            (lite_req),
+      .lite_rsp            (lite_rsp),
+      .irq                 (irq),
+      .fetch_req_valid     (fetch_req_valid),
+      .fetch_req_ready     (fetch_req_ready),
+      .fetch_req_addr      (fetch_req_addr),
+      .fetch_req_bytes     (fetch_req_bytes),
+      .fetch_data_valid    (fetch_data_valid),
+      .fetch_data_ready    (fetch_data_ready),
+      .fetch_data          (fetch_data),
+      .fetch_data_last     (fetch_data_last),
+      .fetch_done_valid    (fetch_done_valid),
+      .fetch_done_err      (fetch_done_err),
+      .fetch_cancel        (fetch_cancel),
+      .cpl_req_valid       (cpl_req_valid),
+      .cpl_req_ready       (cpl_req_ready),
+      .cpl_req_addr        (cpl_req_addr),
+      .cpl_req_bytes       (cpl_req_bytes),
+      .cpl_data_valid      (cpl_data_valid),
+      .cpl_data_ready      (cpl_data_ready),
+      .cpl_data            (cpl_data),
+      .cpl_done_valid      (cpl_done_valid),
+      .cpl_done_err        (cpl_done_err),
+      .cpl_cancel          (cpl_cancel),
+      .slot_geom           (slot_geom),
+      .slot_table          (slot_table),
+      .commit_valid        (commit_valid),
+      .commit_slot         (commit_slot),
+      .commit_busy         (commit_busy),
+      .dec_stage_valid     (dec_stage_valid),
+      .dec_stage_ready     (dec_stage_ready),
+      .dec_stage_job       (dec_stage_job),
+      .dec_stage_done_valid(dec_stage_done_valid),
+      .dec_stage_done_err  (dec_stage_done_err),
+      .enc_stage_valid     (enc_stage_valid),
+      .enc_stage_ready     (enc_stage_ready),
+      .enc_stage_job       (enc_stage_job),
+      .enc_stage_done_valid(enc_stage_done_valid),
+      .enc_stage_done_err  (enc_stage_done_err),
+      .exec_valid          (exec_valid),
+      .exec_ready          (exec_ready),
+      .exec_job            (exec_job),
+      .done_valid          (done_valid),
+      .done_ready          (done_ready),
+      .done_status         (done_status),
+      .done_iterations     (done_iterations),
+      .ret_valid           (ret_valid),
+      .ret_ready           (ret_ready),
+      .ret_job             (ret_job),
+      .ret_done_valid      (ret_done_valid),
+      .ret_done_err        (ret_done_err),
+      .ret_done_changed    (ret_done_changed)
+  );
+
+  // Scoreboard state
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned cycle = 0;
+  logic [7:0] mem[logic [31:0]];
+
+  typedef struct {
+    logic [15:0] tag;
+    logic [1:0]  status;
+    logic [7:0]  iterations;
+    logic [15:0] changed;
+  } expect_t;
+
+  typedef struct {
+    logic       valid;
+    logic [2:0] p;
+    logic [5:0] z;
+    logic [3:0] rows;
+    logic [5:0] cols;
+  } code_t;
+
+  expect_t expected[$];
+  code_t slot_code[SLOTS];
+  logic [15:0] staged_tags[$];
+  logic [15:0] executed_tags[$];
+  logic [15:0] retired_tags[$];
+  logic [5:0] staged_z[logic [15:0]];
+  bit stage_error[logic [15:0]];
+  bit retire_error[logic [15:0]];
+  bit fetch_error_once[logic [31:0]];
+  int unsigned cpl_errors_pending = 0;
+  bit hold_stage = 0;
+  int unsigned sq_tail_model = 0;
+  int unsigned cq_head_model = 0;
+  bit cq_phase_model = 1;
+  int unsigned in_stage = 0;
+  int unsigned in_exec = 0;
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("tb_host: watchdog expired at cycle %0d", cycle);
+      failed++;
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_host: watchdog");
+    end
+  end
+
+  function automatic void check(bit condition, string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      $display("tb_host: FAIL %s (cycle %0d)", what, cycle);
+    end
+  endfunction
+
+  function automatic logic [7:0] mem_byte(logic [31:0] address);
+    return mem.exists(address) ? mem[address] : 8'h00;
+  endfunction
+
+  // AXI4-Lite master
+  typedef struct {
+    bit write;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [3:0] strb;
+    int unsigned id;
+  } bus_op_t;
+
+  typedef struct {
+    logic [31:0] data;
+    logic [1:0]  resp;
+  } bus_result_t;
+
+  bus_op_t bus_ops[$];
+  bus_result_t bus_results[int unsigned];
+  int unsigned bus_next_id = 0;
+
+  logic aw_valid = 1'b0;
+  logic [11:0] aw_addr = '0;
+  logic w_valid = 1'b0;
+  logic [31:0] w_data = '0;
+  logic [3:0] w_strb = '0;
+  logic b_ready = 1'b0;
+  logic ar_valid = 1'b0;
+  logic [11:0] ar_addr = '0;
+  logic r_ready = 1'b0;
+
+  always_comb begin
+    lite_req = '0;
+    lite_req.aw_valid = aw_valid;
+    lite_req.aw.addr = aw_addr;
+    lite_req.w_valid = w_valid;
+    lite_req.w.data = w_data;
+    lite_req.w.strb = w_strb;
+    lite_req.b_ready = b_ready;
+    lite_req.ar_valid = ar_valid;
+    lite_req.ar.addr = ar_addr;
+    lite_req.r_ready = r_ready;
+  end
+
+  // Run bus operations in one process, so that callers stay small
+  initial begin
+    forever begin
+      bus_op_t op;
+      bus_result_t result;
+      wait (bus_ops.size() != 0);
+      op = bus_ops.pop_front();
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+      if (op.write) begin
+        bit aw_done;
+        bit w_done;
+        aw_done = 0;
+        w_done  = 0;
+        aw_valid <= 1'b1;
+        aw_addr  <= op.address;
+        w_valid  <= 1'b1;
+        w_data   <= op.data;
+        w_strb   <= op.strb;
+        while (!(aw_done && w_done)) begin
+          @(posedge clk);
+          if (aw_valid && lite_rsp.aw_ready) begin
+            aw_done = 1;
+            aw_valid <= 1'b0;
+          end
+          if (w_valid && lite_rsp.w_ready) begin
+            w_done = 1;
+            w_valid <= 1'b0;
+          end
+        end
+        b_ready <= 1'b1;
+        do @(posedge clk); while (!(lite_rsp.b_valid && b_ready));
+        result.data = '0;
+        result.resp = lite_rsp.b_resp;
+        b_ready <= 1'b0;
+      end else begin
+        ar_valid <= 1'b1;
+        ar_addr  <= op.address;
+        do @(posedge clk); while (!(ar_valid && lite_rsp.ar_ready));
+        ar_valid <= 1'b0;
+        r_ready  <= 1'b1;
+        do @(posedge clk); while (!(lite_rsp.r_valid && r_ready));
+        result.data = lite_rsp.r.data;
+        result.resp = lite_rsp.r.resp;
+        r_ready <= 1'b0;
+      end
+      bus_results[op.id] = result;
+    end
+  end
+
+  task automatic bus_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strb, output bus_result_t result);
+    int unsigned id;
+    id = bus_next_id++;
+    bus_ops.push_back('{write: write, address: address, data: data, strb: strb, id: id});
+    wait (bus_results.exists(id));
+    result = bus_results[id];
+    bus_results.delete(id);
+  endtask
+
+  task automatic lite_write(input logic [11:0] address, input logic [31:0] data,
+                            output logic [1:0] resp, input logic [3:0] strb = 4'hF);
+    bus_result_t result;
+    bus_access(1'b1, address, data, strb, result);
+    resp = result.resp;
+  endtask
+
+  task automatic lite_read(input logic [11:0] address, output logic [31:0] data,
+                           output logic [1:0] resp);
+    bus_result_t result;
+    bus_access(1'b0, address, '0, '0, result);
+    data = result.data;
+    resp = result.resp;
+  endtask
+
+  task automatic write_ok(input logic [11:0] address, input logic [31:0] data);
+    logic [1:0] resp;
+    lite_write(address, data, resp);
+    check(resp == AXI_RESP_OKAY, $sformatf("write 0x%03x answered OKAY", address));
+  endtask
+
+  task automatic write_refused(input logic [11:0] address, input logic [31:0] data,
+                               input logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    lite_write(address, data, resp, strb);
+    check(resp == AXI_RESP_SLVERR, $sformatf("write 0x%03x refused with SLVERR", address));
+  endtask
+
+  task automatic read_reg(input logic [11:0] address, output logic [31:0] data);
+    logic [1:0] resp;
+    lite_read(address, data, resp);
+    check(resp == AXI_RESP_OKAY, $sformatf("read 0x%03x answered OKAY", address));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] address, input logic [31:0] value,
+                            input logic [31:0] mask = '1);
+    logic [31:0] data;
+    read_reg(address, data);
+    check((data & mask) == (value & mask), $sformatf(
+          "register 0x%03x reads 0x%08x, expected 0x%08x", address, data & mask, value & mask));
+  endtask
+
+  // Descriptor fetch stand-in: two beats, random gaps, optional error
+  initial begin
+    fetch_req_ready  = 1'b0;
+    fetch_data_valid = 1'b0;
+    fetch_data       = '0;
+    fetch_data_last  = 1'b0;
+    fetch_done_valid = 1'b0;
+    fetch_done_err   = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (fetch_req_valid && fetch_req_ready) begin
+        logic [31:0] address;
+        bit error;
+        address = fetch_req_addr;
+        check(fetch_req_bytes == 16'd32, "descriptor fetch asks for 32 bytes");
+        error = fetch_error_once.exists(address);
+        if (error) fetch_error_once.delete(address);
+        fetch_req_ready <= 1'b0;
+        for (int beat = 0; beat < 2; beat++) begin
+          logic [127:0] data;
+          int unsigned gap;
+          for (int b = 0; b < 16; b++)
+          data[8*b+:8] = error ? 8'h00 : mem_byte(address + 32'(16 * beat + b));
+          gap = $urandom_range(0, 3);
+          if (gap != 0) begin
+            fetch_data_valid <= 1'b0;
+            repeat (gap) @(posedge clk);
+          end
+          fetch_data_valid <= 1'b1;
+          fetch_data <= data;
+          fetch_data_last <= (beat == 1);
+          do @(posedge clk); while (!(fetch_data_valid && fetch_data_ready));
+        end
+        fetch_data_valid <= 1'b0;
+        fetch_data_last  <= 1'b0;
+        repeat ($urandom_range(0, 2)) @(posedge clk);
+        fetch_done_valid <= 1'b1;
+        fetch_done_err   <= error;
+        @(posedge clk);
+        fetch_done_valid <= 1'b0;
+        fetch_done_err   <= 1'b0;
+      end else begin
+        fetch_req_ready <= ($urandom_range(0, 3) != 0);
+      end
+    end
+  end
+
+  // Completion write stand-in
+  initial begin
+    cpl_req_ready  = 1'b0;
+    cpl_data_ready = 1'b0;
+    cpl_done_valid = 1'b0;
+    cpl_done_err   = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (cpl_req_valid && cpl_req_ready) begin
+        logic [31:0] address;
+        bit error;
+        address = cpl_req_addr;
+        check(cpl_req_bytes == 16'd16, "completion write of 16 bytes");
+        error = (cpl_errors_pending != 0);
+        if (error) cpl_errors_pending--;
+        cpl_req_ready  <= 1'b0;
+        cpl_data_ready <= 1'b1;
+        do @(posedge clk); while (!(cpl_data_valid && cpl_data_ready));
+        cpl_data_ready <= 1'b0;
+        if (!error) for (int b = 0; b < 16; b++) mem[address+32'(b)] = cpl_data[8*b+:8];
+        repeat ($urandom_range(1, 4)) @(posedge clk);
+        cpl_done_valid <= 1'b1;
+        cpl_done_err   <= error;
+        @(posedge clk);
+        cpl_done_valid <= 1'b0;
+        cpl_done_err   <= 1'b0;
+      end else begin
+        cpl_req_ready <= ($urandom_range(0, 2) != 0);
+      end
+    end
+  end
+
+  // Stage stand-ins
+  task automatic stage_unit(input bit encode);
+    forever begin
+      @(posedge clk);
+      if (encode ? (enc_stage_valid && enc_stage_ready) : (dec_stage_valid && dec_stage_ready)) begin
+        job_t job;
+        job = encode ? enc_stage_job : dec_stage_job;
+        check(job.op == (encode ? OP_ENCODE : OP_DECODE) && !job.bad,
+              "stage command matches its unit");
+        staged_tags.push_back(job.tag);
+        staged_z[job.tag] = job.z;
+        in_stage++;
+        check(in_stage == 1, "one job in stage");
+        if (encode) enc_stage_ready <= 1'b0;
+        else dec_stage_ready <= 1'b0;
+        repeat ($urandom_range(2, 30)) @(posedge clk);
+        in_stage--;
+        if (encode) begin
+          enc_stage_done_valid <= 1'b1;
+          enc_stage_done_err   <= stage_error.exists(job.tag);
+        end else begin
+          dec_stage_done_valid <= 1'b1;
+          dec_stage_done_err   <= stage_error.exists(job.tag);
+        end
+        @(posedge clk);
+        if (encode) begin
+          enc_stage_done_valid <= 1'b0;
+          enc_stage_done_err   <= 1'b0;
+        end else begin
+          dec_stage_done_valid <= 1'b0;
+          dec_stage_done_err   <= 1'b0;
+        end
+      end else begin
+        if (encode) enc_stage_ready <= !hold_stage && ($urandom_range(0, 2) != 0);
+        else dec_stage_ready <= !hold_stage && ($urandom_range(0, 2) != 0);
+      end
+    end
+  endtask
+
+  initial begin
+    dec_stage_ready = 1'b0;
+    dec_stage_done_valid = 1'b0;
+    dec_stage_done_err = 1'b0;
+    enc_stage_ready = 1'b0;
+    enc_stage_done_valid = 1'b0;
+    enc_stage_done_err = 1'b0;
+    fork
+      stage_unit(0);
+      stage_unit(1);
+    join_none
+  end
+
+  // Decode core stand-in
+  function automatic status_e decode_status(logic [15:0] tag);
+    return tag[0] ? STATUS_MAX_ITER : STATUS_OK;
+  endfunction
+
+  function automatic logic [7:0] decode_iterations(logic [15:0] tag);
+    return 8'(tag[3:0] + 1);
+  endfunction
+
+  function automatic logic [15:0] decode_changed(logic [15:0] tag);
+    return tag ^ 16'h0A5A;
+  endfunction
+
+  initial begin
+    exec_ready = 1'b0;
+    done_valid = 1'b0;
+    done_status = STATUS_OK;
+    done_iterations = '0;
+    forever begin
+      @(posedge clk);
+      if (exec_valid && exec_ready) begin
+        job_t job;
+        job = exec_job;
+        check(job.op == OP_DECODE && !job.bad, "execute receives a valid decode");
+        check(retired_tags.size() == executed_tags.size(),
+              "previous decode entered retirement before execute");
+        executed_tags.push_back(job.tag);
+        in_exec++;
+        check(in_exec == 1, "one job in execute");
+        exec_ready <= 1'b0;
+        repeat ($urandom_range(5, 60)) @(posedge clk);
+        in_exec--;
+        done_valid <= 1'b1;
+        done_status <= decode_status(job.tag);
+        done_iterations <= decode_iterations(job.tag);
+        do @(posedge clk); while (!(done_valid && done_ready));
+        done_valid <= 1'b0;
+      end else begin
+        exec_ready <= ($urandom_range(0, 2) != 0);
+      end
+    end
+  end
+
+  // Output stand-in
+  initial begin
+    ret_ready = 1'b0;
+    ret_done_valid = 1'b0;
+    ret_done_err = 1'b0;
+    ret_done_changed = '0;
+    forever begin
+      @(posedge clk);
+      if (ret_valid && ret_ready) begin
+        job_t job;
+        job = ret_job;
+        check(job.op == OP_DECODE, "retire receives a decode");
+        retired_tags.push_back(job.tag);
+        ret_ready <= 1'b0;
+        repeat ($urandom_range(2, 40)) @(posedge clk);
+        ret_done_valid <= 1'b1;
+        ret_done_err <= retire_error.exists(job.tag);
+        ret_done_changed <= decode_changed(job.tag);
+        @(posedge clk);
+        ret_done_valid <= 1'b0;
+        ret_done_err   <= 1'b0;
+      end else begin
+        ret_ready <= ($urandom_range(0, 2) != 0);
+      end
+    end
+  end
+
+  // Core commit stand-in: edge orders take a few cycles
+  initial begin
+    commit_busy = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (commit_valid) begin
+        commit_busy <= 1'b1;
+        repeat ($urandom_range(1, 20)) @(posedge clk);
+        commit_busy <= 1'b0;
+      end
+    end
+  end
+
+  // Firmware tasks
+  task automatic setup_rings();
+    write_ok(SQ_BASE, SQ_ADDR);
+    write_ok(SQ_SIZE, SQ_ENTRIES);
+    write_ok(CQ_BASE, CQ_ADDR);
+    write_ok(CQ_SIZE, CQ_ENTRIES);
+    for (int i = 0; i < 16 * CQ_ENTRIES; i++) mem[CQ_ADDR+32'(i)] = 8'h00;
+    sq_tail_model  = 0;
+    cq_head_model  = 0;
+    cq_phase_model = 1;
+    write_ok(INT_ENABLE, 32'h7);
+    write_ok(CTRL, 32'h1);
+  endtask
+
+  // Take one record if one is there, check it against the expected list
+  task automatic poll_one(output bit taken);
+    logic [31:0] address;
+    logic [127:0] record;
+    expect_t want;
+    address = CQ_ADDR + 32'(16 * cq_head_model);
+    for (int b = 0; b < 16; b++) record[8*b+:8] = mem_byte(address + 32'(b));
+    taken = (record[64] == cq_phase_model);
+    if (!taken) return;
+    check(expected.size() != 0, "a completion was expected");
+    if (expected.size() != 0) begin
+      want = expected.pop_front();
+      check(record[15:0] == want.tag, $sformatf(
+            "completion tag 0x%04x, expected 0x%04x", record[15:0], want.tag));
+      check(record[17:16] == want.status, $sformatf(
+            "tag 0x%04x status %0d, expected %0d", want.tag, record[17:16], want.status));
+      check(record[31:24] == want.iterations && record[47:32] == want.changed, $sformatf(
+            "tag 0x%04x iterations %0d changed 0x%04x, expected %0d 0x%04x",
+            want.tag,
+            record[31:24],
+            record[47:32],
+            want.iterations,
+            want.changed
+            ));
+      check(record[23:18] == '0 && record[63:48] == '0 && record[127:65] == '0,
+            "reserved record bits are 0");
+    end
+    cq_head_model = (cq_head_model + 1) % CQ_ENTRIES;
+    if (cq_head_model == 0) cq_phase_model = !cq_phase_model;
+    write_ok(CQ_HEAD, 32'(cq_head_model));
+  endtask
+
+  // Consume completions in the background while polling is on
+  bit polling = 0;
+
+  initial begin
+    forever begin
+      bit taken;
+      wait (polling);
+      poll_one(taken);
+      if (!taken) repeat (20) @(posedge clk);
+    end
+  end
+
+  task automatic drain(input int unsigned limit = 100000);
+    int unsigned start = cycle;
+    polling = 1;
+    wait (expected.size() == 0 || cycle - start >= limit);
+    polling = 0;
+    check(expected.size() == 0, "every expected completion arrived");
+    repeat (40) @(posedge clk);
+  endtask
+
+  // Read the load status until the commit is over, consuming completions meanwhile
+  task automatic wait_load(output logic [31:0] status);
+    int unsigned start = cycle;
+    polling = 1;
+    do read_reg(LOAD_STATUS, status); while (status[1:0] == LOAD_BUSY && cycle - start < 50000);
+    polling = 0;
+    repeat (40) @(posedge clk);
+  endtask
+
+  // Place a descriptor and predict its completion from the slot model
+  task automatic submit(input logic [7:0] op, input logic [1:0] slot, input logic [15:0] tag,
+                        input logic [7:0] max_iter = 8'd10, input logic combine = 1'b0,
+                        input logic [31:0] harq = 32'h0, input logic [7:0] punct = 8'd0,
+                        input logic [15:0] short_syms = 16'd0, input bit advance = 1);
+    logic [255:0] desc;
+    logic [31:0] address;
+    expect_t want;
+    code_t code;
+    int info;
+    bit bad;
+    desc = '0;
+    desc[7:0] = op;
+    desc[9:8] = slot;
+    desc[10] = combine;
+    desc[11] = 1'b1;
+    desc[23:16] = max_iter;
+    desc[31:24] = punct;
+    desc[47:32] = tag;
+    desc[63:48] = short_syms;
+    desc[95:64] = 32'h8000_0000 + 32'(tag);
+    desc[127:96] = harq;
+    desc[159:128] = 32'h9000_0000 + 32'(tag);
+    address = SQ_ADDR + 32'(32 * sq_tail_model);
+    for (int b = 0; b < 32; b++) mem[address+32'(b)] = desc[8*b+:8];
+
+    code = slot_code[slot];
+    info = (int'(code.cols) - int'(code.rows)) * int'(code.z);
+    bad  = !code.valid || op > 8'd1;
+    bad |= int'(punct) * int'(code.z) + int'(short_syms) > info || int'(short_syms) >= info;
+    bad |= (op == 8'd0) && (max_iter == 0 || (combine && harq == 0));
+    want.tag = tag;
+    want.iterations = '0;
+    want.changed = '0;
+    if (bad) want.status = STATUS_BAD_CODE;
+    else if (stage_error.exists(tag)) want.status = STATUS_AXI_ERR;
+    else if (op == 8'd1) want.status = STATUS_OK;
+    else if (retire_error.exists(tag)) want.status = STATUS_AXI_ERR;
+    else begin
+      want.status = decode_status(tag);
+      want.iterations = decode_iterations(tag);
+      want.changed = decode_changed(tag);
+    end
+    expected.push_back(want);
+    sq_tail_model = (sq_tail_model + 1) % SQ_ENTRIES;
+    if (advance) write_ok(SQ_TAIL, 32'(sq_tail_model));
+  endtask
+
+  // Load the shadow table and commit, consuming completions while busy
+  task automatic load_code(
+      input logic [1:0] slot, input logic [2:0] p, input logic [5:0] z, input logic [3:0] rows,
+      input logic [5:0] cols, input logic [31:0] entries[$], input int unsigned want_state,
+      input int unsigned want_reason = 0, input int unsigned want_index = 0, input int count = -1);
+    logic [31:0] status;
+    write_ok(CODE_GEOM, {2'b0, cols, 4'b0, rows, 2'b0, z, 5'b0, p});
+    write_ok(CODE_ENTRIES, (count < 0) ? 32'(entries.size()) : 32'(count));
+    write_ok(CODE_INDEX, 32'h0);
+    foreach (entries[i]) write_ok(CODE_DATA, entries[i]);
+    write_ok(CODE_COMMIT, 32'(slot));
+    wait_load(status);
+    check(
+        status[1:0] == 2'(want_state) && status[7:4] == 4'(want_reason) && status[9:8] == slot &&
+              (want_reason == 0 || status[22:16] == 7'(want_index)),
+        $sformatf(
+        "commit into slot %0d: load status 0x%08x, expected state %0d reason %0d index %0d",
+        slot,
+        status,
+        want_state,
+        want_reason,
+        want_index
+        ));
+    if (want_state == LOAD_OK) begin
+      slot_code[slot] = '{valid: 1'b1, p: p, z: z, rows: rows, cols: cols};
+      check(
+          slot_geom[slot].valid && slot_geom[slot].z == z && slot_geom[slot].entries == 7'(entries.size()),
+          "active slot geometry matches the load");
+      foreach (entries[i])
+      check(
+          {5'b0, slot_table[slot][i].row, 3'b0, slot_table[slot][i].column, 2'b0,
+               slot_table[slot][i].exponent, 2'b0, slot_table[slot][i].shift} == entries[i],
+          $sformatf("slot %0d entry %0d active", slot, i));
+    end
+  endtask
+
+  function automatic logic [31:0] entry(int row, int column, int exponent, int shift);
+    return {5'b0, 3'(row), 3'b0, 5'(column), 2'b0, 6'(exponent), 2'b0, 6'(shift)};
+  endfunction
+
+  // One-layer GF(16) code: Z = 8, three information columns
+  function automatic void small_code(ref logic [31:0] entries[$]);
+    entries = {entry(0, 0, 3, 1), entry(0, 2, 7, 5), entry(0, 1, 0, 2), entry(0, 3, 9, 0)};
+  endfunction
+
+  // Two-layer GF(32) code: Z = 16
+  function automatic void layered_code(ref logic [31:0] entries[$]);
+    entries = {
+      entry(0, 0, 1, 3),
+      entry(0, 1, 2, 4),
+      entry(0, 2, 3, 5),
+      entry(0, 3, 4, 0),
+      entry(1, 0, 5, 6),
+      entry(1, 2, 6, 7),
+      entry(1, 3, 7, 8),
+      entry(1, 4, 8, 0)
+    };
+  endfunction
+
+  task automatic wait_idle(input int unsigned limit = 20000);
+    logic [31:0] status;
+    int unsigned start = cycle;
+    do begin
+      read_reg(STATUS, status);
+    end while (!status[0] && cycle - start < limit);
+    check(status[0], "block returns to idle");
+  endtask
+
+  // Tests
+  task automatic test_reset_values();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    $display("tb_host: reset values and first access after reset");
+
+    // Present a read in the first cycle after rst_n rises
+    ar_valid <= 1'b1;
+    ar_addr  <= ID;
+    r_ready  <= 1'b1;
+    @(posedge clk);
+    check(
+        !lite_rsp.aw_ready && !lite_rsp.w_ready && !lite_rsp.ar_ready && !lite_rsp.b_valid &&
+              !lite_rsp.r_valid && !fetch_req_valid && !cpl_req_valid,
+        "ports closed in reset");
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!(ar_valid && lite_rsp.ar_ready));
+    ar_valid <= 1'b0;
+    do @(posedge clk); while (!lite_rsp.r_valid);
+    check(lite_rsp.r.data == 32'h4E42_4C01 && lite_rsp.r.resp == AXI_RESP_OKAY,
+          "first read after reset");
+    r_ready <= 1'b0;
+
+    expect_reg(ID, 32'h4E42_4C01);
+    expect_reg(CONFIG, {8'(JOBS), 4'(SLOTS), 4'(CFG.GF_PMAX), 8'(CFG.NM), 8'(CFG.LANES)});
+    expect_reg(CTRL, 0);
+    expect_reg(STATUS, 32'h1);
+    expect_reg(INT_STATUS, 0);
+    expect_reg(INT_ENABLE, 0);
+    expect_reg(ERR_STATUS, 0);
+    expect_reg(ERR_POSITION, 0);
+    expect_reg(SQ_HEAD, 0);
+    expect_reg(CQ_TAIL, 32'h0001_0000);
+    expect_reg(LOAD_STATUS, 0);
+    for (int s = 0; s < SLOTS; s++) expect_reg(SLOT_GEOM + 12'(4 * s), 0);
+    check(!irq, "irq low after reset");
+
+    // Read an unmapped offset
+    lite_read(12'h100, data, resp);
+    check(resp == AXI_RESP_SLVERR && data == 0, "unmapped read answered SLVERR with 0");
+  endtask
+
+  task automatic test_refused_writes();
+    $display("tb_host: refused writes");
+    write_refused(ID, 32'h1);
+    write_refused(SQ_HEAD, 32'h1);
+    write_refused(12'h0FC, 32'h1);
+    write_refused(CTRL, 32'h1, 4'h1);
+    expect_reg(CTRL, 0);
+    write_refused(SQ_SIZE, 32'h1);
+    write_refused(SQ_TAIL, 32'h0);
+    write_refused(CODE_INDEX, 32'd96);
+    write_ok(CODE_INDEX, 32'd95);
+    write_ok(CODE_DATA, entry(1, 2, 3, 4));
+    expect_reg(CODE_INDEX, 32'd96);
+    write_refused(CODE_DATA, entry(1, 2, 3, 4));
+    write_ok(CODE_INDEX, 32'd95);
+    expect_reg(CODE_DATA, entry(1, 2, 3, 4));
+    write_ok(CTRL, 32'h1);
+    write_refused(SQ_BASE, SQ_ADDR);
+    write_ok(CTRL, 32'h0);
+    expect_reg(SQ_BASE, 0);
+  endtask
+
+  typedef struct {
+    logic [1:0]  slot;
+    logic [2:0]  p;
+    logic [5:0]  z;
+    logic [3:0]  rows;
+    logic [5:0]  cols;
+    logic [31:0] entries[$];
+    int unsigned state;
+    int unsigned reason;
+    int unsigned index;
+    int          count;
+  } load_case_t;
+
+  task automatic test_code_loading();
+    logic [31:0] good[$];
+    logic [31:0] bad[$];
+    load_case_t cases[$];
+    $display("tb_host: code loading and validation");
+    small_code(good);
+    cases.push_back('{0, 4, 8, 1, 4, good, LOAD_OK, 0, 0, -1});
+
+    // Refuse each envelope violation with its reason
+    cases.push_back('{1, 3, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
+    cases.push_back('{1, 7, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
+    if (PMAX < 6) cases.push_back('{1, 6, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
+    cases.push_back('{1, 4, 6'(LANES - 1), 1, 4, good, LOAD_BAD, 3, 0, -1});
+    cases.push_back('{1, 4, 8, 0, 4, good, LOAD_BAD, 4, 0, -1});
+    cases.push_back('{1, 4, 8, 4, 4, good, LOAD_BAD, 4, 0, -1});
+    cases.push_back('{1, 4, 8, 1, 33, good, LOAD_BAD, 4, 0, -1});
+    cases.push_back('{1, 4, 63, 1, 32, good, LOAD_BAD, 5, 0, -1});
+    cases.push_back('{1, 4, 8, 1, 4, good, LOAD_BAD, 6, 0, 0});
+    cases.push_back('{1, 4, 8, 1, 4, good, LOAD_BAD, 6, 0, 97});
+    cases.push_back('{1, 5, 63, 8, 9, good, LOAD_BAD, 7, 0, -1});
+    cases.push_back('{1, 5, 63, 4, 24, good, LOAD_BAD, 8, 0, 91});
+    bad = good;
+    bad[2] = entry(0, 1, 0, 8);
+    cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 9, 2, -1});
+    bad = good;
+    bad[1] = entry(0, 2, 15, 5);
+    cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 9, 1, -1});
+    bad = {entry(1, 0, 1, 1), entry(1, 3, 1, 0), entry(1, 4, 1, 0), entry(0, 2, 1, 1)};
+    cases.push_back('{1, 4, 8, 2, 5, bad, LOAD_BAD, 10, 3, -1});
+    bad = good;
+    bad[2] = entry(0, 0, 1, 1);
+    cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 11, 2, -1});
+    bad = good;
+    bad[3] = entry(0, 3, 9, 3);
+    cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 12, 3, -1});
+    bad = {entry(0, 0, 1, 1), entry(0, 3, 1, 0), entry(0, 4, 1, 0), entry(1, 4, 1, 0)};
+    cases.push_back('{1, 4, 8, 2, 5, bad, LOAD_BAD, 12, 2, -1});
+    bad = {entry(0, 0, 1, 1), entry(0, 1, 1, 1), entry(0, 2, 1, 1)};
+    cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 13, 0, -1});
+    bad = {entry(0, 0, 1, 1), entry(0, 3, 1, 0), entry(1, 0, 1, 1), entry(1, 3, 1, 0)};
+    cases.push_back('{1, 4, 8, 2, 5, bad, LOAD_BAD, 13, 1, -1});
+    layered_code(good);
+    cases.push_back('{1, 5, 16, 2, 5, good, LOAD_OK, 0, 0, -1});
+
+    foreach (cases[i]) begin
+      load_code(cases[i].slot, cases[i].p, cases[i].z, cases[i].rows, cases[i].cols,
+                cases[i].entries, cases[i].state, cases[i].reason, cases[i].index, cases[i].count);
+      if (i == 0) expect_reg(SLOT_GEOM, 32'h8401_0804);
+      if (i == cases.size() - 2) expect_reg(SLOT_GEOM + 12'h4, 0);
+    end
+
+    check(slot_geom[1].p == 3'd5 && slot_geom[1].rows == 4'd2 && slot_geom[1].cols == 6'd5,
+          "slot 1 geometry after a good load");
+    expect_reg(INT_STATUS, 32'h4, 32'h4);
+    write_ok(INT_STATUS, 32'h4);
+    expect_reg(INT_STATUS, 32'h0, 32'h4);
+  endtask
+
+  task automatic test_jobs();
+    $display("tb_host: ring fetch, validation and in-order completions");
+    setup_rings();
+    submit(8'd0, 0, 16'h0100);
+    submit(8'd1, 0, 16'h0101);
+    submit(8'd0, 1, 16'h0102);
+    submit(8'd0, 2, 16'h0103);
+    submit(8'd2, 0, 16'h0104);
+    submit(8'd0, 0, 16'h0105, 8'd0);
+    drain();
+    submit(8'd0, 0, 16'h0106, 8'd10, 1'b1, 32'h0);
+    submit(8'd0, 0, 16'h0107, 8'd10, 1'b1, 32'hA000_0000);
+    submit(8'd0, 0, 16'h0108, 8'd10, 1'b0, 32'h0, 8'd3, 16'd0);
+    submit(8'd1, 0, 16'h0109, 8'd10, 1'b0, 32'h0, 8'd2, 16'd8);
+    submit(8'd1, 0, 16'h010A, 8'd10, 1'b0, 32'h0, 8'd2, 16'd9);
+    submit(8'd0, 0, 16'h010B, 8'd10, 1'b0, 32'h0, 8'd0, 16'd24);
+    submit(8'd0, 1, 16'h010C, 8'd5, 1'b0, 32'h0, 8'd1, 16'd20);
+    drain();
+    for (int i = 0; i < 24; i++) begin
+      submit(8'(i % 3 == 2), 2'($urandom_range(0, 1)), 16'h0200 + 16'(i));
+      if (i % 5 == 4) drain();
+    end
+    drain();
+    wait_idle();
+    expect_reg(SQ_HEAD, 32'(sq_tail_model));
+    expect_reg(CQ_TAIL, {15'b0, cq_phase_model, 16'(cq_head_model)});
+    check(irq, "irq raised by completions");
+    write_ok(INT_STATUS, 32'h1);
+    @(posedge clk);
+    @(posedge clk);
+    check(!irq, "irq falls after the status is cleared");
+  endtask
+
+  task automatic test_job_errors();
+    $display("tb_host: AXI errors of jobs");
+    stage_error[16'h0300]  = 1;
+    stage_error[16'h0302]  = 1;
+    retire_error[16'h0304] = 1;
+    submit(8'd0, 0, 16'h0300);
+    submit(8'd1, 0, 16'h0301);
+    submit(8'd1, 0, 16'h0302);
+    submit(8'd0, 0, 16'h0303);
+    submit(8'd0, 1, 16'h0304);
+    submit(8'd0, 0, 16'h0305);
+    drain();
+    wait_idle();
+  endtask
+
+  task automatic test_commit_rules();
+    logic [31:0] entries[$];
+    logic [31:0] status;
+    $display("tb_host: commit against queued and unfetched jobs");
+    small_code(entries);
+
+    // Jobs on slot 0 held in the table refuse a commit into slot 0
+    hold_stage = 1;
+    submit(8'd0, 0, 16'h0400);
+    submit(8'd0, 0, 16'h0401);
+    repeat (200) @(posedge clk);
+    load_code(0, 4, 8, 1, 4, entries, LOAD_BAD, 1);
+
+    // Descriptors waiting behind a full table keep the commit busy, then refuse it
+    submit(8'd0, 1, 16'h0402);
+    submit(8'd1, 1, 16'h0403);
+    submit(8'd0, 1, 16'h0404);
+    submit(8'd0, 1, 16'h0405);
+    repeat (300) @(posedge clk);
+    expect_reg(STATUS, 32'h400, 32'h700);
+    write_ok(CODE_COMMIT, 32'h1);
+    repeat (50) @(posedge clk);
+    expect_reg(LOAD_STATUS, LOAD_BUSY, 32'h3);
+    write_refused(CODE_GEOM, 32'h0);
+    write_refused(CODE_COMMIT, 32'h2);
+    write_refused(SQ_SIZE, 32'h8);
+    hold_stage = 0;
+    wait_load(status);
+    check(status[1:0] == LOAD_BAD && status[7:4] == 4'd1, "commit behind unfetched jobs refused");
+    drain();
+    check(staged_z[16'h0405] == 6'd16, "late job on slot 1 used the old code");
+
+    // A commit into a slot that no queued job uses succeeds and later jobs see it
+    hold_stage = 1;
+    submit(8'd0, 0, 16'h0410);
+    submit(8'd0, 0, 16'h0411);
+    submit(8'd0, 1, 16'h0412);
+    entries = {entry(0, 0, 3, 1), entry(0, 1, 0, 2), entry(0, 2, 3, 0)};
+    write_ok(CODE_GEOM, {2'b0, 6'd3, 4'b0, 4'd1, 2'b0, 6'd12, 5'b0, 3'd5});
+    write_ok(CODE_ENTRIES, 32'd3);
+    write_ok(CODE_INDEX, 32'h0);
+    foreach (entries[i]) write_ok(CODE_DATA, entries[i]);
+    write_ok(CODE_COMMIT, 32'h2);
+    submit(8'd0, 2, 16'h0413);
+    hold_stage = 0;
+    wait_load(status);
+    check(status[1:0] == LOAD_OK, "commit into an unused slot succeeds");
+    slot_code[2] = '{valid: 1'b1, p: 3'd5, z: 6'd12, rows: 4'd1, cols: 6'd3};
+
+    // The job written before the commit was fetched after it and sees the new code
+    expected[expected.size()-1].iterations = decode_iterations(16'h0413);
+    expected[expected.size()-1].changed = decode_changed(16'h0413);
+    expected[expected.size()-1].status = decode_status(16'h0413);
+    drain();
+    check(staged_z[16'h0413] == 6'd12, "job fetched after the commit used the new code");
+    wait_idle();
+  endtask
+
+  task automatic test_ring_errors();
+    logic [31:0] data;
+    $display("tb_host: descriptor fetch and completion write errors");
+
+    // Fetch error stops fetching at that descriptor until cleared
+    fetch_error_once[SQ_ADDR+32'(32*((sq_tail_model+1)%SQ_ENTRIES))] = 1;
+    write_ok(INT_STATUS, 32'h7);
+    submit(8'd0, 0, 16'h0500);
+    submit(8'd0, 0, 16'h0501);
+    submit(8'd1, 0, 16'h0502);
+    repeat (400) @(posedge clk);
+    expect_reg(ERR_STATUS, 32'h1);
+    expect_reg(ERR_POSITION, 32'((sq_tail_model + SQ_ENTRIES - 2) % SQ_ENTRIES), 32'hFFFF);
+    expect_reg(STATUS, 32'h2, 32'h2);
+    expect_reg(SQ_HEAD, 32'((sq_tail_model + SQ_ENTRIES - 2) % SQ_ENTRIES));
+    expect_reg(INT_STATUS, 32'h2, 32'h2);
+    check(irq, "irq raised by the fetch error");
+    write_ok(ERR_STATUS, 32'h1);
+    drain();
+
+    // Completion write error rewrites the same record once cleared
+    cpl_errors_pending = 1;
+    submit(8'd0, 0, 16'h0510);
+    submit(8'd0, 0, 16'h0511);
+    repeat (600) @(posedge clk);
+    expect_reg(ERR_STATUS, 32'h2);
+    read_reg(ERR_POSITION, data);
+    check(data[31:16] == 16'(cq_head_model), "completion error position");
+    expect_reg(CQ_TAIL, 32'(cq_head_model), 32'hFFFF);
+    write_ok(ERR_STATUS, 32'h2);
+    drain();
+    wait_idle();
+    write_ok(INT_STATUS, 32'h7);
+  endtask
+
+  task automatic test_order_logs();
+    $display("tb_host: command order");
+    for (int i = 1; i < staged_tags.size(); i++)
+      check(staged_tags[i] > staged_tags[i-1], $sformatf("stage order at %0d", i));
+    for (int i = 1; i < executed_tags.size(); i++)
+      check(executed_tags[i] > executed_tags[i-1], $sformatf("execute order at %0d", i));
+    for (int i = 1; i < retired_tags.size(); i++)
+      check(retired_tags[i] > retired_tags[i-1], $sformatf("retire order at %0d", i));
+    check(executed_tags.size() > 10 && retired_tags.size() > 10, "jobs went through every stage");
+  endtask
+
+  task automatic test_reset_again();
+    $display("tb_host: reset after traffic");
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    expect_reg(CTRL, 0);
+    expect_reg(SQ_SIZE, 0);
+    expect_reg(CQ_TAIL, 32'h0001_0000);
+    expect_reg(SLOT_GEOM, 0);
+    check(!slot_geom[0].valid && !slot_geom[1].valid, "slots empty after reset");
+    for (int s = 0; s < SLOTS; s++) slot_code[s].valid = 0;
+    setup_rings();
+    submit(8'd0, 0, 16'h0600);
+    drain();
+  endtask
+
+  initial begin
+    for (int s = 0; s < SLOTS; s++)
+    slot_code[s] = '{valid: 1'b0, p: '0, z: '0, rows: '0, cols: '0};
+    repeat (5) @(posedge clk);
+    test_reset_values();
+    test_refused_writes();
+    test_code_loading();
+    test_jobs();
+    test_job_errors();
+    test_commit_rules();
+    test_ring_errors();
+    test_order_logs();
+    test_reset_again();
+    repeat (20) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_host: failures");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,435 @@
+// Job table, sequencing and completions
+
+module nbl_host_jobs #(
+    parameter int unsigned JOBS = 4,
+    localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1)
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   insert_valid,
+    input  nbl_pkg::job_t                          insert_job,
+    output logic                                   table_free,
+    output logic                                   table_empty,
+    output logic             [    JOB_COUNT_W-1:0] job_count,
+    output logic             [ nbl_pkg::SLOTS-1:0] slot_in_use,
+    output logic                                   dec_stage_valid,
+    input  logic                                   dec_stage_ready,
+    output nbl_pkg::job_t                          dec_stage_job,
+    input  logic                                   dec_stage_done_valid,
+    input  logic                                   dec_stage_done_err,
+    output logic                                   enc_stage_valid,
+    input  logic                                   enc_stage_ready,
+    output nbl_pkg::job_t                          enc_stage_job,
+    input  logic                                   enc_stage_done_valid,
+    input  logic                                   enc_stage_done_err,
+    output logic                                   exec_valid,
+    input  logic                                   exec_ready,
+    output nbl_pkg::job_t                          exec_job,
+    input  logic                                   done_valid,
+    output logic                                   done_ready,
+    input  nbl_pkg::status_e                       done_status,
+    input  logic             [nbl_pkg::ITER_W-1:0] done_iterations,
+    output logic                                   ret_valid,
+    input  logic                                   ret_ready,
+    output nbl_pkg::job_t                          ret_job,
+    input  logic                                   ret_done_valid,
+    input  logic                                   ret_done_err,
+    input  logic             [               15:0] ret_done_changed,
+    input  logic             [               31:0] cq_base,
+    input  logic             [               15:0] cq_size,
+    input  logic             [               15:0] cq_head,
+    input  logic                                   cq_reset,
+    output logic             [               15:0] cq_tail,
+    output logic                                   cq_phase,
+    input  logic                                   err_cpl,
+    output logic                                   wr_req_valid,
+    input  logic                                   wr_req_ready,
+    output logic             [               31:0] wr_req_addr,
+    output logic             [               15:0] wr_req_bytes,
+    output logic                                   wr_data_valid,
+    input  logic                                   wr_data_ready,
+    output logic             [              127:0] wr_data,
+    input  logic                                   wr_done_valid,
+    input  logic                                   wr_done_err,
+    output logic                                   wr_cancel,
+    output logic                                   cpl_event,
+    output logic                                   cpl_err_event,
+    output logic             [               15:0] cpl_err_index
+);
+
+  import nbl_pkg::ITER_W;
+  import nbl_pkg::job_t;
+  import nbl_pkg::cpl_t;
+  import nbl_pkg::status_e;
+  import nbl_pkg::STATUS_OK;
+  import nbl_pkg::STATUS_MAX_ITER;
+  import nbl_pkg::STATUS_AXI_ERR;
+  import nbl_pkg::STATUS_BAD_CODE;
+  import nbl_pkg::OP_DECODE;
+
+  localparam int unsigned INDEX_W = (JOBS > 1) ? $clog2(JOBS) : 1;
+  localparam int unsigned PTR_W = INDEX_W + 1;
+  localparam int unsigned CPL_BYTES = 16;
+
+  typedef enum logic [1:0] {
+    CPL_IDLE,
+    CPL_REQUEST,
+    CPL_DATA,
+    CPL_WAIT
+  } cpl_state_e;
+
+  // Table entries
+  logic       [   JOBS-1:0]             entry_valid;
+  job_t       [   JOBS-1:0]             entry_job;
+  status_e    [   JOBS-1:0]             entry_status;
+  logic       [   JOBS-1:0]             entry_staged;
+  logic       [   JOBS-1:0]             entry_executed;
+  logic       [   JOBS-1:0]             entry_output;
+  logic       [   JOBS-1:0][ITER_W-1:0] entry_iterations;
+  logic       [   JOBS-1:0][      15:0] entry_changed;
+
+  // Pointers in job order: head <= retire <= execute <= stage <= tail
+  logic       [  PTR_W-1:0]             tail_ptr;
+  logic       [  PTR_W-1:0]             stage_ptr;
+  logic       [  PTR_W-1:0]             exec_ptr;
+  logic       [  PTR_W-1:0]             out_ptr;
+  logic       [  PTR_W-1:0]             head_ptr;
+  logic       [INDEX_W-1:0]             stage_index;
+  logic       [INDEX_W-1:0]             exec_index;
+  logic       [INDEX_W-1:0]             out_index;
+  logic       [INDEX_W-1:0]             head_index;
+
+  // Units in use
+  logic                                 stage_busy;
+  logic       [INDEX_W-1:0]             stage_owner;
+  logic                                 exec_busy;
+  logic       [INDEX_W-1:0]             exec_owner;
+  logic                                 ret_busy;
+  logic       [INDEX_W-1:0]             ret_owner;
+
+  logic                                 stage_pending;
+  logic                                 stage_runs;
+  logic                                 stage_bubble;
+  logic                                 stage_take;
+  logic                                 exec_pending;
+  logic                                 exec_runs;
+  logic                                 exec_bubble;
+  logic                                 exec_take;
+  logic                                 out_pending;
+  logic                                 out_runs;
+  logic                                 out_bubble;
+  logic                                 out_take;
+  logic                                 stage_done;
+  logic                                 stage_done_err;
+
+  cpl_state_e                           cpl_state;
+  logic                                 cpl_pending;
+  logic                                 cq_full;
+  logic       [       15:0]             cq_tail_next;
+  logic                                 cq_wrap;
+  logic                                 cpl_retire;
+  cpl_t                                 record;
+
+  assign stage_index = stage_ptr[INDEX_W-1:0];
+  assign exec_index  = exec_ptr[INDEX_W-1:0];
+  assign out_index   = out_ptr[INDEX_W-1:0];
+  assign head_index  = head_ptr[INDEX_W-1:0];
+
+  // Count the jobs in the table
+  assign job_count   = JOB_COUNT_W'(tail_ptr - head_ptr);
+  assign table_free  = (job_count < JOB_COUNT_W'(JOBS));
+  assign table_empty = (tail_ptr == head_ptr);
+
+  // Mark slots named by valid jobs
+  always_comb begin
+    slot_in_use = '0;
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      if (entry_valid[j] && !entry_job[j].bad) slot_in_use[entry_job[j].slot] = 1'b1;
+    end
+  end
+
+  // Stage in order, one job at a time
+  assign stage_pending = (stage_ptr != tail_ptr) && !stage_busy;
+  assign stage_runs = stage_pending && (entry_status[stage_index] == STATUS_OK);
+  assign stage_bubble = stage_pending && (entry_status[stage_index] != STATUS_OK);
+  assign dec_stage_valid = stage_runs && (entry_job[stage_index].op == OP_DECODE);
+  assign enc_stage_valid = stage_runs && (entry_job[stage_index].op != OP_DECODE);
+  assign dec_stage_job = entry_job[stage_index];
+  assign enc_stage_job = entry_job[stage_index];
+  assign stage_take = (dec_stage_valid && dec_stage_ready) || (enc_stage_valid && enc_stage_ready);
+  assign stage_done = dec_stage_done_valid || enc_stage_done_valid;
+  assign stage_done_err = (dec_stage_done_valid && dec_stage_done_err) ||
+      (enc_stage_done_valid && enc_stage_done_err);
+
+  // Execute decodes only, after the previous decode has entered retirement
+  assign exec_pending = (exec_ptr != stage_ptr) && entry_staged[exec_index] && !exec_busy;
+  assign exec_runs = exec_pending && (entry_job[exec_index].op == OP_DECODE) &&
+      (entry_status[exec_index] == STATUS_OK);
+  assign exec_bubble = exec_pending && !exec_runs;
+  assign exec_valid = exec_runs && (out_ptr == exec_ptr);
+  assign exec_job = entry_job[exec_index];
+  assign exec_take = exec_valid && exec_ready;
+  assign done_ready = 1'b1;
+
+  // Retire decoded output in order
+  assign out_pending = (out_ptr != exec_ptr) && entry_executed[out_index];
+  assign out_runs = out_pending && (entry_job[out_index].op == OP_DECODE) &&
+      (entry_status[out_index] == STATUS_OK || entry_status[out_index] == STATUS_MAX_ITER);
+  assign out_bubble = out_pending && !out_runs;
+  assign ret_valid = out_runs && !ret_busy;
+  assign ret_job = entry_job[out_index];
+  assign out_take = ret_valid && ret_ready;
+
+  // Advance pointers and record results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_ptr <= '0;
+      stage_ptr <= '0;
+      exec_ptr <= '0;
+      out_ptr <= '0;
+      head_ptr <= '0;
+      stage_busy <= 1'b0;
+      stage_owner <= '0;
+      exec_busy <= 1'b0;
+      exec_owner <= '0;
+      ret_busy <= 1'b0;
+      ret_owner <= '0;
+      entry_valid <= '0;
+      entry_job <= '0;
+      entry_status <= '{default: STATUS_OK};
+      entry_staged <= '0;
+      entry_executed <= '0;
+      entry_output <= '0;
+      entry_iterations <= '0;
+      entry_changed <= '0;
+    end else begin
+      // Insert
+      if (insert_valid) begin
+        entry_valid[tail_ptr[INDEX_W-1:0]] <= 1'b1;
+        entry_job[tail_ptr[INDEX_W-1:0]] <= insert_job;
+        entry_status[tail_ptr[INDEX_W-1:0]] <= insert_job.bad ? STATUS_BAD_CODE : STATUS_OK;
+        entry_staged[tail_ptr[INDEX_W-1:0]] <= 1'b0;
+        entry_executed[tail_ptr[INDEX_W-1:0]] <= 1'b0;
+        entry_output[tail_ptr[INDEX_W-1:0]] <= 1'b0;
+        entry_iterations[tail_ptr[INDEX_W-1:0]] <= '0;
+        entry_changed[tail_ptr[INDEX_W-1:0]] <= '0;
+        tail_ptr <= tail_ptr + 1'b1;
+      end
+
+      // Stage
+      if (stage_bubble) begin
+        entry_staged[stage_index] <= 1'b1;
+        stage_ptr <= stage_ptr + 1'b1;
+      end else if (stage_take) begin
+        stage_busy  <= 1'b1;
+        stage_owner <= stage_index;
+        stage_ptr   <= stage_ptr + 1'b1;
+      end
+      if (stage_done) begin
+        stage_busy <= 1'b0;
+        entry_staged[stage_owner] <= 1'b1;
+        if (stage_done_err) entry_status[stage_owner] <= STATUS_AXI_ERR;
+      end
+
+      // Execute
+      if (exec_bubble) begin
+        entry_executed[exec_index] <= 1'b1;
+        exec_ptr <= exec_ptr + 1'b1;
+      end else if (exec_take) begin
+        exec_busy  <= 1'b1;
+        exec_owner <= exec_index;
+        exec_ptr   <= exec_ptr + 1'b1;
+      end
+      if (done_valid) begin
+        exec_busy <= 1'b0;
+        entry_executed[exec_owner] <= 1'b1;
+        entry_status[exec_owner] <= (done_status == STATUS_OK) ? STATUS_OK : STATUS_MAX_ITER;
+        entry_iterations[exec_owner] <= done_iterations;
+      end
+
+      // Output
+      if (out_bubble) begin
+        entry_output[out_index] <= 1'b1;
+        out_ptr <= out_ptr + 1'b1;
+      end else if (out_take) begin
+        ret_busy  <= 1'b1;
+        ret_owner <= out_index;
+        out_ptr   <= out_ptr + 1'b1;
+      end
+      if (ret_done_valid) begin
+        ret_busy <= 1'b0;
+        entry_output[ret_owner] <= 1'b1;
+        entry_changed[ret_owner] <= ret_done_changed;
+        if (ret_done_err) entry_status[ret_owner] <= STATUS_AXI_ERR;
+      end
+
+      // Complete
+      if (cpl_retire) begin
+        entry_valid[head_index] <= 1'b0;
+        head_ptr <= head_ptr + 1'b1;
+      end
+    end
+  end
+
+  // Build the completion record
+  always_comb begin
+    logic reports;
+    reports = (entry_job[head_index].op == OP_DECODE) &&
+        (entry_status[head_index] == STATUS_OK || entry_status[head_index] == STATUS_MAX_ITER);
+    record = '0;
+    record.tag = entry_job[head_index].tag;
+    record.status = entry_status[head_index];
+    record.iterations = reports ? entry_iterations[head_index] : '0;
+    record.changed = reports ? entry_changed[head_index] : '0;
+    record.phase = cq_phase;
+  end
+
+  // Check room in the completion ring
+  assign cq_wrap = (cq_tail + 16'd1 == cq_size);
+  assign cq_tail_next = cq_wrap ? '0 : cq_tail + 16'd1;
+  assign cq_full = (cq_size < 16'd2) || (cq_tail_next == cq_head);
+  assign cpl_pending = (head_ptr != out_ptr) && entry_output[head_index];
+  assign cpl_retire = (cpl_state == CPL_WAIT) && wr_done_valid && !wr_done_err;
+
+  assign wr_req_valid = (cpl_state == CPL_REQUEST);
+  assign wr_req_bytes = 16'(CPL_BYTES);
+  assign wr_data_valid = (cpl_state == CPL_DATA);
+  assign wr_cancel = 1'b0;
+
+  // Write records in job order, rewriting one whose write failed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_state <= CPL_IDLE;
+      cq_tail <= '0;
+      cq_phase <= 1'b1;
+      wr_req_addr <= '0;
+      wr_data <= '0;
+      cpl_event <= 1'b0;
+      cpl_err_event <= 1'b0;
+      cpl_err_index <= '0;
+    end else begin
+      cpl_event <= 1'b0;
+      cpl_err_event <= 1'b0;
+      if (cq_reset) begin
+        cq_tail  <= '0;
+        cq_phase <= 1'b1;
+      end
+
+      unique case (cpl_state)
+        CPL_IDLE: begin
+          if (cpl_pending && !cq_full && !err_cpl && !cpl_err_event && !cq_reset) begin
+            wr_req_addr <= cq_base + {12'b0, cq_tail, 4'b0};
+            wr_data <= record;
+            cpl_state <= CPL_REQUEST;
+          end
+        end
+
+        CPL_REQUEST: begin
+          if (wr_req_ready) cpl_state <= CPL_DATA;
+        end
+
+        CPL_DATA: begin
+          if (wr_data_ready) cpl_state <= CPL_WAIT;
+        end
+
+        CPL_WAIT: begin
+          if (wr_done_valid) begin
+            if (wr_done_err) begin
+              cpl_err_event <= 1'b1;
+              cpl_err_index <= cq_tail;
+            end else begin
+              cpl_event <= 1'b1;
+              cq_tail   <= cq_tail_next;
+              if (cq_wrap) cq_phase <= !cq_phase;
+            end
+            cpl_state <= CPL_IDLE;
+          end
+        end
+
+        default: cpl_state <= CPL_IDLE;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Ghost sequence numbers for the ordering checks
+  logic [31:0] accepted_count;
+  logic [31:0] completed_count;
+  logic [JOBS-1:0][31:0] entry_sequence;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_count  <= '0;
+      completed_count <= '0;
+      entry_sequence  <= '0;
+    end else begin
+      if (insert_valid) begin
+        entry_sequence[tail_ptr[INDEX_W-1:0]] <= accepted_count;
+        accepted_count <= accepted_count + 1;
+      end
+      if (cpl_retire) completed_count <= completed_count + 1;
+    end
+  end
+
+  // Complete every accepted job once, in order
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_retire |-> entry_sequence[head_index] == completed_count)
+  else $error("nbl_host_jobs: completion out of order");
+  assert property (@(posedge clk) disable iff (!rst_n) completed_count <= accepted_count)
+  else $error("nbl_host_jobs: more completions than accepted jobs");
+  assert property (@(posedge clk) disable iff (!rst_n) accepted_count - completed_count == 32'(job_count))
+  else $error("nbl_host_jobs: job count disagrees with accepted and completed jobs");
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid |-> cpl_pending)
+  else $error("nbl_host_jobs: completion written for an unfinished job");
+
+  // Keep occupancy and pointer order within bounds
+  assert property (@(posedge clk) disable iff (!rst_n) job_count <= JOB_COUNT_W'(JOBS))
+  else $error("nbl_host_jobs: job table overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> table_free)
+  else $error("nbl_host_jobs: insertion into a full table");
+  assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(stage_ptr - head_ptr) <= PTR_W'(tail_ptr - head_ptr) &&
+                   PTR_W'(exec_ptr - head_ptr) <= PTR_W'(stage_ptr - head_ptr) &&
+                   PTR_W'(out_ptr - head_ptr) <= PTR_W'(exec_ptr - head_ptr))
+  else $error("nbl_host_jobs: pointers out of order");
+
+  // Hold commands until taken
+  assert property (@(posedge clk) disable iff (!rst_n) dec_stage_valid && !dec_stage_ready |=> dec_stage_valid && $stable(
+      dec_stage_job
+  ))
+  else $error("nbl_host_jobs: decode stage command changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) enc_stage_valid && !enc_stage_ready |=> enc_stage_valid && $stable(
+      enc_stage_job
+  ))
+  else $error("nbl_host_jobs: encode stage command changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) exec_valid && !exec_ready |=> exec_valid && $stable(
+      exec_job
+  ))
+  else $error("nbl_host_jobs: execute command changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid && !ret_ready |=> ret_valid && $stable(
+      ret_job
+  ))
+  else $error("nbl_host_jobs: retire command changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req_addr
+  ))
+  else $error("nbl_host_jobs: completion request changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(
+      wr_data
+  ))
+  else $error("nbl_host_jobs: completion data changed while stalled");
+
+  // Accept done reports only from a unit in use
+  assert property (@(posedge clk) disable iff (!rst_n) stage_done |-> stage_busy)
+  else $error("nbl_host_jobs: stage done without a job in stage");
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_stage_done_valid && enc_stage_done_valid))
+  else $error("nbl_host_jobs: two stage done reports at once");
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> exec_busy)
+  else $error("nbl_host_jobs: decode done without a job in execute");
+  assert property (@(posedge clk) disable iff (!rst_n) ret_done_valid |-> ret_busy)
+  else $error("nbl_host_jobs: retire done without a job in retirement");
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done_valid |-> cpl_state == CPL_WAIT)
+  else $error("nbl_host_jobs: completion done without a write");
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_status == STATUS_OK || done_status == STATUS_MAX_ITER)
+  else $error("nbl_host_jobs: decode status other than OK or MAX_ITER");
+`endif
+
+endmodule

@@ -1,0 +1,430 @@
+// Code slots and commit
+
+module nbl_host_slots #(
+    parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        code_geom_we,
+    input  logic                                        code_entries_we,
+    input  logic                                        code_index_we,
+    input  logic                                        code_data_we,
+    input  logic                                        code_commit_we,
+    // Unlisted register bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            [               31:0]       code_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic            [               15:0]       sq_tail,
+    input  logic            [               15:0]       sq_head,
+    input  logic                                        fetch_idle,
+    input  logic            [ nbl_pkg::SLOTS-1:0]       slot_in_use,
+    output logic                                        commit_hold,
+    output logic                                        load_busy,
+    output logic                                        load_event,
+    output logic            [               31:0]       load_status_word,
+    output logic            [               31:0]       code_geom_word,
+    output logic            [               31:0]       code_entries_word,
+    output logic            [               31:0]       code_index_word,
+    output logic            [               31:0]       code_data_word,
+    output logic            [ nbl_pkg::SLOTS-1:0][31:0] slot_geom_word,
+    output nbl_pkg::geom_t  [ nbl_pkg::SLOTS-1:0]       slot_geom,
+    output nbl_pkg::table_t [ nbl_pkg::SLOTS-1:0]       slot_table,
+    output logic                                        commit_valid,
+    output logic            [nbl_pkg::SLOT_W-1:0]       commit_slot,
+    input  logic                                        commit_busy
+);
+
+  import nbl_pkg::SLOTS;
+  import nbl_pkg::SLOT_W;
+  import nbl_pkg::Z_W;
+  import nbl_pkg::ROW_W;
+  import nbl_pkg::ROWS_MAX;
+  import nbl_pkg::COLS_MAX;
+  import nbl_pkg::CIRC_W;
+  import nbl_pkg::CIRC_MAX;
+  import nbl_pkg::N_MAX;
+  import nbl_pkg::CHECK_ROWS_MAX;
+  import nbl_pkg::EDGES_MAX;
+  import nbl_pkg::geom_t;
+  import nbl_pkg::table_t;
+  import nbl_pkg::entry_t;
+
+  localparam int unsigned LANES = CFG.LANES;
+  localparam int unsigned GROUP_W = Z_W + 1;
+  localparam int unsigned LENGTH_W = 12;
+  localparam int unsigned CHECK_W = 11;
+  localparam int unsigned EDGE_COUNT_W = 14;
+
+  typedef enum logic [3:0] {
+    LOAD_IDLE,
+    LOAD_WAIT,
+    LOAD_CHECK,
+    LOAD_SIZE,
+    LOAD_LIMIT,
+    LOAD_SCAN,
+    LOAD_FINISH,
+    LOAD_ACTIVATE,
+    LOAD_SETTLE,
+    LOAD_CORE
+  } load_state_e;
+
+  typedef enum logic [1:0] {
+    RESULT_IDLE = 2'd0,
+    RESULT_BUSY = 2'd1,
+    RESULT_OK = 2'd2,
+    RESULT_BAD_CODE = 2'd3
+  } result_e;
+
+  typedef enum logic [3:0] {
+    REASON_NONE = 4'd0,
+    REASON_SLOT_IN_USE = 4'd1,
+    REASON_FIELD = 4'd2,
+    REASON_CIRCULANT = 4'd3,
+    REASON_SHAPE = 4'd4,
+    REASON_LENGTH = 4'd5,
+    REASON_ENTRIES = 4'd6,
+    REASON_CHECK_ROWS = 4'd7,
+    REASON_EDGES = 4'd8,
+    REASON_RANGE = 4'd9,
+    REASON_ORDER = 4'd10,
+    REASON_DUPLICATE = 4'd11,
+    REASON_PARITY = 4'd12,
+    REASON_DIAGONAL = 4'd13
+  } reason_e;
+
+  // Shadow table
+  // The valid flag of the shadow geometry is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  geom_t                          shadow_geom;
+  /* verilator lint_on UNUSEDSIGNAL */
+  table_t                         shadow_table;
+  logic        [      CIRC_W-1:0] code_index;
+
+  // Commit
+  load_state_e                    state;
+  result_e                        result;
+  reason_e                        reason;
+  logic        [      CIRC_W-1:0] fail_index;
+  logic        [      SLOT_W-1:0] target_slot;
+  logic        [            15:0] sampled_tail;
+
+  // Geometry checks
+  logic        [     GROUP_W-1:0] z_rounded;
+  logic        [             5:0] info_cols;
+  logic        [             5:0] field_top;
+  logic        [    LENGTH_W-1:0] code_length;
+  logic        [     CHECK_W-1:0] check_rows;
+  logic        [EDGE_COUNT_W-1:0] edge_count;
+  reason_e                        geometry_reason;
+
+  // Entry scan
+  logic        [      CIRC_W-1:0] scan_index;
+  logic                           scan_valid;
+  logic        [      CIRC_W-1:0] scan_at;
+  entry_t                         scan_entry;
+  logic        [       ROW_W-1:0] previous_row;
+  logic        [    COLS_MAX-1:0] column_seen;
+  logic        [    COLS_MAX-1:0] row_columns;
+  logic        [    ROWS_MAX-1:0] diagonal_seen;
+  logic        [    ROWS_MAX-1:0] diagonal_missing;
+  logic        [             5:0] parity_index;
+  logic                           in_parity;
+  reason_e                        entry_reason;
+  logic        [       ROW_W-1:0] missing_row;
+
+  // Decode register writes into the shadow table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_geom  <= '0;
+      shadow_table <= '0;
+      code_index   <= '0;
+    end else begin
+      if (code_geom_we) begin
+        shadow_geom.p <= code_wdata[2:0];
+        shadow_geom.z <= code_wdata[13:8];
+        shadow_geom.rows <= code_wdata[19:16];
+        shadow_geom.cols <= code_wdata[29:24];
+      end
+      if (code_entries_we) shadow_geom.entries <= code_wdata[CIRC_W-1:0];
+      if (code_index_we) code_index <= code_wdata[CIRC_W-1:0];
+      if (code_data_we) code_index <= code_index + 1'b1;
+      for (int unsigned i = 0; i < CIRC_MAX; i++) begin
+        if (code_data_we && code_index == CIRC_W'(i)) begin
+          shadow_table[i] <= '{
+              row: code_wdata[26:24],
+              column: code_wdata[20:16],
+              exponent: code_wdata[13:8],
+              shift: code_wdata[5:0]
+          };
+        end
+      end
+    end
+  end
+
+  // Hold fetching at the sampled index and while the slot switches
+  assign commit_hold = (state == LOAD_WAIT && sq_head == sampled_tail) ||
+      (state != LOAD_IDLE && state != LOAD_WAIT);
+  assign load_busy = (state != LOAD_IDLE);
+
+  // Derive geometry limits
+  assign info_cols = shadow_geom.cols - 6'(shadow_geom.rows);
+  assign field_top = 6'((1 << shadow_geom.p) - 1);
+
+  always_comb begin
+    geometry_reason = REASON_NONE;
+    if (shadow_geom.p < 3'd4 || 32'(shadow_geom.p) > CFG.GF_PMAX) geometry_reason = REASON_FIELD;
+    else if (32'(shadow_geom.z) < LANES) geometry_reason = REASON_CIRCULANT;
+    else if (shadow_geom.rows == '0 || shadow_geom.rows > 4'(ROWS_MAX) ||
+             shadow_geom.cols > 6'(COLS_MAX) || 6'(shadow_geom.rows) >= shadow_geom.cols)
+      geometry_reason = REASON_SHAPE;
+    else if (code_length > LENGTH_W'(N_MAX)) geometry_reason = REASON_LENGTH;
+    else if (shadow_geom.entries == '0 || shadow_geom.entries > CIRC_W'(CIRC_MAX))
+      geometry_reason = REASON_ENTRIES;
+    else if (check_rows > CHECK_W'(CHECK_ROWS_MAX)) geometry_reason = REASON_CHECK_ROWS;
+    else if (edge_count > EDGE_COUNT_W'(EDGES_MAX)) geometry_reason = REASON_EDGES;
+  end
+
+  // Check one entry against the geometry and the entries before it
+  assign in_parity = {1'b0, scan_entry.column} >= info_cols;
+  assign parity_index = {1'b0, scan_entry.column} - info_cols;
+  assign row_columns = (scan_entry.row == previous_row) ? column_seen : '0;
+
+  always_comb begin
+    entry_reason = REASON_NONE;
+    if ({1'b0, scan_entry.row} >= shadow_geom.rows || {1'b0, scan_entry.column} >= shadow_geom.cols ||
+        scan_entry.shift >= shadow_geom.z || scan_entry.exponent >= field_top)
+      entry_reason = REASON_RANGE;
+    else if (scan_entry.row < previous_row) entry_reason = REASON_ORDER;
+    else if (row_columns[scan_entry.column]) entry_reason = REASON_DUPLICATE;
+    else if (in_parity && (6'(scan_entry.row) < parity_index ||
+                           (6'(scan_entry.row) == parity_index && scan_entry.shift != '0)))
+      entry_reason = REASON_PARITY;
+  end
+
+  // Find the first block row without its diagonal entry
+  always_comb begin
+    diagonal_missing = '0;
+    for (int unsigned i = 0; i < ROWS_MAX; i++) begin
+      if (i < 32'(shadow_geom.rows)) diagonal_missing[i] = !diagonal_seen[i];
+    end
+    missing_row = '0;
+    for (int i = ROWS_MAX - 1; i >= 0; i--) begin
+      if (diagonal_missing[i]) missing_row = ROW_W'(i);
+    end
+  end
+
+  // Sequence the commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= LOAD_IDLE;
+      result <= RESULT_IDLE;
+      reason <= REASON_NONE;
+      fail_index <= '0;
+      target_slot <= '0;
+      sampled_tail <= '0;
+      z_rounded <= '0;
+      code_length <= '0;
+      check_rows <= '0;
+      edge_count <= '0;
+      scan_index <= '0;
+      scan_valid <= 1'b0;
+      scan_at <= '0;
+      scan_entry <= '0;
+      previous_row <= '0;
+      column_seen <= '0;
+      diagonal_seen <= '0;
+      load_event <= 1'b0;
+      commit_valid <= 1'b0;
+      slot_geom <= '0;
+      slot_table <= '0;
+    end else begin
+      load_event   <= 1'b0;
+      commit_valid <= 1'b0;
+
+      unique case (state)
+        LOAD_IDLE: begin
+          if (code_commit_we) begin
+            target_slot <= code_wdata[SLOT_W-1:0];
+            sampled_tail <= sq_tail;
+            result <= RESULT_BUSY;
+            reason <= REASON_NONE;
+            fail_index <= '0;
+            state <= LOAD_WAIT;
+          end
+        end
+
+        // Wait until every descriptor before the sampled index is in the table
+        LOAD_WAIT: begin
+          if (fetch_idle && sq_head == sampled_tail) state <= LOAD_CHECK;
+        end
+
+        LOAD_CHECK: begin
+          if (slot_in_use[target_slot]) begin
+            reason <= REASON_SLOT_IN_USE;
+            result <= RESULT_BAD_CODE;
+            load_event <= 1'b1;
+            state <= LOAD_IDLE;
+          end else begin
+            z_rounded <= (GROUP_W'(shadow_geom.z) + GROUP_W'(LANES - 1)) & ~GROUP_W'(LANES - 1);
+            state <= LOAD_SIZE;
+          end
+        end
+
+        LOAD_SIZE: begin
+          code_length <= LENGTH_W'(shadow_geom.cols) * LENGTH_W'(shadow_geom.z);
+          check_rows <= CHECK_W'(shadow_geom.rows) * CHECK_W'(z_rounded);
+          edge_count <= EDGE_COUNT_W'(shadow_geom.entries) * EDGE_COUNT_W'(z_rounded);
+          state <= LOAD_LIMIT;
+        end
+
+        LOAD_LIMIT: begin
+          if (geometry_reason != REASON_NONE) begin
+            reason <= geometry_reason;
+            result <= RESULT_BAD_CODE;
+            load_event <= 1'b1;
+            state <= LOAD_IDLE;
+          end else begin
+            scan_index <= '0;
+            scan_valid <= 1'b0;
+            previous_row <= '0;
+            column_seen <= '0;
+            diagonal_seen <= '0;
+            state <= LOAD_SCAN;
+          end
+        end
+
+        // Read one entry a cycle and check the one read before
+        LOAD_SCAN: begin
+          if (scan_index < shadow_geom.entries) begin
+            scan_entry <= shadow_table[scan_index];
+            scan_at <= scan_index;
+            scan_valid <= 1'b1;
+            scan_index <= scan_index + 1'b1;
+          end else begin
+            scan_valid <= 1'b0;
+          end
+
+          if (scan_valid && entry_reason != REASON_NONE) begin
+            reason <= entry_reason;
+            fail_index <= scan_at;
+            result <= RESULT_BAD_CODE;
+            load_event <= 1'b1;
+            state <= LOAD_IDLE;
+          end else if (scan_valid) begin
+            previous_row <= scan_entry.row;
+            column_seen  <= row_columns | (COLS_MAX'(1) << scan_entry.column);
+            if (in_parity && 6'(scan_entry.row) == parity_index)
+              diagonal_seen[scan_entry.row] <= 1'b1;
+          end else if (scan_index >= shadow_geom.entries) begin
+            state <= LOAD_FINISH;
+          end
+        end
+
+        LOAD_FINISH: begin
+          if (diagonal_missing != '0) begin
+            reason <= REASON_DIAGONAL;
+            fail_index <= CIRC_W'(missing_row);
+            result <= RESULT_BAD_CODE;
+            load_event <= 1'b1;
+            state <= LOAD_IDLE;
+          end else begin
+            state <= LOAD_ACTIVATE;
+          end
+        end
+
+        // Switch the slot in one step
+        LOAD_ACTIVATE: begin
+          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+            if (target_slot == SLOT_W'(slot)) begin
+              slot_table[slot] <= shadow_table;
+              slot_geom[slot] <= '{
+                  valid: 1'b1,
+                  p: shadow_geom.p,
+                  z: shadow_geom.z,
+                  rows: shadow_geom.rows,
+                  cols: shadow_geom.cols,
+                  entries: shadow_geom.entries
+              };
+            end
+          end
+          commit_valid <= 1'b1;
+          state <= LOAD_SETTLE;
+        end
+
+        LOAD_SETTLE: state <= LOAD_CORE;
+
+        // Wait for the core to derive the edge orders
+        LOAD_CORE: begin
+          if (!commit_busy) begin
+            result <= RESULT_OK;
+            load_event <= 1'b1;
+            state <= LOAD_IDLE;
+          end
+        end
+
+        default: state <= LOAD_IDLE;
+      endcase
+    end
+  end
+
+  assign commit_slot = target_slot;
+
+  // Format read-back words
+  assign code_geom_word = {
+    2'b0, shadow_geom.cols, 4'b0, shadow_geom.rows, 2'b0, shadow_geom.z, 5'b0, shadow_geom.p
+  };
+  assign code_entries_word = 32'(shadow_geom.entries);
+  assign code_index_word = 32'(code_index);
+  assign code_data_word = (code_index < CIRC_W'(CIRC_MAX)) ? {
+    5'b0,
+    shadow_table[code_index].row,
+    3'b0,
+    shadow_table[code_index].column,
+    2'b0,
+    shadow_table[code_index].exponent,
+    2'b0,
+    shadow_table[code_index].shift
+  } : '0;
+  assign load_status_word = {9'b0, fail_index, 6'b0, target_slot, reason, 2'b0, result};
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      slot_geom_word[s] = {
+        slot_geom[s].valid,
+        1'b0,
+        slot_geom[s].cols,
+        4'b0,
+        slot_geom[s].rows,
+        2'b0,
+        slot_geom[s].z,
+        5'b0,
+        slot_geom[s].p
+      };
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Refuse shadow writes while a commit is in progress
+  assert property (@(posedge clk) disable iff (!rst_n) load_busy |-> !(code_geom_we || code_entries_we ||
+                                                                        code_index_we || code_data_we ||
+                                                                        code_commit_we))
+  else $error("nbl_host_slots: shadow written during a commit");
+  assert property (@(posedge clk) disable iff (!rst_n) code_data_we |-> code_index < CIRC_W'(CIRC_MAX))
+  else $error("nbl_host_slots: shadow entry index out of range");
+
+  // Switch a slot only when no job in the table uses it
+  assert property (@(posedge clk) disable iff (!rst_n) state == LOAD_ACTIVATE |-> !slot_in_use[target_slot] && fetch_idle)
+  else $error("nbl_host_slots: slot switched while a job uses it");
+  assert property (@(posedge clk) disable iff (!rst_n) state == LOAD_ACTIVATE |-> shadow_geom.entries <= CIRC_W'(CIRC_MAX))
+  else $error("nbl_host_slots: slot switched with too many entries");
+
+  // Report busy exactly while the commit runs
+  assert property (@(posedge clk) disable iff (!rst_n) load_busy == (result == RESULT_BUSY))
+  else $error("nbl_host_slots: load status disagrees with the commit state");
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $past(
+      state
+  ) == LOAD_ACTIVATE)
+  else $error("nbl_host_slots: commit pulse outside activation");
+`endif
+
+endmodule
