@@ -8,3 +8,8 @@ rtl/nbl_host_fetch.sv
 rtl/nbl_host_jobs.sv
 rtl/nbl_host_slots.sv
 rtl/nbl_host.sv
+rtl/nbl_perm_count.sv
+rtl/nbl_perm_rotate.sv
+rtl/nbl_perm_mul.sv
+rtl/nbl_perm.sv
+rtl/nbl_app.sv
