@@ -13,3 +13,8 @@ rtl/nbl_perm_rotate.sv
 rtl/nbl_perm_mul.sv
 rtl/nbl_perm.sv
 rtl/nbl_app.sv
+rtl/nbl_recover.sv
+rtl/nbl_basis.sv
+rtl/nbl_cnu_extract.sv
+rtl/nbl_cnu_trellis.sv
+rtl/nbl_cnu.sv
