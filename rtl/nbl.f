@@ -18,3 +18,10 @@ rtl/nbl_basis.sv
 rtl/nbl_cnu_extract.sv
 rtl/nbl_cnu_trellis.sv
 rtl/nbl_cnu.sv
+rtl/nbl_dma_align.sv
+rtl/nbl_dma_arb.sv
+rtl/nbl_dma_rd_client.sv
+rtl/nbl_dma_rd.sv
+rtl/nbl_dma_wr_client.sv
+rtl/nbl_dma_wr.sv
+rtl/nbl_dma.sv

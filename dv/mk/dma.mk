@@ -1,0 +1,86 @@
+# DMA unit tests and proof
+
+DMA_BUILD := $(BUILD)/dma
+DMA_TB := dv/tb/dma/tb_dma_axi_mem.sv dv/tb/dma/tb_dma.sv
+DMA_FV := formal/dma/nbl_dma_fv.sv dv/tb/dma/tb_dma_fv.sv
+DMA_VERILATE := $(VERILATOR) --binary --timing --assert -Irtl -f $(RTL_F) -j 0
+
+# Benches: name, top, sources, parameters, seed
+DMA_RUNS := default small harness
+DMA_TOP_default := tb_dma
+DMA_SRC_default := $(DMA_TB)
+DMA_PARAM_default :=
+DMA_SEED_default := 1
+DMA_TOP_small := tb_dma
+DMA_SRC_small := $(DMA_TB)
+DMA_PARAM_small := -GN_WR=2 -GMAX_BURST=4 -GRD_BUF_BEATS=8 -GWR_BUF_BEATS=8 -GREQUESTS=90
+DMA_SEED_small := 2
+DMA_TOP_harness := tb_dma_fv
+DMA_SRC_harness := $(DMA_FV)
+DMA_PARAM_harness :=
+DMA_SEED_harness := 3
+
+TESTS += test_dma
+LINT_TOPS += nbl_dma
+ELAB_TOPS += nbl_dma
+
+.PHONY: test_dma formal_dma
+
+test_dma:
+	@mkdir -p $(DMA_BUILD)
+	@set -e; for run in $(DMA_RUNS); do \
+	  echo "test_dma: build $$run"; \
+	  case $$run in \
+	    default) top="$(DMA_TOP_default)"; src="$(DMA_SRC_default)"; param="$(DMA_PARAM_default)";; \
+	    small) top="$(DMA_TOP_small)"; src="$(DMA_SRC_small)"; param="$(DMA_PARAM_small)";; \
+	    harness) top="$(DMA_TOP_harness)"; src="$(DMA_SRC_harness)"; param="$(DMA_PARAM_harness)";; \
+	  esac; \
+	  $(DMA_VERILATE) $$param $$src --top-module $$top -Mdir $(DMA_BUILD)/obj_$$run -o sim \
+	    > $(DMA_BUILD)/build_$$run.log 2>&1 || { cat $(DMA_BUILD)/build_$$run.log; exit 1; }; \
+	done
+	@passed=0; failed=0; \
+	for run in $(DMA_RUNS); do \
+	  case $$run in \
+	    default) seed=$(DMA_SEED_default);; \
+	    small) seed=$(DMA_SEED_small);; \
+	    harness) seed=$(DMA_SEED_harness);; \
+	  esac; \
+	  echo "test_dma: run $$run, seed $$seed"; \
+	  set -o pipefail; \
+	  $(DMA_BUILD)/obj_$$run/sim +verilator+seed+$$seed +seed=$$seed 2>&1 | tee $(DMA_BUILD)/$$run.log; \
+	  status=$$?; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(DMA_BUILD)/$$run.log | tail -n 1); \
+	  if [ $$status -ne 0 ] || [ -z "$$summary" ]; then \
+	    echo "test_dma: run $$run FAILED (exit $$status)"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	  if [ -n "$$summary" ]; then \
+	    passed=$$((passed + $$(echo "$$summary" | cut -d' ' -f1))); \
+	    failed=$$((failed + $$(echo "$$summary" | cut -d' ' -f3))); \
+	  fi; \
+	done; \
+	echo "test_dma: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Bounded proof of the beat accounting and reachability of its limits
+DMA_FORMAL_TASKS := bmc_read bmc_write cover
+DMA_FORMAL_TIMEOUT ?= 3600
+
+formal_dma:
+	@command -v sby > /dev/null || { echo "formal_dma: sby not found"; echo "formal_dma: 0 passed, 1 failed"; exit 1; }
+	@mkdir -p $(DMA_BUILD)/formal
+	@echo "formal_dma: sby tasks $(DMA_FORMAL_TASKS) in parallel"
+	@set -o pipefail; \
+	(cd formal/dma && timeout $(DMA_FORMAL_TIMEOUT) sby -f --prefix $(abspath $(DMA_BUILD))/formal/dma dma.sby \
+	  $(DMA_FORMAL_TASKS)) 2>&1 | tee $(DMA_BUILD)/formal/sby.log | \
+	  sed -n -u '/assertions in step\|reached cover\|DONE/p' || true
+	@passed=0; failed=0; \
+	for task in $(DMA_FORMAL_TASKS); do \
+	  if grep -q '^PASS' $(DMA_BUILD)/formal/dma_$$task/status 2> /dev/null; then \
+	    echo "formal_dma: $$task PASS"; passed=$$((passed + 1)); \
+	  else \
+	    echo "formal_dma: $$task FAILED or undecided"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "formal_dma: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0

@@ -1,0 +1,359 @@
+// DMA write engine
+
+module nbl_dma_wr #(
+    parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
+    parameter type axi_req_t = nbl_pkg::axi_req_t,
+    parameter type axi_rsp_t = nbl_pkg::axi_rsp_t,
+    parameter int unsigned N_WR = 4,
+    parameter int unsigned MAX_BURST = 16,
+    parameter int unsigned MAX_OUT = 8,
+    parameter int unsigned BUF_BEATS = 32,
+    parameter int unsigned BYTES_W = 16,
+    localparam int unsigned DATA_W = CFG.AXI_DATA_W,
+    localparam int unsigned ADDR_W = CFG.AXI_ADDR_W
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    output axi_req_t                         axi_req,
+    // Read only this engine's channels of the response
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axi_rsp_t                         axi_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [N_WR-1:0]              wr_req_valid,
+    output logic     [N_WR-1:0]              wr_req_ready,
+    input  logic     [N_WR-1:0][ ADDR_W-1:0] wr_req_addr,
+    input  logic     [N_WR-1:0][BYTES_W-1:0] wr_req_bytes,
+    input  logic     [N_WR-1:0]              wr_data_valid,
+    output logic     [N_WR-1:0]              wr_data_ready,
+    input  logic     [N_WR-1:0][ DATA_W-1:0] wr_data,
+    output logic     [N_WR-1:0]              wr_done_valid,
+    output logic     [N_WR-1:0]              wr_done_err,
+    input  logic     [N_WR-1:0]              wr_cancel
+);
+
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned SIZE = $clog2(BEAT_BYTES);
+  localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
+  localparam int unsigned CLIENT_W = (N_WR > 1) ? $clog2(N_WR) : 1;
+  localparam int unsigned OUT_W = $clog2(MAX_OUT + 1);
+  localparam int unsigned SEQ_W = CLIENT_W + BURST_W;
+
+  // Build whole requests to fill one channel each
+  /* verilator lint_off UNUSEDSIGNAL */
+  axi_req_t aw_entry;
+  axi_req_t w_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  localparam int unsigned AW_W = $bits(aw_entry.aw);
+  localparam int unsigned W_W = $bits(w_entry.w);
+  localparam int unsigned ID_W = $bits(aw_entry.aw.id);
+  localparam int unsigned AXI_ADDR_W = $bits(aw_entry.aw.addr);
+
+  // Client issue requests and send ports
+  logic [N_WR-1:0] issue_valid;
+  logic [N_WR-1:0][ADDR_W-1:0] issue_addr;
+  logic [N_WR-1:0][BURST_W-1:0] issue_beats;
+  logic [N_WR-1:0] issue_grant;
+  logic [N_WR-1:0] send_valid;
+  logic [N_WR-1:0] send_pop;
+  logic [N_WR-1:0][DATA_W-1:0] send_data;
+  logic [N_WR-1:0][BEAT_BYTES-1:0] send_strb;
+
+  // Arbitration and address queue
+  logic grant_valid;
+  logic [CLIENT_W-1:0] grant_index;
+  logic aw_push;
+  logic aw_in_ready;
+  logic aw_valid;
+  logic [AW_W-1:0] aw_data;
+  // Queue level unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] aw_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [OUT_W-1:0] outstanding;
+
+  // Burst order for the data channel
+  logic seq_in_ready;
+  logic seq_valid;
+  logic seq_pop;
+  logic [SEQ_W-1:0] seq_data;
+  // Queue level unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(MAX_OUT+1)-1:0] seq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CLIENT_W-1:0] seq_client;
+  logic [BURST_W-1:0] seq_beats;
+  logic [BURST_W-1:0] w_beat;
+  logic w_send;
+  logic w_last;
+  logic w_in_ready;
+  logic w_valid;
+  logic [W_W-1:0] w_data;
+  // Queue level unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] w_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Response stage
+  logic running;
+  logic b_ready;
+  logic b_fire;
+  logic resp_valid;
+  logic [ID_W-1:0] resp_id;
+  logic resp_err;
+  logic resp_known;
+
+  // Serve clients in turn while fewer than MAX_OUT bursts are open
+  nbl_dma_arb #(
+      .N(N_WR)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(issue_valid),
+      .advance(aw_push),
+      .grant_valid(grant_valid),
+      .grant_index(grant_index)
+  );
+
+  assign aw_push = grant_valid && aw_in_ready && seq_in_ready && (outstanding < OUT_W'(MAX_OUT));
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_WR; c++) begin
+      issue_grant[c] = aw_push && (grant_index == CLIENT_W'(c));
+    end
+  end
+
+  // Build the address beat
+  always_comb begin
+    aw_entry = '0;
+    aw_entry.aw.id = ID_W'(grant_index);
+    aw_entry.aw.addr = AXI_ADDR_W'(issue_addr[grant_index]);
+    aw_entry.aw.len = 8'(issue_beats[grant_index] - 1'b1);
+    aw_entry.aw.size = 3'(SIZE);
+    aw_entry.aw.burst = nbl_pkg::AXI_BURST_INCR;
+  end
+
+  nbl_fifo #(
+      .DEPTH(2),
+      .WIDTH(AW_W)
+  ) u_aw (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(aw_push),
+      .in_ready(aw_in_ready),
+      .in_data(aw_entry.aw),
+      .out_valid(aw_valid),
+      .out_ready(axi_rsp.aw_ready),
+      .out_data(aw_data),
+      .count(aw_count)
+  );
+
+  // Queue each burst for the data channel in address order
+  nbl_fifo #(
+      .DEPTH(MAX_OUT),
+      .WIDTH(SEQ_W)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(aw_push),
+      .in_ready(seq_in_ready),
+      .in_data({grant_index, issue_beats[grant_index]}),
+      .out_valid(seq_valid),
+      .out_ready(seq_pop),
+      .out_data(seq_data),
+      .count(seq_count)
+  );
+
+  assign seq_client = seq_data[SEQ_W-1:BURST_W];
+  assign seq_beats = seq_data[BURST_W-1:0];
+
+  // Send one buffered beat a cycle from the client at the head
+  assign w_send = seq_valid && w_in_ready;
+  assign w_last = (w_beat == seq_beats - 1'b1);
+  assign seq_pop = w_send && w_last;
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_WR; c++) begin
+      send_pop[c] = w_send && (seq_client == CLIENT_W'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_beat <= '0;
+    else if (seq_pop) w_beat <= '0;
+    else if (w_send) w_beat <= w_beat + 1'b1;
+  end
+
+  always_comb begin
+    w_entry = '0;
+    w_entry.w.data = send_data[seq_client];
+    w_entry.w.strb = send_strb[seq_client];
+    w_entry.w.last = w_last;
+  end
+
+  nbl_fifo #(
+      .DEPTH(2),
+      .WIDTH(W_W)
+  ) u_w (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(w_send),
+      .in_ready(w_in_ready),
+      .in_data(w_entry.w),
+      .out_valid(w_valid),
+      .out_ready(axi_rsp.w_ready),
+      .out_data(w_data),
+      .count(w_count)
+  );
+
+  // Drive the write channels
+  always_comb begin
+    axi_req = '0;
+    axi_req.aw = aw_data;
+    axi_req.aw_valid = aw_valid;
+    axi_req.w = w_data;
+    axi_req.w_valid = w_valid;
+    axi_req.b_ready = b_ready;
+  end
+
+  // Count bursts from issue to their response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding <= '0;
+    else outstanding <= outstanding + OUT_W'(aw_push) - OUT_W'(resp_valid && resp_known);
+  end
+
+  // Register write responses
+  assign b_fire = axi_rsp.b_valid && b_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      b_ready <= 1'b0;
+      resp_valid <= 1'b0;
+      resp_id <= '0;
+      resp_err <= 1'b0;
+    end else begin
+      running <= 1'b1;
+      b_ready <= running;
+      resp_valid <= b_fire;
+      if (b_fire) begin
+        resp_id  <= axi_rsp.b.id;
+        resp_err <= axi_rsp.b.resp[1];
+      end
+    end
+  end
+
+  assign resp_known = (32'(resp_id) < N_WR);
+
+  // Clients
+  for (genvar c = 0; c < N_WR; c++) begin : g_client
+    nbl_dma_wr_client #(
+        .DATA_W(DATA_W),
+        .ADDR_W(ADDR_W),
+        .BYTES_W(BYTES_W),
+        .MAX_BURST(MAX_BURST),
+        .BUF_BEATS(BUF_BEATS),
+        .MAX_OPEN(MAX_OUT)
+    ) u_client (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req_valid(wr_req_valid[c]),
+        .req_ready(wr_req_ready[c]),
+        .req_addr(wr_req_addr[c]),
+        .req_bytes(wr_req_bytes[c]),
+        .data_valid(wr_data_valid[c]),
+        .data_ready(wr_data_ready[c]),
+        .data(wr_data[c]),
+        .done_valid(wr_done_valid[c]),
+        .done_err(wr_done_err[c]),
+        .cancel(wr_cancel[c]),
+        .issue_valid(issue_valid[c]),
+        .issue_addr(issue_addr[c]),
+        .issue_beats(issue_beats[c]),
+        .issue_grant(issue_grant[c]),
+        .send_valid(send_valid[c]),
+        .send_pop(send_pop[c]),
+        .send_data(send_data[c]),
+        .send_strb(send_strb[c]),
+        .resp_valid(resp_valid && (resp_id == ID_W'(c))),
+        .resp_err(resp_err)
+    );
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [BURST_W-1:0] bus_len_queue[$];
+  logic [BURST_W-1:0] bus_w_beats;
+  logic [BURST_W-1:0] bus_w_len;
+  logic bus_len_known;
+  logic [OUT_W:0] bus_open;
+  logic aw_fire;
+  logic aw_stalled;
+  logic w_fire;
+  logic w_stalled;
+  logic [12:0] aw_end;
+
+  assign aw_fire = axi_req.aw_valid && axi_rsp.aw_ready;
+  assign aw_stalled = axi_req.aw_valid && !axi_rsp.aw_ready;
+  assign w_fire = axi_req.w_valid && axi_rsp.w_ready;
+  assign w_stalled = axi_req.w_valid && !axi_rsp.w_ready;
+  assign aw_end = 13'(axi_req.aw.addr[11:0]) + (13'(axi_req.aw.len) + 13'd1) * 13'(BEAT_BYTES);
+
+  always_comb begin
+    bus_len_known = (bus_len_queue.size() != 0);
+    bus_w_len = bus_len_known ? bus_len_queue[0] : '0;
+  end
+
+  // Track burst lengths in issue order and data beats on the bus
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_len_queue.delete();
+      bus_w_beats <= '0;
+      bus_open <= '0;
+    end else begin
+      if (aw_push) bus_len_queue.push_back(issue_beats[grant_index] - 1'b1);
+      if (w_fire) begin
+        if (axi_req.w.last) begin
+          bus_w_beats <= '0;
+          void'(bus_len_queue.pop_front());
+        end else begin
+          bus_w_beats <= bus_w_beats + 1'b1;
+        end
+      end
+      bus_open <= bus_open + (OUT_W + 1)'(aw_fire) - (OUT_W + 1)'(b_fire);
+    end
+  end
+
+  // Channel handshakes
+  assert property (aw_stalled |=> axi_req.aw_valid && $stable(axi_req.aw))
+  else $error("nbl_dma_wr: AW changed while stalled");
+  assert property (w_stalled |=> axi_req.w_valid && $stable(axi_req.w))
+  else $error("nbl_dma_wr: W changed while stalled");
+  assert property (disable iff (1'b0) !rst_n |-> !axi_req.aw_valid && !axi_req.w_valid && !axi_req.b_ready)
+  else $error("nbl_dma_wr: write channels active in reset");
+
+  // Burst shape
+  assert property (axi_req.aw_valid |-> 32'(axi_req.aw.len) < MAX_BURST && aw_end <= 13'd4096)
+  else $error("nbl_dma_wr: burst crosses a 4 KB boundary");
+
+  // Beat accounting: len + 1 data beats per burst, WLAST on the last
+  assert property (w_fire |-> bus_len_known && axi_req.w.last == (bus_w_beats == bus_w_len))
+  else $error("nbl_dma_wr: WLAST not on beat len of its burst");
+  assert property (w_send |-> send_valid[seq_client])
+  else $error("nbl_dma_wr: data beat sent without a claimed beat");
+
+  // Outstanding bounds
+  assert property (outstanding <= OUT_W'(MAX_OUT))
+  else $error("nbl_dma_wr: more than MAX_OUT bursts open");
+  assert property (b_fire |-> bus_open != '0 && 32'(axi_rsp.b.id) < N_WR)
+  else $error("nbl_dma_wr: response without an open burst");
+  assert property (32'(outstanding) >= 32'(bus_open))
+  else $error("nbl_dma_wr: bus bursts not counted");
+`endif
+
+endmodule
