@@ -1,0 +1,408 @@
+Reference model
+===============
+
+The reference model is a Python package, ``nblmodel``, in ``dv/model``. It
+implements the fixed-point decoder of the Decoding algorithm chapter bit for
+bit, together with the encoder, the code family, the channel and a
+floating-point Min-max decoder that serves as the accuracy reference. The
+testbenches take every expected value from it. It needs Python 3.11 with
+NumPy, numba and galois, and pytest for its own tests.
+
+Run it from the repository root with ``dv/model`` on the Python path::
+
+   PYTHONPATH=dv/model python3 -m nblmodel <command> [options]
+
+Package
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``gf``
+     - GF(2^p) in power order for p = 3 to 6, with the primitive polynomials of the specification
+   * - ``codes``
+     - the code family, its generator and the table file format
+   * - ``encoder``
+     - the systematic encoder and the galois check of H c = 0
+   * - ``channel``
+     - BPSK over AWGN and the 6-bit demapper
+   * - ``fixed``
+     - the fixed-point layered relaxed Min-max decoder and its per-function interface
+   * - ``floatmm``
+     - the floating-point layered Min-max decoder on full vectors
+   * - ``schedule``
+     - the phase-1 and phase-2 edge orders and the cycle prediction
+   * - ``cases``
+     - the writer of ``dv/tests/cases``
+   * - ``accuracy``
+     - the frame error rate comparison of the two decoders
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - result
+   * - ``cases --out dv/tests/cases``
+     - regenerates the committed code tables and test cases
+   * - ``frames --code g64_r56 --ebn0 3.5 --frames 200 --seed 7 --out DIR``
+     - writes replay frames in the case format (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
+   * - ``schedule [--p1 16 --p2 20 --basis 40 --lanes 8 --orders]``
+     - prints the edge orders and the predicted cycles of a code
+   * - ``accuracy [--ebn0 ...] [--frames 5000] [--models float fixed] [--punct 1] [--max-errors N]``
+     - runs the accuracy comparison on 8 processes
+   * - ``python3 -m pytest dv/model/tests -q``
+     - runs the tests of the model itself
+
+Every command is deterministic for a given seed. The file formats of the cases
+are described in ``dv/tests/cases/README.rst``.
+
+Code family
+-----------
+
+The generator in ``codes`` draws every code from one fixed seed. Shifts are
+picked greedily so that no lifted 4-cycle forms where one can be avoided, and
+coefficients are random nonzero powers. Table order within a row is column
+order, except in the two codes marked as shuffled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - field
+     - Z
+     - rows x cols
+     - circulants
+     - purpose
+   * - g64_r56
+     - GF(64)
+     - 63
+     - 4 x 24
+     - 90
+     - default code, rate 5/6, N = 1,512, no 4-cycle
+   * - g16_z8_r1
+     - GF(16)
+     - 8
+     - 1 x 4
+     - 4
+     - one layer, Z = LANES, dc = 4
+   * - g64_z8_r1
+     - GF(64)
+     - 8
+     - 1 x 12
+     - 12
+     - one layer, Z = LANES, dc = 12
+   * - g32_z8_r2
+     - GF(32)
+     - 8
+     - 2 x 5
+     - 9
+     - two layers, dc 4 and 5
+   * - g64_z8_r2
+     - GF(64)
+     - 8
+     - 2 x 12
+     - 23
+     - two layers, dc 11 and 12, shuffled table order
+   * - g16_z15
+     - GF(16)
+     - 15
+     - 3 x 12
+     - 33
+     - partial last group
+   * - g32_z31
+     - GF(32)
+     - 31
+     - 3 x 9
+     - 24
+     - partial last group, shuffled table order
+   * - g64_z21
+     - GF(64)
+     - 21
+     - 2 x 8
+     - 15
+     - small GF(64) code
+   * - g32_r8
+     - GF(32)
+     - 32
+     - 8 x 16
+     - 63
+     - eight layers and 256 check rows, staircase parity
+   * - g16_c32
+     - GF(16)
+     - 47
+     - 3 x 32
+     - 93
+     - 32 block columns, N = 1,504
+
+Channel
+-------
+
+The channel sends bit b of the polynomial form of every symbol as +1 for 0
+and -1 for 1 and adds white Gaussian noise with variance 1 / (2 R Eb/N0),
+where R is K divided by the number of transmitted symbols. The demapper, which
+sits outside the block, delivers the stored bit LLR round(1.5 x 2y / sigma^2),
+clipped to -32 to 31. The scale of 1.5 gave the lowest fixed-point FER among
+the scales tried (0.5 to 2.0, see below). It belongs to the demapper, so you
+can change it without touching the stored 6-bit format.
+
+Per-function interface
+----------------------
+
+The unit testbench generators call these functions of ``nblmodel.fixed``. A
+truncated vector is a ``TVec`` with the fields of the specification (mask,
+decision position, NM-1 LLRs). A check state is a ``State`` with syndrome,
+rank, coord[i] (the p-bit coordinates of unit vector e_i), and min1, min2 and
+edge per basis element.
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - result
+   * - ``TVec.read()``, ``TVec.fill()``
+     - the full vector, the unstored flags and the fill value
+   * - ``TVec.multiply(e)``, ``TVec.divide(e)``
+     - the vector multiplied or divided by alpha^e
+   * - ``TVec.pack(64)``, ``TVec.unpack(word, q, nm)``
+     - the bits of ``vec_t`` and back
+   * - ``select(values, e, nm)``
+     - the radix select of a full check-domain vector of an edge with coefficient alpha^e
+   * - ``channel_vector(bits, p, kind)``
+     - the channel vector of one symbol (kind 0 sent, 1 punctured, 2 shortened)
+   * - ``check_node(vectors, p, order)``
+     - the trellis, basis and state of one row, edges arriving in the given order
+   * - ``State.pack(pmax)``
+     - the bits of ``state_t``
+   * - ``recover(state, y, n)``
+     - the full c2v vector of edge n whose decision was y
+   * - ``vnu_phase1(app, e, old_state, y_old, n)``
+     - u in the check domain, the truncated u and its decision
+   * - ``vnu_phase2(app, e, old_state, y_old, n, new_state, y_new)``
+     - the new APP vector, the full vector before selection and the flip flag
+   * - ``decode(code, staged, max_iter, et, punct_cols, short_syms, nm)``
+     - status, iterations, symbols changed, output and the decisions after every iteration
+
+The edge field of a state depends on the arrival order when min1 ties, so pass
+the order in which the hardware presents the edges when you compare states.
+The outputs of ``recover`` do not depend on it.
+
+Checks
+------
+
+The model checks every encoded word and every decoder success (OK status)
+with an H c^T computed by galois, independently of its own field tables. The
+tests compare the decoder with a second, plain implementation written from the
+same chapter in the check domain, which agrees bit for bit on every frame
+tried, and they recompute four committed cases. Hand-checked cases cover a
+check row of rank below p, ties on min1, own-edge exclusion, ties at 0 in the
+variable domain, the fill value and the saturation-aware subtraction.
+
+Accuracy
+--------
+
+The comparison decodes the same frames with both decoders on the default
+code, BPSK over AWGN, at most 10 iterations with early termination. A frame is
+in error when any information symbol is wrong. The Eb/N0 at FER 1e-2 is found
+by linear interpolation of log10(FER) between the two points around it.
+
+The fixed-point decoder as specified fails every frame of the default code
+between 3.25 and 4.25 dB that was run. Its APP decisions improve in the first
+iteration and then break away from the codeword in later ones, even on frames
+whose channel decisions are already a codeword (seen on g64_z21 at 7 dB).
+With et = 1 at high Eb/N0 it still stops with OK when an early iteration is
+clean (6.5 dB on the default code). The cause is the own-edge rule of basis recovery. When a
+basis element was found on edge n, edge n gets min2 of the same delta, which
+is often far above what the row can offer through other deltas, so the true
+symbol of edge n is penalized. Replacing the rule by a basis rebuilt without
+edge n removes the failure, with truncation to NM = 16, the fill value and
+6-bit saturation left as specified.
+
+Two departures from the specification are therefore measured as options.
+Neither is the specification, and the committed cases follow the
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model name
+     - own-edge rule
+   * - ``fixed``
+     - min2 of the same delta, as specified
+   * - ``fixed:16``
+     - the minimum basis rebuilt from the trellis with edge n excluded
+   * - ``fixed:32``
+     - each basis element k keeps a replacement (coordinates and value) that is the cheapest delta with bit k set in its coordinates, read with edge_k excluded; edge n uses it in place of element k
+
+The replacement of ``fixed:32`` is exact when edge n owns one basis element.
+Its value takes the place of min2, but its coordinates are new, so it adds
+p x p bits to each check state (36 at GF(64), about 9.2 kbit of check-state
+SRAM at 256 rows).
+
+The figures below were produced at the demapper scale of 1.5 with fewer
+frames than the 5,000 per point that the requirement names, because a point
+was stopped once it had 50 frame errors and each point was capped at 2,000
+frames. The frames column gives exactly what was run. The command was::
+
+   PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 3.875 4.0 \
+       --frames 2000 --max-errors 50 --models float fixed:32
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - float frames
+     - float FER
+     - ``fixed:32`` frames
+     - ``fixed:32`` FER
+   * - 3.625
+     - 800
+     - 0.081
+     - 400
+     - 0.18
+   * - 3.75
+     - 2,000
+     - 0.0085
+     - 1,800
+     - 0.030
+   * - 3.875
+     - 2,000
+     - 0 (no error)
+     - 2,000
+     - 0.004
+   * - 4.0
+     - 2,000
+     - 0 (no error)
+     - 2,000
+     - 0.001
+
+The floating-point decoder reaches FER 1e-2 at 3.741 dB and ``fixed:32`` at
+3.818 dB, a gap of 0.077 dB against the target of 0.3 dB. The decoder as
+specified (``fixed``) failed 200 of 200 frames at 3.75 dB and at 4.0 dB, so
+it has no crossing and misses the target. The full run that the requirement
+asks for is::
+
+   PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 3.875 4.0 \
+       --frames 5000 --models float fixed fixed:32
+
+One punctured block column raises the rate to 0.87 and costs far more in the
+fixed-point decoder, even with the own-edge rule replaced. At 4.25 dB with
+``--punct 1`` the results were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - NM
+     - frames
+     - FER
+   * - float
+     - full vector
+     - 400
+     - 0.065
+   * - ``fixed``
+     - 16
+     - 200
+     - 1.0
+   * - ``fixed:32``
+     - 16
+     - 200
+     - 0.685
+   * - ``fixed:32``
+     - 64
+     - 200
+     - 0.305
+   * - ``fixed:16``
+     - 16
+     - 200
+     - 0.55
+   * - ``fixed:16``
+     - 64
+     - 200
+     - 0.18
+
+An erased symbol makes every basis element of its rows come from its own edge,
+so ``fixed:32`` falls back to sequential replacement there, and truncation to
+NM = 16 with the fill value loses the most. The punctured point therefore
+misses the target with every option that was tried, and the fixed-point
+format should not be frozen on these results.
+
+The demapper scale was chosen with ``fixed:32`` at 3.75 dB, 400 frames per
+scale and seed 21:
+
+.. list-table::
+   :header-rows: 1
+
+   * - scale
+     - 0.5
+     - 0.75
+     - 1.0
+     - 1.25
+     - 1.5
+     - 1.75
+     - 2.0
+   * - frame errors of 400
+     - 310
+     - 50
+     - 16
+     - 10
+     - 6
+     - 10
+     - 13
+
+Other options that keep the stored 6-bit LLR were tried on 32 frames at
+4.0 dB, at a demapper scale of 1.0 and with the specified own-edge rule:
+keeping entries at SAT through the phase-2 renormalization (``fixed:1``),
+skipping the subtraction where the APP entry is below the old message
+(``fixed:2``) and reading unstored symbols as SAT (``fixed:4``). Every one of
+the 32 frames failed with each of them and with their combinations.
+
+Stall prediction
+----------------
+
+``schedule`` orders the edges as the architecture describes. A column of
+layer L feeds layer L+1 when the symbols that the last group of layer L writes
+for it meet the symbols that group 0 of layer L+1 reads for it. The phase-2
+order of layer L puts the feeding columns first and the phase-1 order of layer
+L+1 puts them last, each part in table order.
+
+The cycle model gives each lane one vector per 4-cycle slot in each of the
+two streams. A phase-1 read waits until the last write of each symbol it reads
+has completed, and until the check state of its (layer, group) was written.
+The state of a group is ready P1 + basis cycles after its last phase-1 read,
+its phase-2 re-reads then issue one per slot, and each write completes P2
+cycles after its re-read. Phase 1 of a group also waits for the basis of the
+group two before it (two trellis buffers). The APP init is counted apart at
+LANES/4 symbols per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - g64_r56, 10 iterations, no early termination
+     - ordering rule
+     - table order
+   * - decode cycles (first read to last write)
+     - 29,472
+     - 31,772
+   * - cycles per iteration after the first
+     - 2,932
+     - 3,168
+   * - stall at a layer boundary, mean and max
+     - 12.7 and 36
+     - 70.2 and 72
+   * - APP init
+     - 756
+     - 756
+   * - cycles per codeword
+     - 30,228
+     - 32,528
+
+These figures are for LANES = 8, P1 = 16, P2 = 20 and a basis latency of 40,
+against the ideal of 28,800 cycles without stalls and the requirement of at
+most 32,000 per codeword. Run ``schedule`` with other depths to see their
+effect. With P1 = 8 and P2 = 10 the ordering rule gives 29,870 per codeword,
+and with a basis latency of 60 it gives 30,848.

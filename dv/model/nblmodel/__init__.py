@@ -1,0 +1,1 @@
+# Kamsack-LDPC reference model

@@ -1,0 +1,348 @@
+# Tests of the reference model
+
+import os
+
+import numpy as np
+import pytest
+
+import spec_ref
+from nblmodel import cases, channel, codes, encoder, fixed, schedule
+from nblmodel.gf import field
+
+SAT = fixed.SAT
+REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+CASES = os.path.join(REPO, "dv", "tests", "cases")
+
+
+def vector(p, entries, e=0, nm=16):
+    """Truncated check-domain vector with LLR 0 at index `zero`, the listed
+    {index: llr} entries and SAT elsewhere."""
+    q = 1 << p
+    values = np.full(q, SAT, np.int64)
+    for index, llr in entries.items():
+        values[index] = llr
+    return fixed.select(values, e, nm)
+
+
+# Fields and encoder
+
+@pytest.mark.parametrize("p", [3, 4, 5, 6])
+def test_power_order_matches_galois(p):
+    gf = field(p)
+    galois_field = gf.galois()
+    alpha = galois_field(2)
+    for i in range(1, gf.q):
+        assert gf.poly_of[i] == int(alpha ** (i - 1))
+    assert gf.poly_of[0] == 0
+    for i in range(gf.q):
+        for e in (0, 1, gf.q - 2):
+            assert gf.div_exp(gf.mul_exp(i, e), e) == i
+
+
+@pytest.mark.parametrize("code", codes.family(), ids=lambda c: c.name)
+def test_encoder_words_pass_galois(code):
+    rng = np.random.default_rng(5)
+    for punct, short in ((0, 0), (1, 0), (0, 7), (1, 7)):
+        info = rng.integers(0, code.q, code.k - short)
+        sent, word = encoder.encode(code, info, punct, short)
+        assert encoder.is_codeword(code, word)
+        assert len(sent) == code.n - punct * code.z - short
+        broken = word.copy()
+        broken[code.n - 1] = (broken[code.n - 1] % (code.q - 1)) + 1 if broken[code.n - 1] else 1
+        assert not encoder.is_codeword(code, broken)
+
+
+def test_table_files_round_trip(tmp_path):
+    for code in codes.family():
+        code.write(str(tmp_path))
+        again = codes.load(str(tmp_path), code.name)
+        assert (again.p, again.z, again.rows, again.cols) == (code.p, code.z, code.rows, code.cols)
+        assert again.table_words() == code.table_words()
+
+
+# Truncated vectors
+
+def test_fill_value_and_unstored_flags():
+    values = np.full(64, SAT, np.int64)
+    values[[0, 5, 9]] = [0, 3, 7]
+    values[10:23] = 20
+    tvec = fixed.select(values, 0, 16)
+    full, unstored = tvec.read()
+    assert bin(tvec.mask).count("1") == 16
+    assert tvec.fill() == 20
+    assert full[0] == 0 and full[5] == 3 and full[9] == 7
+    assert all(full[x] == 20 for x in range(64) if unstored[x])
+    assert unstored.sum() == 48
+
+
+def test_fill_is_zero_for_erasure():
+    tvec = fixed.channel_vector([0] * 6, 6, kind=0)
+    full, unstored = tvec.read()
+    assert tvec.mask == 0xFFFF and tvec.decision() == 0
+    assert not full.any()
+
+
+def test_multiply_divide_round_trip():
+    rng = np.random.default_rng(3)
+    gf = field(6)
+    for _ in range(50):
+        values = rng.integers(0, SAT + 1, 64)
+        values[rng.integers(64)] = 0
+        values[rng.integers(64, size=3)] = 0
+        tvec = fixed.select(values, int(rng.integers(63)), 16)
+        e = int(rng.integers(63))
+        rotated = tvec.multiply(e)
+        assert rotated.divide(e) == tvec
+        full, _ = tvec.read()
+        full_rotated, _ = rotated.read()
+        assert np.array_equal(full_rotated[gf.rot[e]], full)
+        assert rotated.decision() == gf.rot[e][tvec.decision()]
+
+
+def test_pack_round_trip():
+    rng = np.random.default_rng(4)
+    for nm in (8, 12, 16):
+        values = rng.integers(0, SAT + 1, 64)
+        values[7] = 0
+        tvec = fixed.select(values, 0, nm)
+        word = tvec.pack(64)
+        assert word < (1 << fixed.TVec.pack_width(nm, 64))
+        assert fixed.TVec.unpack(word, 64, nm) == tvec
+
+
+def test_select_ties_use_variable_domain_priority():
+    gf = field(6)
+    e = 10
+    # Two check-domain symbols tie at 0; the one with the lower variable index wins
+    a_var, b_var = 3, 60
+    values = np.full(64, 9, np.int64)
+    values[gf.rot[e][a_var]] = 0
+    values[gf.rot[e][b_var]] = 0
+    tvec = fixed.select(values, e, 16)
+    assert tvec.decision() == gf.rot[e][a_var]
+    # The same vector in the variable domain designates the same symbol
+    assert tvec.divide(e).decision() == a_var
+
+
+def test_channel_vector():
+    gf = field(4)
+    llr = [5, -3, 0, -32]
+    full = fixed.channel_full(llr, 4)
+    hard = 0b1010
+    assert full[gf.index_of[hard]] == 0
+    assert full[gf.index_of[hard ^ 0b0001]] == 5
+    assert full[gf.index_of[hard ^ 0b1000]] == 32
+    assert full[gf.index_of[hard ^ 0b1001]] == 37
+    assert full[gf.index_of[hard ^ 0b1011]] == 40
+    tvec = fixed.channel_vector(llr, 4)
+    # Bit 2 is 0, so hard and hard ^ 0b0100 tie at 0 and the lower index wins
+    tied = [gf.index_of[hard], gf.index_of[hard ^ 0b0100]]
+    assert tvec.decision() == min(tied)
+    shortened = fixed.channel_vector(llr, 6, kind=2)
+    assert shortened.mask == 0xFFFF and shortened.decision() == 0
+    assert shortened.llr == [SAT] * 15
+    punctured = fixed.channel_vector([-9] * 6, 6, kind=1)
+    assert punctured.mask == 0xFFFF and punctured.decision() == 0 and punctured.llr == [0] * 15
+
+
+# Check node, hand-checked
+
+def test_check_node_rank_below_p_and_own_edge():
+    us = [vector(4, {0: 0, 1: 5}), vector(4, {0: 0, 2: 7}), vector(4, {0: 0, 5: 9, 1: 12})]
+    state = fixed.check_node(us, 4)
+    assert state.syndrome == 0 and state.rank == 2
+    assert state.basis == [1, 2]
+    assert state.coord == [1, 2, 4, 8]
+    assert state.min1 == [5, 7, 0, 0]
+    assert state.min2 == [12, SAT, 0, 0]
+    assert state.edge == [0, 1, 0, 0]
+    gf = field(4)
+    by_delta = lambda out: {d: int(out[gf.index_of[d]]) for d in (0, 1, 2, 3, 4)}
+    assert by_delta(fixed.recover(state, 0, 0)) == {0: 0, 1: 12, 2: 7, 3: 12, 4: SAT}
+    assert by_delta(fixed.recover(state, 0, 1)) == {0: 0, 1: 5, 2: SAT, 3: SAT, 4: SAT}
+    assert by_delta(fixed.recover(state, 0, 2)) == {0: 0, 1: 5, 2: 7, 3: 7, 4: SAT}
+
+
+def test_check_node_coordinates():
+    gf = field(4)
+    us = [vector(4, {0: 0, gf.index_of[3]: 4}), vector(4, {0: 0, gf.index_of[5]: 6}), vector(4, {0: 0})]
+    state = fixed.check_node(us, 4)
+    assert state.basis == [3, 5] and state.rank == 2
+    assert state.coord == [4, 5, 6, 8]
+    out = fixed.recover(state, 0, 2)
+    assert [int(out[gf.index_of[d]]) for d in (6, 3, 5, 1)] == [6, 4, 6, SAT]
+
+
+def test_check_node_ties_do_not_change_outputs():
+    us = [vector(4, {0: 0, 1: 5}), vector(4, {0: 0, 1: 5, 2: 8}), vector(4, {0: 0, 2: 9})]
+    forward = fixed.check_node(us, 4, order=[0, 1, 2])
+    backward = fixed.check_node(us, 4, order=[2, 1, 0])
+    assert forward.min1 == backward.min1 and forward.min2 == backward.min2
+    assert forward.edge[0] == 0 and backward.edge[0] == 1
+    for n in range(3):
+        assert np.array_equal(fixed.recover(forward, 0, n), fixed.recover(backward, 0, n))
+
+
+def test_check_node_syndrome_and_decisions():
+    # Edge 0 decides index 2 (poly 2) with index 0 at LLR 3; the others decide 0
+    us = [vector(4, {2: 0, 0: 3}), vector(4, {0: 0}), vector(4, {0: 0})]
+    state = fixed.check_node(us, 4)
+    assert state.syndrome == 2 and state.rank == 1
+    assert fixed.recover(state, 0, 1)[0] == 3
+    own = fixed.recover(state, 2, 0)
+    assert own[2] == SAT and own[0] == 0
+
+
+def test_state_pack_width():
+    us = [vector(6, {0: 0, 1: 5}), vector(6, {0: 0, 2: 7})]
+    state = fixed.check_node(us, 6)
+    assert fixed.State.pack_width(6) == 147
+    assert state.pack(6) < (1 << 147)
+
+
+# Variable node
+
+def test_vnu_first_iteration_passes_app_through():
+    gf = field(6)
+    rng = np.random.default_rng(8)
+    values = rng.integers(0, SAT + 1, 64)
+    values[11] = 0
+    app = fixed.select(values, 0, 16)
+    u_check, truncated, y = fixed.vnu_phase1(app, 5)
+    full, _ = app.read()
+    assert np.array_equal(u_check[gf.rot[5]], full)
+    assert y == gf.rot[5][app.decision()]
+
+
+def test_vnu_saturation_aware_subtraction():
+    a = np.array([0, SAT, 10] + [SAT] * 13)
+    app = fixed.select(a, 0, 16)
+    us = [vector(4, {0: 0, 1: 60, 2: 4}), vector(4, {0: 0, 1: 61, 2: 6})]
+    state = fixed.check_node(us, 4)
+    u_check, _, _ = fixed.vnu_phase1(app, 0, state, 0, 0)
+    c2v = fixed.recover(state, 0, 0)
+    assert c2v[1] == 61 and c2v[2] == 6
+    raw = np.where(a == SAT, a, a - c2v)
+    assert np.array_equal(u_check, np.minimum(SAT, raw - raw.min()))
+    assert u_check[1] == SAT and u_check[2] == 4
+
+
+def test_vnu_phase2_adds_new_message():
+    us = [vector(4, {0: 0, 1: 5}), vector(4, {0: 0, 2: 7})]
+    state = fixed.check_node(us, 4)
+    app = fixed.select(np.array([0, 2, 3] + [40] * 13), 0, 16)
+    new_app, full, flip = fixed.vnu_phase2(app, 0, None, 0, 0, state, 0)
+    c2v = fixed.recover(state, 0, 0)
+    w = np.array([0, 2, 3] + [40] * 13) + c2v
+    assert np.array_equal(full, np.minimum(SAT, w - w.min()))
+    assert not flip
+
+
+# Decoder
+
+def _frame(code, ebn0, seed, punct=0, short=0, zero_fraction=0.0):
+    rng = np.random.default_rng(seed)
+    info = rng.integers(0, code.q, code.k - short)
+    sent, word = encoder.encode(code, info, punct, short)
+    llr = channel.quantize(channel.transmit(code, word, ebn0, rng, punct))
+    llr[rng.random(llr.shape) < zero_fraction] = 0
+    return info, word, channel.staged_llrs(code, llr, punct, short)
+
+
+@pytest.mark.parametrize("name, ebn0, punct, short, nm, zeros", [
+    ("g16_z8_r1", 3.0, 0, 0, 16, 0.3),
+    ("g32_z8_r2", 4.0, 0, 3, 16, 0.0),
+    ("g64_z8_r1", 5.0, 1, 0, 16, 0.2),
+    ("g32_z31", 4.0, 1, 10, 12, 0.1),
+    ("g16_z15", 4.0, 0, 0, 8, 0.0),
+])
+def test_decoder_matches_plain_implementation(name, ebn0, punct, short, nm, zeros):
+    code = codes.by_name(name)
+    _, _, staged = _frame(code, ebn0, 17, punct, short, zeros)
+    result = fixed.decode(code, staged, 3, False, punct, short, nm)
+    status, iterations, changed, output, history = spec_ref.decode(code, staged.tolist(), 3, False, punct, short, nm)
+    assert (result.status, result.iterations, result.changed) == (status, iterations, changed)
+    assert list(result.output) == output
+    assert np.array_equal(result.decisions, np.array(history))
+
+
+def test_decoder_ok_passes_galois():
+    checked = 0
+    for name in ("g16_z8_r1", "g64_z8_r1", "g16_z15", "g32_z31"):
+        code = codes.by_name(name)
+        for seed in range(4):
+            _, _, staged = _frame(code, 7.0, seed)
+            result = fixed.decode(code, staged, 10, True)
+            if result.status == fixed.STATUS_OK:
+                assert encoder.is_codeword(code, result.decisions[-1])
+                checked += 1
+    assert checked > 0
+
+
+def test_all_zero_llrs_decode_to_a_codeword():
+    code = codes.by_name("g32_z8_r2")
+    result = fixed.decode(code, np.zeros((code.n, code.p), np.int64), 5, True)
+    assert result.status == fixed.STATUS_OK and result.iterations == 1
+    assert not result.decisions[-1].any()
+
+
+# Committed case files
+
+def _read(path):
+    return codes.read_hex_words(path)
+
+
+@pytest.mark.parametrize("case", ["core_g32_z8_r2", "tie_g16_z8_r1", "mixed_g64_z21", "enc_small"])
+def test_committed_case_matches_model(case):
+    directory = os.path.join(CASES, case)
+    if not os.path.isdir(directory):
+        pytest.fail(f"missing case folder {directory}")
+    name = next(s for s in cases.case_specs() if s.name == case).code
+    code = codes.by_name(name)
+    assert _read(os.path.join(directory, "code.hex")) == code.table_words()
+    (nm,) = _read(os.path.join(directory, "nm.hex"))
+    jobs = _read(os.path.join(directory, "jobs.hex"))
+    shorts = _read(os.path.join(directory, "short.hex"))
+    staged = iter(_read(os.path.join(directory, "staged.hex")))
+    llr_bytes = iter(_read(os.path.join(directory, "llr.hex")))
+    info_bytes = iter(_read(os.path.join(directory, "info.hex")))
+    outs = iter(_read(os.path.join(directory, "out.hex")))
+    expects = _read(os.path.join(directory, "expect.hex"))
+    for job, short, expect in zip(jobs, shorts, expects):
+        op, et, max_iter, punct = job & 1, (job >> 1) & 1, (job >> 8) & 0xFF, (job >> 16) & 0x3F
+        if op == cases.OP_ENCODE:
+            info = [next(info_bytes) for _ in range(code.k - short)]
+            sent, word = encoder.encode(code, np.array(info), punct, short)
+            assert encoder.is_codeword(code, word)
+            assert [next(outs) for _ in range(len(sent))] == list(sent)
+            continue
+        raw = np.array([next(staged) for _ in range(code.n * code.p)], np.int64)
+        signed = ((raw + 32) & 0x3F) - 32
+        mask = encoder.transmitted_mask(code, punct, short)
+        sent = signed.reshape(code.n, code.p)[mask].reshape(-1)
+        assert [((next(llr_bytes) + 32) & 0x3F) - 32 for _ in range(sent.size)] == list(sent)
+        result = fixed.decode(code, signed.reshape(code.n, code.p), max_iter, bool(et), punct, short, nm)
+        assert expect == result.status | (result.iterations << 8) | (result.changed << 16)
+        assert [next(outs) for _ in range(code.k - short)] == list(result.output)
+
+
+# Schedule
+
+def test_ordering_rule_places_feeding_columns():
+    code = codes.by_name("g64_r56")
+    orders = schedule.phase_orders(code, 8, True)
+    for layer in range(code.rows):
+        entries = code.layer(layer)
+        phase1, phase2 = orders[layer]
+        assert sorted(phase1) == list(range(len(entries))) == sorted(phase2)
+        feeds = schedule.feeding_columns(code, layer, 8)
+        head = [entries[n].col for n in phase2[: len(feeds)]]
+        assert set(head) == feeds
+        fed = schedule.feeding_columns(code, (layer - 1) % code.rows, 8)
+        tail = [entries[n].col for n in phase1[len(phase1) - len(fed):]] if fed else []
+        assert set(tail) == fed
+
+
+def test_group_symbols_wrap():
+    assert schedule.group_symbols(63, 8, 7, 60) == {(56 + l + 60) % 63 for l in range(7)}
+    assert len(schedule.group_symbols(63, 8, 7, 0)) == 7
