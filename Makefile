@@ -14,7 +14,7 @@ LINT_WAIVE := -Wno-SYNCASYNCNET
 
 TESTS :=
 
-.PHONY: all ci lint test elab sim accuracy model cases clean
+.PHONY: all ci lint test elab accuracy cases test_model clean
 all: lint test elab
 
 CI_STEPS ?= lint test elab
@@ -31,6 +31,13 @@ ci:
 	test $$failed -eq 0
 
 include $(sort $(wildcard dv/mk/*.mk))
+
+# Tests of the reference model itself
+TESTS += test_model
+test_model:
+	@echo "test_model: pytest dv/model/tests"
+	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+
 
 lint:
 	@echo "lint: verilator -Wall on $(LINT_TOPS)"
@@ -60,8 +67,12 @@ elab:
 cases:
 	$(PYTHON) -m nblmodel cases --out dv/tests/cases
 
+# Fixed point against floating point on the default code, outside CI
+ACC_EBN0 ?= 3.625 3.75 3.875 4.0
+ACC_FRAMES ?= 5000
+ACC_MODELS ?= float fixed
 accuracy:
-	$(PYTHON) -m nblmodel accuracy
+	$(PYTHON) -m nblmodel accuracy --ebn0 $(ACC_EBN0) --frames $(ACC_FRAMES) --models $(ACC_MODELS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,95 @@
+# Decode core: lint, elaboration and core test
+
+TESTS += test_core
+LINT_TOPS += nbl_core
+ELAB_TOPS += nbl_core
+
+CORE_BUILD := $(BUILD)/core
+CORE_CASES_IN := dv/tests/cases
+CORE_TB := dv/tb/core/tb_core.sv
+CORE_VFLAGS := --binary --timing --assert -j 0 --threads 2 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1
+CORE_PARALLEL ?= 4
+
+# Builds as LANES-NM-GF_PMAX, each with the cases it replays as case:jobs (0 for all jobs)
+CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5
+CORE_CASES_8-16-6 := core_g16_z8_r1:0 core_g64_z8_r1:0 core_g32_z8_r2:0 core_g64_z8_r2:0 core_g16_z15:0 \
+	core_g32_z31:0 core_g64_z21:0 core_g32_r8:0 core_g16_c32:2 punct_g64_z21:0 short_g32_z31:0 \
+	tie_g64_z21:0 tie_g16_z8_r1:0 tie_g32_z8_r2:0 et1_g64_z21:3 et1_g64_z8_r1:0 mixed_g64_z21:0 \
+	et_g64_r56:0 et_g32_z31:0 et_g16_z15:0 et_g64_z21:0 et_g32_r8:0 et_g64_z8_r2:0 \
+	punct_g64_r56:1 et1_g64_r56:1 awgn_g64_r56_3p5:2
+CORE_CASES_4-16-5 := core_g32_z31:0 core_g16_z15:0 core_g32_z8_r2:0 short_g32_z31:0 tie_g32_z8_r2:0 \
+	et_g32_z31:0
+CORE_CASES_2-8-6 := nm8_g64_z21:0 nm8_g16_z15:0
+CORE_CASES_8-12-5 := nm12_g32_z31:0
+
+# Special runs: cycle measurement on the default code, reset in mid-decode with max_iter 0
+CORE_THROUGHPUT_CASE := awgn_g64_r56_3p5
+CORE_RESET_CASE := core_g64_z21
+
+# Frames with early termination that converge, made by the model at test time as code:Eb/N0
+CORE_FRAMES := g64_r56:6 g32_z31:6 g16_z15:6 g64_z21:8 g32_r8:8 g64_z8_r2:8
+
+CORE_ALL_CASES := $(sort $(foreach cfg,$(CORE_CONFIGS),$(foreach spec,$(CORE_CASES_$(cfg)),$(firstword $(subst :, ,$(spec))))))
+CORE_RUNS := $(CORE_CONFIGS:%=test_core_%)
+
+.PHONY: test_core test_core_cases $(CORE_RUNS)
+
+# Complete every case with the model's channel vectors, iteration decisions and edge orders
+test_core_cases:
+	@mkdir -p $(CORE_BUILD)/cases $(CORE_BUILD)/frames
+	@set -e; for spec in $(CORE_FRAMES); do \
+	  code=$${spec%%:*}; ebn0=$${spec##*:}; \
+	  $(PYTHON) -m nblmodel frames --code $$code --ebn0 $$ebn0 --frames 4 --seed 5 --et 1 \
+	    --out $(CORE_BUILD)/frames/et_$$code > $(CORE_BUILD)/frames/et_$$code.log 2>&1 \
+	    || { cat $(CORE_BUILD)/frames/et_$$code.log; exit 1; }; \
+	  echo "test_core: frames et_$$code made at $$ebn0 dB"; \
+	done
+	@set -e; for case in $(CORE_ALL_CASES); do \
+	  source=$(CORE_CASES_IN)/$$case; [ -d $$source ] || source=$(CORE_BUILD)/frames/$$case; \
+	  $(PYTHON) dv/tb/core/core_case.py $$source $(CORE_BUILD)/cases/$$case \
+	    > $(CORE_BUILD)/cases/$$case.log 2>&1 \
+	    || { cat $(CORE_BUILD)/cases/$$case.log; exit 1; }; \
+	  echo "test_core: case $$case prepared"; \
+	done
+
+# Build one configuration and replay its cases
+$(CORE_RUNS): test_core_%: test_core_cases
+	@mkdir -p $(CORE_BUILD)
+	@cfg=$*; set -- $$(echo $$cfg | tr - ' '); \
+	rm -f $(CORE_BUILD)/$$cfg.log $(CORE_BUILD)/$$cfg.*.log; \
+	echo "test_core: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
+	if ! $(VERILATOR) $(CORE_VFLAGS) -Irtl -f $(RTL_F) $(CORE_TB) --top-module tb_core \
+	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(CORE_BUILD)/obj_$$cfg -o tb_core \
+	  > $(CORE_BUILD)/$$cfg.build.log 2>&1; then \
+	  echo "[$$cfg] build failed, see $(CORE_BUILD)/$$cfg.build.log"; \
+	  echo "[$$cfg] 0 passed, 1 failed (build)" > $(CORE_BUILD)/$$cfg.log; \
+	  exit 0; \
+	fi; \
+	echo "test_core: LANES=$$1 NM=$$2 GF_PMAX=$$3 running $(words $(CORE_CASES_$*)) cases"; \
+	for spec in $(CORE_CASES_$*); do echo $$spec; done | \
+	xargs -P $(CORE_PARALLEL) -I{} sh -c ' \
+	  spec={}; case=$${spec%%:*}; jobs=$${spec##*:}; extra=""; \
+	  [ "$$jobs" != 0 ] && extra="+jobs=$$jobs"; \
+	  [ "$$case" = "$(CORE_THROUGHPUT_CASE)" ] && extra="$$extra +throughput=1"; \
+	  [ "$$case" = "$(CORE_RESET_CASE)" ] && extra="$$extra +reset_after=300 +zero_iter=1"; \
+	  log=$(CORE_BUILD)/$(*).$$case.log; \
+	  $(CORE_BUILD)/obj_$(*)/tb_core +case=$(CORE_BUILD)/cases/$$case +name=$$case $$extra 2>&1 \
+	    | sed -u "s/^/[$(*)] /" > $$log; \
+	  line=$$(grep -E "^\[[-0-9]+\] [0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
+	  [ -n "$$line" ] || line="[$(*)] 0 passed, 1 failed"; \
+	  grep -E "FAIL|Error|throughput|depths" $$log | head -n 8; \
+	  echo "$$line ($$case)"' | tee $(CORE_BUILD)/$$cfg.log
+
+# Sum the results of every configuration
+test_core: $(CORE_RUNS)
+	@passed=0; failed=0; \
+	for cfg in $(CORE_CONFIGS); do \
+	  lines=$$(grep -cE '^\[[-0-9]+\] [0-9]+ passed, [0-9]+ failed' $(CORE_BUILD)/$$cfg.log 2>/dev/null); \
+	  [ "$${lines:-0}" -gt 0 ] || { echo "test_core: $$cfg produced no results"; failed=$$((failed + 1)); }; \
+	  while read -r tag pass word1 fail word2 rest; do \
+	    passed=$$((passed + pass)); failed=$$((failed + fail)); \
+	  done < <(grep -E '^\[[-0-9]+\] [0-9]+ passed, [0-9]+ failed' $(CORE_BUILD)/$$cfg.log 2>/dev/null | tr -d ','); \
+	done; \
+	echo "test_core: $(words $(CORE_CONFIGS)) configurations"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]

@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""HARQ combining cases for the staging testbench.
+
+The cases use the layout of dv/tests/cases and add harq.hex, the HARQ buffer
+before the first job. Every DECODE of a case shares that buffer, so each job
+combines with the LLRs that the job before it wrote back. The combining rule
+follows the interface specification, and the channel vectors, outputs and
+counts come from the reference model.
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+from nblmodel import cases, channel, codes, encoder, fixed
+from nblmodel.gf import field
+
+LLR_MIN = -32
+LLR_MAX = 31
+
+
+def combine(new, old):
+    """Saturating sum of two signed bit LLRs."""
+    return np.clip(np.asarray(new, np.int64) + np.asarray(old, np.int64), LLR_MIN, LLR_MAX)
+
+
+def chain(code, jobs, rng, nm):
+    """Frames of a job chain on one HARQ buffer, and the buffer before it."""
+    initial = rng.integers(LLR_MIN, LLR_MAX + 1, (code.n, code.p))
+    buffer = initial.copy()
+    frames = []
+    for job in jobs:
+        frame = cases.Frame(job)
+        unshortened = code.k - job.short_syms
+        frame.info = rng.integers(0, code.q, unshortened)
+        frame.sent, frame.codeword = encoder.encode(code, frame.info, job.punct_cols,
+                                                    job.short_syms)
+        llr = channel.quantize(channel.transmit(code, frame.codeword, job.ebn0, rng))
+        if job.zero_fraction:
+            llr[rng.random(llr.shape) < job.zero_fraction] = 0
+        new = channel.staged_llrs(code, llr, job.punct_cols, job.short_syms)
+        mask = encoder.transmitted_mask(code, job.punct_cols, job.short_syms)
+        frame.llr_bytes = new[mask].reshape(-1)
+        frame.staged = combine(new, buffer) if job.combine else new
+        buffer = frame.staged.copy()
+        frame.result = fixed.decode(code, frame.staged, job.max_iter, bool(job.et), job.punct_cols,
+                                    job.short_syms, nm)
+        frames.append(frame)
+    return initial, frames
+
+
+SPECS = [
+    ("comb_g64_z21", "g64_z21", 16, 800, [
+        dict(combine=0, ebn0=2.0),
+        dict(combine=1, ebn0=2.0),
+        dict(combine=1, ebn0=9.0, punct_cols=1),
+        dict(combine=1, ebn0=9.0, short_syms=10),
+        dict(combine=1, ebn0=12.0, punct_cols=1, short_syms=25, zero_fraction=0.2),
+    ]),
+    ("comb_g16_z15", "g16_z15", 8, 801, [
+        dict(combine=1, ebn0=6.0),
+        dict(combine=1, ebn0=9.0, punct_cols=2, short_syms=7),
+        dict(combine=1, ebn0=3.0),
+    ]),
+    ("comb_g32_z31", "g32_z31", 12, 802, [
+        dict(combine=0, ebn0=4.0, short_syms=31),
+        dict(combine=1, ebn0=10.0, punct_cols=1),
+        dict(combine=1, ebn0=10.0, zero_fraction=0.5),
+    ]),
+]
+
+
+# Error kinds of the testbench
+ERR_NONE, ERR_LLR, ERR_HARQ_RD, ERR_HARQ_WR, ERR_OUT, ERR_INFO, ERR_CW, ERR_RESET = range(8)
+
+# Runs with an error or a reset: case, stall percent, job, kind
+ERROR_RUNS = [
+    ("punct_g64_z21", 30, 2, ERR_LLR),
+    ("punct_g64_z21", 30, 1, ERR_LLR),
+    ("comb_g64_z21", 30, 4, ERR_LLR),
+    ("comb_g16_z15", 30, 2, ERR_LLR),
+    ("short_g32_z31", 10, 0, ERR_LLR),
+    ("comb_g64_z21", 30, 4, ERR_HARQ_RD),
+    ("comb_g32_z31", 30, 2, ERR_HARQ_RD),
+    ("punct_g64_z21", 30, 1, ERR_HARQ_WR),
+    ("core_g16_z15", 30, 0, ERR_HARQ_WR),
+    ("core_g64_z21", 30, 3, ERR_OUT),
+    ("core_g32_z31", 30, 5, ERR_OUT),
+    ("enc_small", 30, 2, ERR_INFO),
+    ("enc_small", 30, 4, ERR_CW),
+    ("mixed_g64_z21", 30, 1, ERR_INFO),
+    ("mixed_g64_z21", 30, 2, ERR_RESET),
+    ("core_g16_c32", 20, 1, ERR_RESET),
+    ("enc_small", 30, 1, ERR_RESET),
+]
+
+# Runs under heavy backpressure, and runs without any stall that measure throughput
+STRESS_RUNS = [("core_g64_z21", 70), ("mixed_g64_z21", 70), ("comb_g16_z15", 70),
+               ("tie_g32_z8_r2", 70)]
+MEASURE_RUNS = ["awgn_g64_r56_4p0", "enc_g64_r56", "core_g16_c32", "enc_small"]
+
+
+def field_of(directory):
+    """Field exponent p of a case folder, from its geometry word."""
+    with open(os.path.join(directory, "geom.hex")) as handle:
+        words = [line.strip() for line in handle if line.strip() and not line.startswith("//")]
+    return int(words[0], 16) & 0x7
+
+
+# Long cases that only the default build runs
+LONG_CASES = ("awgn_g64_r56_3p0", "awgn_g64_r56_3p5", "awgn_g64_r56_4p0", "et1_g64_r56",
+              "punct_g64_r56")
+
+
+def write_list(path, pmax, committed, generated, short):
+    """Case list of one build: every case whose field the build holds, without the long
+    cases when short is set."""
+    folders = {}
+    for root in (committed, generated):
+        for name in sorted(os.listdir(root)):
+            directory = os.path.join(root, name)
+            if os.path.isfile(os.path.join(directory, "jobs.hex")):
+                folders[name] = directory
+    usable = {name: d for name, d in folders.items()
+              if field_of(d) <= pmax and not (short and name in LONG_CASES)}
+    lines = ["# folder, stall percent, error job, error kind"]
+    lines += [f"{d} 30 -1 {ERR_NONE}" for d in usable.values()]
+    lines += [f"{usable[name]} {stall} -1 {ERR_NONE}" for name, stall in STRESS_RUNS
+              if name in usable]
+    lines += [f"{usable[name]} {stall} {job} {kind}" for name, stall, job, kind in ERROR_RUNS
+              if name in usable]
+    lines += [f"{usable[name]} 0 -1 {ERR_NONE}" for name in MEASURE_RUNS if name in usable]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(f"stage_cases: {path} lists {len(lines) - 1} runs for GF_PMAX={pmax}"
+          f"{' without the long cases' if short else ''}", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True, help="folder that receives one folder per case")
+    parser.add_argument("--cases", default="dv/tests/cases", help="committed case folders")
+    parser.add_argument("--list", action="append", default=[], metavar="PMAX:FILE[:short]",
+                        help="also write the run list of a build with this GF_PMAX")
+    args = parser.parse_args()
+    for name, code_name, nm, seed, job_list in SPECS:
+        code = codes.by_name(code_name)
+        rng = np.random.default_rng(seed)
+        jobs = [cases.Job(**settings) for settings in job_list]
+        initial, frames = chain(code, jobs, rng, nm)
+        directory = os.path.join(args.out, name)
+        cases.write_case(directory, code, frames, nm, trace=len(frames))
+        harq = cases.HexFile(os.path.join(directory, "harq.hex"),
+                             "// Generated by dv/tb/stage/stage_cases.py; do not edit", 2)
+        harq.write(initial.reshape(-1) & 0x3F)
+        harq.close()
+        print(f"stage_cases: {name} on {code_name}, NM={nm}: {cases.summarize(frames)}", flush=True)
+    for item in args.list:
+        fields = item.split(":")
+        short = len(fields) > 2 and fields[2] == "short"
+        write_list(fields[1], int(fields[0]), args.cases, args.out, short)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,626 @@
+// Decode core
+
+module nbl_core #(
+    parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT
+) (
+    clk,
+    rst_n,
+    slot_geom,
+    slot_table,
+    commit_valid,
+    commit_slot,
+    commit_busy,
+    job_valid,
+    job_ready,
+    job,
+    init_valid,
+    init_ready,
+    init_row,
+    init_vec,
+    init_chdec,
+    init_last,
+    done_valid,
+    done_ready,
+    done_status,
+    done_iterations,
+    out_valid,
+    out_ready,
+    out_row,
+    out_rsp_valid,
+    out_poly,
+    out_changed
+);
+
+  localparam int unsigned P = CFG.GF_PMAX;
+  localparam int unsigned Q = 1 << P;
+  localparam int unsigned NM = CFG.NM;
+  localparam int unsigned LANES = CFG.LANES;
+  `include "nbl_types.svh"
+
+  localparam int unsigned SLOTS = nbl_pkg::SLOTS;
+  localparam int unsigned SLOT_W = nbl_pkg::SLOT_W;
+  localparam int unsigned SYM_W = nbl_pkg::SYM_W;
+  localparam int unsigned ITER_W = nbl_pkg::ITER_W;
+  localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
+  localparam int unsigned COUNT_W = LANE_W + 1;
+  localparam int unsigned APP_WORDS = (nbl_pkg::N_MAX + LANES - 1) / LANES;
+  localparam int unsigned APP_ADDR_W = nbl_pkg::clog2(APP_WORDS);
+  localparam int unsigned CS_WORDS = nbl_pkg::CHECK_ROWS_MAX / LANES;
+  localparam int unsigned CS_ADDR_W = nbl_pkg::clog2(CS_WORDS);
+  localparam int unsigned EDGE_WORDS = nbl_pkg::EDGES_MAX / LANES;
+  localparam int unsigned EDGE_ADDR_W = nbl_pkg::clog2(EDGE_WORDS);
+  localparam int unsigned STATE_W = $bits(state_t);
+
+  // Keep equal to the read latency of nbl_perm. The check-state and edge reads are timed to land
+  // with the permutation output, and nbl_ctrl asserts that they do.
+  localparam int unsigned PERM_RD_LAT = 2;
+  localparam int unsigned PERM_SIDE_W = 2 + 2 * (SYM_W + COUNT_W);
+  localparam int unsigned VNU_SIDE_W = 1;
+
+  input logic clk;
+  input logic rst_n;
+  input nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
+  input nbl_pkg::table_t [SLOTS-1:0] slot_table;
+  input logic commit_valid;
+  input logic [SLOT_W-1:0] commit_slot;
+  output logic commit_busy;
+  input logic job_valid;
+  output logic job_ready;
+  input nbl_pkg::job_t job;
+  input logic init_valid;
+  output logic init_ready;
+  input logic [SYM_W-1:0] init_row;
+  input vec_t [LANES-1:0] init_vec;
+  input logic [LANES-1:0][5:0] init_chdec;
+  input logic init_last;
+  output logic done_valid;
+  input logic done_ready;
+  output nbl_pkg::status_e done_status;
+  output logic [ITER_W-1:0] done_iterations;
+  input logic out_valid;
+  output logic out_ready;
+  input logic [SYM_W-1:0] out_row;
+  output logic out_rsp_valid;
+  output logic [LANES-1:0][5:0] out_poly;
+  output logic [LANES-1:0] out_changed;
+
+  // Code walk
+  logic [SLOTS-1:0] slot_ready;
+  logic code_start;
+  logic code_flush;
+  logic w1_valid;
+  logic w1_ready;
+  logic [ITER_W-1:0] w1_iter;
+  logic w1_group_first;
+  logic w1_group_last;
+  logic w1_iter_last;
+  logic [CS_ADDR_W-1:0] w1_state_addr;
+  logic [EDGE_ADDR_W-1:0] w1_edge_addr;
+  logic [EDGE_W-1:0] w1_edge_pos;
+  logic [5:0] w1_exponent;
+  logic [SYM_W-1:0] w1_start1;
+  logic [COUNT_W-1:0] w1_count1;
+  logic [SYM_W-1:0] w1_start2;
+  logic [COUNT_W-1:0] w1_count2;
+  logic w2_valid;
+  logic w2_ready;
+  logic [ITER_W-1:0] w2_iter;
+  logic w2_group_first;
+  logic w2_group_last;
+  logic w2_iter_last;
+  logic [CS_ADDR_W-1:0] w2_state_addr;
+  logic [EDGE_ADDR_W-1:0] w2_edge_addr;
+  logic [EDGE_W-1:0] w2_edge_pos;
+  logic [5:0] w2_exponent;
+  logic [SYM_W-1:0] w2_start1;
+  logic [COUNT_W-1:0] w2_count1;
+  logic [SYM_W-1:0] w2_start2;
+  logic [COUNT_W-1:0] w2_count2;
+
+  // Control
+  logic [2:0] field_p;
+  logic decoding;
+  logic ctrl_rd_valid;
+  logic [SYM_W-1:0] ctrl_rd_start;
+  logic [COUNT_W-1:0] ctrl_rd_count;
+  logic run1_capture;
+  logic ctrl_wr_valid;
+  logic [SYM_W-1:0] ctrl_wr_start;
+  logic [COUNT_W-1:0] ctrl_wr_count;
+  logic ctrl_wr_second;
+  logic run2_hold;
+  logic state_hold;
+  logic state_en;
+  logic state_we;
+  logic [CS_ADDR_W-1:0] state_addr;
+  logic state_from_cnu;
+  logic edge_en;
+  logic edge_we;
+  logic [EDGE_ADDR_W-1:0] edge_addr;
+  logic [LANES-1:0][5:0] edge_wdata;
+
+  // APP memory
+  logic app_rd_valid;
+  logic [SYM_W-1:0] app_rd_start;
+  logic [COUNT_W-1:0] app_rd_count;
+  logic [LANES-1:0] app_rd_bank_valid;
+  vec_t [LANES-1:0] app_rd_bank_data;
+  logic app_wr_valid;
+  logic [SYM_W-1:0] app_wr_start;
+  logic [COUNT_W-1:0] app_wr_count;
+  vec_t [LANES-1:0] app_wr_bank_data;
+  vec_t [LANES-1:0] run1_data;
+  vec_t [LANES-1:0] run2_data;
+
+  // Permutation
+  logic perm_rd_valid;
+  logic [LANE_W-1:0] perm_rd_rot1;
+  logic [LANE_W-1:0] perm_rd_rot2;
+  logic [COUNT_W-1:0] perm_rd_split;
+  logic [5:0] perm_rd_exponent;
+  logic [PERM_SIDE_W-1:0] perm_rd_side;
+  logic perm_rd_out_valid;
+  vec_t [LANES-1:0] perm_rd_lane;
+  logic [PERM_SIDE_W-1:0] perm_rd_out_side;
+  logic perm_wr_valid;
+  logic [LANE_W-1:0] perm_wr_rot1;
+  logic [LANE_W-1:0] perm_wr_rot2;
+  logic [COUNT_W-1:0] perm_wr_split;
+  logic [5:0] perm_wr_exponent;
+  logic [PERM_SIDE_W-1:0] perm_wr_side;
+  logic perm_wr_out_valid;
+  vec_t [LANES-1:0] perm_wr_run1;
+  vec_t [LANES-1:0] perm_wr_run2;
+  logic [PERM_SIDE_W-1:0] perm_wr_out_side;
+
+  // Lanes
+  logic [LANES-1:0] vnu_p1_valid;
+  logic [LANES-1:0] vnu_p2_valid;
+  logic [5:0] vnu_exponent;
+  logic [EDGE_W-1:0] vnu_edge;
+  logic vnu_first;
+  logic vnu_new_direct;
+  logic [LANES-1:0] vnu_p1_out_valid;
+  vec_t [LANES-1:0] vnu_p1_u;
+  logic [LANES-1:0][5:0] vnu_p1_y;
+  logic [LANES-1:0][5:0] vnu_p1_app_dec;
+  logic [LANES-1:0][VNU_SIDE_W-1:0] vnu_p1_out_side;
+  logic [LANES-1:0] vnu_p2_out_valid;
+  vec_t [LANES-1:0] vnu_p2_app_new;
+  logic [LANES-1:0][5:0] vnu_p2_y_new;
+  logic [LANES-1:0] vnu_p2_flip;
+  logic [LANES-1:0][VNU_SIDE_W-1:0] vnu_p2_out_side;
+  logic cnu_flush;
+  logic [LANES-1:0] cnu_in_valid;
+  logic [LANES-1:0] cnu_in_ready;
+  logic [EDGE_W-1:0] cnu_in_edge;
+  logic cnu_in_last;
+  logic [LANES-1:0] cnu_out_valid;
+  logic [LANES-1:0] cnu_out_ready;
+  state_t [LANES-1:0] cnu_out_state;
+
+  // Check states and edge decisions
+  state_t [LANES-1:0] state_rdata;
+  state_t [LANES-1:0] state_wdata;
+  state_t [LANES-1:0] state_new;
+  state_t [LANES-1:0] state_held;
+  logic [LANES-1:0][5:0] edge_rdata;
+
+  // Init and output paths
+  logic init_fire;
+  logic out_fire;
+  logic out_read;
+  logic chdec_en;
+  logic [APP_ADDR_W-1:0] chdec_addr;
+  logic [LANES-1:0][5:0] chdec_rdata;
+  logic [2:0] out_field_p;
+
+  assign init_fire = init_valid && init_ready;
+  assign out_fire  = out_valid && out_ready;
+
+  nbl_code #(
+      .CFG(CFG)
+  ) u_code (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_geom     (slot_geom),
+      .slot_table    (slot_table),
+      .commit_valid  (commit_valid),
+      .commit_slot   (commit_slot),
+      .commit_busy   (commit_busy),
+      .slot_ready    (slot_ready),
+      .start         (code_start),
+      .start_slot    (job.slot),
+      .start_max_iter(job.max_iter),
+      .flush         (code_flush),
+      .p1_valid      (w1_valid),
+      .p1_ready      (w1_ready),
+      .p1_iter       (w1_iter),
+      .p1_group_first(w1_group_first),
+      .p1_group_last (w1_group_last),
+      .p1_iter_last  (w1_iter_last),
+      .p1_state_addr (w1_state_addr),
+      .p1_edge_addr  (w1_edge_addr),
+      .p1_edge_pos   (w1_edge_pos),
+      .p1_exponent   (w1_exponent),
+      .p1_start1     (w1_start1),
+      .p1_count1     (w1_count1),
+      .p1_start2     (w1_start2),
+      .p1_count2     (w1_count2),
+      .p2_valid      (w2_valid),
+      .p2_ready      (w2_ready),
+      .p2_iter       (w2_iter),
+      .p2_group_first(w2_group_first),
+      .p2_group_last (w2_group_last),
+      .p2_iter_last  (w2_iter_last),
+      .p2_state_addr (w2_state_addr),
+      .p2_edge_addr  (w2_edge_addr),
+      .p2_edge_pos   (w2_edge_pos),
+      .p2_exponent   (w2_exponent),
+      .p2_start1     (w2_start1),
+      .p2_count1     (w2_count1),
+      .p2_start2     (w2_start2),
+      .p2_count2     (w2_count2)
+  );
+
+  nbl_ctrl #(
+      .CFG        (CFG),
+      .PERM_RD_LAT(PERM_RD_LAT),
+      .PERM_SIDE_W(PERM_SIDE_W)
+  ) u_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job              (job),
+      .slot_ready       (slot_ready),
+      .field_p          (field_p),
+      .decoding         (decoding),
+      .code_start       (code_start),
+      .code_flush       (code_flush),
+      .w1_valid         (w1_valid),
+      .w1_ready         (w1_ready),
+      .w1_iter          (w1_iter),
+      .w1_group_first   (w1_group_first),
+      .w1_group_last    (w1_group_last),
+      .w1_iter_last     (w1_iter_last),
+      .w1_state_addr    (w1_state_addr),
+      .w1_edge_addr     (w1_edge_addr),
+      .w1_edge_pos      (w1_edge_pos),
+      .w1_exponent      (w1_exponent),
+      .w1_start1        (w1_start1),
+      .w1_count1        (w1_count1),
+      .w1_start2        (w1_start2),
+      .w1_count2        (w1_count2),
+      .w2_valid         (w2_valid),
+      .w2_ready         (w2_ready),
+      .w2_iter          (w2_iter),
+      .w2_group_first   (w2_group_first),
+      .w2_group_last    (w2_group_last),
+      .w2_iter_last     (w2_iter_last),
+      .w2_state_addr    (w2_state_addr),
+      .w2_edge_addr     (w2_edge_addr),
+      .w2_edge_pos      (w2_edge_pos),
+      .w2_exponent      (w2_exponent),
+      .w2_start1        (w2_start1),
+      .w2_count1        (w2_count1),
+      .w2_start2        (w2_start2),
+      .w2_count2        (w2_count2),
+      .init_valid       (init_valid),
+      .init_ready       (init_ready),
+      .init_last        (init_last),
+      .out_ready        (out_ready),
+      .done_valid       (done_valid),
+      .done_ready       (done_ready),
+      .done_status      (done_status),
+      .done_iterations  (done_iterations),
+      .app_rd_valid     (ctrl_rd_valid),
+      .app_rd_start     (ctrl_rd_start),
+      .app_rd_count     (ctrl_rd_count),
+      .run1_capture     (run1_capture),
+      .app_wr_valid     (ctrl_wr_valid),
+      .app_wr_start     (ctrl_wr_start),
+      .app_wr_count     (ctrl_wr_count),
+      .app_wr_second    (ctrl_wr_second),
+      .run2_hold        (run2_hold),
+      .perm_rd_valid    (perm_rd_valid),
+      .perm_rd_rot1     (perm_rd_rot1),
+      .perm_rd_rot2     (perm_rd_rot2),
+      .perm_rd_split    (perm_rd_split),
+      .perm_rd_exponent (perm_rd_exponent),
+      .perm_rd_side     (perm_rd_side),
+      .perm_rd_out_valid(perm_rd_out_valid),
+      .perm_rd_out_side (perm_rd_out_side),
+      .perm_wr_valid    (perm_wr_valid),
+      .perm_wr_rot1     (perm_wr_rot1),
+      .perm_wr_rot2     (perm_wr_rot2),
+      .perm_wr_split    (perm_wr_split),
+      .perm_wr_exponent (perm_wr_exponent),
+      .perm_wr_side     (perm_wr_side),
+      .perm_wr_out_valid(perm_wr_out_valid),
+      .perm_wr_out_side (perm_wr_out_side),
+      .vnu_p1_valid     (vnu_p1_valid),
+      .vnu_p2_valid     (vnu_p2_valid),
+      .vnu_exponent     (vnu_exponent),
+      .vnu_edge         (vnu_edge),
+      .vnu_first        (vnu_first),
+      .vnu_new_direct   (vnu_new_direct),
+      .vnu_p1_out_valid (vnu_p1_out_valid),
+      .vnu_p1_app_dec   (vnu_p1_app_dec),
+      .vnu_p2_out_valid (vnu_p2_out_valid),
+      .vnu_p2_flip      (vnu_p2_flip),
+      .vnu_p2_y_new     (vnu_p2_y_new),
+      .cnu_flush        (cnu_flush),
+      .cnu_in_valid     (cnu_in_valid),
+      .cnu_in_ready     (cnu_in_ready),
+      .cnu_in_edge      (cnu_in_edge),
+      .cnu_in_last      (cnu_in_last),
+      .cnu_out_valid    (cnu_out_valid),
+      .cnu_out_ready    (cnu_out_ready),
+      .state_hold       (state_hold),
+      .state_en         (state_en),
+      .state_we         (state_we),
+      .state_addr       (state_addr),
+      .state_from_cnu   (state_from_cnu),
+      .edge_en          (edge_en),
+      .edge_we          (edge_we),
+      .edge_addr        (edge_addr),
+      .edge_wdata       (edge_wdata)
+  );
+
+  // Share the APP ports between decoding, init and output
+  always_comb begin
+    if (decoding) begin
+      app_rd_valid = ctrl_rd_valid;
+      app_rd_start = ctrl_rd_start;
+      app_rd_count = ctrl_rd_count;
+      app_wr_valid = ctrl_wr_valid;
+      app_wr_start = ctrl_wr_start;
+      app_wr_count = ctrl_wr_count;
+      app_wr_bank_data = ctrl_wr_second ? run2_data : perm_wr_run1;
+    end else begin
+      app_rd_valid = out_fire;
+      app_rd_start = SYM_W'({out_row, {LANE_W{1'b0}}});
+      app_rd_count = COUNT_W'(LANES);
+      app_wr_valid = init_fire;
+      app_wr_start = SYM_W'({init_row, {LANE_W{1'b0}}});
+      app_wr_count = COUNT_W'(LANES);
+      app_wr_bank_data = init_vec;
+    end
+  end
+
+  nbl_app #(
+      .CFG(CFG)
+  ) u_app (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_valid     (app_rd_valid),
+      .rd_start     (app_rd_start),
+      .rd_count     (app_rd_count),
+      .rd_bank_valid(app_rd_bank_valid),
+      .rd_bank_data (app_rd_bank_data),
+      .wr_valid     (app_wr_valid),
+      .wr_start     (app_wr_start),
+      .wr_count     (app_wr_count),
+      .wr_bank_data (app_wr_bank_data)
+  );
+
+  // Capture run 1 while run 2 is read, hold run 2 while run 1 is written
+  always_ff @(posedge clk) begin
+    if (run1_capture) run1_data <= app_rd_bank_data;
+    if (run2_hold) run2_data <= perm_wr_run2;
+  end
+
+  nbl_perm #(
+      .CFG   (CFG),
+      .SIDE_W(PERM_SIDE_W)
+  ) u_perm (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .field_p     (field_p),
+      .rd_valid    (perm_rd_valid),
+      .rd_run1     (run1_data),
+      .rd_run2     (app_rd_bank_data),
+      .rd_rot1     (perm_rd_rot1),
+      .rd_rot2     (perm_rd_rot2),
+      .rd_split    (perm_rd_split),
+      .rd_exponent (perm_rd_exponent),
+      .rd_side     (perm_rd_side),
+      .rd_out_valid(perm_rd_out_valid),
+      .rd_lane     (perm_rd_lane),
+      .rd_out_side (perm_rd_out_side),
+      .wr_valid    (perm_wr_valid),
+      .wr_lane     (vnu_p2_app_new),
+      .wr_rot1     (perm_wr_rot1),
+      .wr_rot2     (perm_wr_rot2),
+      .wr_split    (perm_wr_split),
+      .wr_exponent (perm_wr_exponent),
+      .wr_side     (perm_wr_side),
+      .wr_out_valid(perm_wr_out_valid),
+      .wr_run1     (perm_wr_run1),
+      .wr_run2     (perm_wr_run2),
+      .wr_out_side (perm_wr_out_side)
+  );
+
+  // Take the new state from the CNU on a group's first edge, from the hold register after
+  always_ff @(posedge clk) begin
+    if (state_hold) state_held <= cnu_out_state;
+  end
+
+  assign state_new   = vnu_new_direct ? cnu_out_state : state_held;
+  assign state_wdata = state_from_cnu ? cnu_out_state : state_held;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+    nbl_vnu #(
+        .CFG   (CFG),
+        .SIDE_W(VNU_SIDE_W)
+    ) u_vnu (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .field_p     (field_p),
+        .p1_valid    (vnu_p1_valid[lane]),
+        .p1_app      (perm_rd_lane[lane]),
+        .p1_exponent (vnu_exponent),
+        .p1_edge     (vnu_edge),
+        .p1_y_old    (edge_rdata[lane]),
+        .p1_first    (vnu_first),
+        .p1_state    (state_rdata[lane]),
+        .p1_side     (1'b0),
+        .p1_out_valid(vnu_p1_out_valid[lane]),
+        .p1_u        (vnu_p1_u[lane]),
+        .p1_y        (vnu_p1_y[lane]),
+        .p1_app_dec  (vnu_p1_app_dec[lane]),
+        .p1_out_side (vnu_p1_out_side[lane]),
+        .p2_valid    (vnu_p2_valid[lane]),
+        .p2_app      (perm_rd_lane[lane]),
+        .p2_exponent (vnu_exponent),
+        .p2_edge     (vnu_edge),
+        .p2_y_old    (edge_rdata[lane]),
+        .p2_first    (vnu_first),
+        .p2_state_old(state_rdata[lane]),
+        .p2_state_new(state_new[lane]),
+        .p2_side     (1'b1),
+        .p2_out_valid(vnu_p2_out_valid[lane]),
+        .p2_app_new  (vnu_p2_app_new[lane]),
+        .p2_y_new    (vnu_p2_y_new[lane]),
+        .p2_flip     (vnu_p2_flip[lane]),
+        .p2_out_side (vnu_p2_out_side[lane])
+    );
+
+    nbl_cnu #(
+        .CFG(CFG)
+    ) u_cnu (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .field_p  (field_p),
+        .flush    (cnu_flush),
+        .in_valid (cnu_in_valid[lane]),
+        .in_ready (cnu_in_ready[lane]),
+        .in_u     (vnu_p1_u[lane]),
+        .in_y     (vnu_p1_y[lane]),
+        .in_edge  (cnu_in_edge),
+        .in_last  (cnu_in_last),
+        .out_valid(cnu_out_valid[lane]),
+        .out_ready(cnu_out_ready[lane]),
+        .out_state(cnu_out_state[lane])
+    );
+  end
+
+  // Check-state memory, one word per layer and group
+  nbl_ram_1p #(
+      .WORDS(CS_WORDS),
+      .WIDTH(LANES * STATE_W)
+  ) u_state_ram (
+      .clk  (clk),
+      .en   (state_en),
+      .we   (state_we),
+      .addr (state_addr),
+      .wdata(state_wdata),
+      .rdata(state_rdata)
+  );
+
+  // Edge-decision memory, one word per layer, group and edge
+  nbl_ram_1p #(
+      .WORDS(EDGE_WORDS),
+      .WIDTH(LANES * 6)
+  ) u_edge_ram (
+      .clk  (clk),
+      .en   (edge_en),
+      .we   (edge_we),
+      .addr (edge_addr),
+      .wdata(edge_wdata),
+      .rdata(edge_rdata)
+  );
+
+  // Channel decisions: written by init, read with the output
+  assign chdec_en   = init_fire || out_fire;
+  assign chdec_addr = init_fire ? APP_ADDR_W'(init_row) : APP_ADDR_W'(out_row);
+
+  nbl_ram_1p #(
+      .WORDS(APP_WORDS),
+      .WIDTH(LANES * 6)
+  ) u_chdec_ram (
+      .clk  (clk),
+      .en   (chdec_en),
+      .we   (init_fire),
+      .addr (chdec_addr),
+      .wdata(init_chdec),
+      .rdata(chdec_rdata)
+  );
+
+  // Decode output rows with the field of the job that produced them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_field_p <= 3'd6;
+    else if (done_valid) out_field_p <= field_p;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_read <= 1'b0;
+    else out_read <= out_fire;
+  end
+
+  nbl_ctrl_out #(
+      .CFG(CFG)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .field_p    (out_field_p),
+      .in_valid   (out_read),
+      .in_vec     (app_rd_bank_data),
+      .in_chdec   (chdec_rdata),
+      .out_valid  (out_rsp_valid),
+      .out_poly   (out_poly),
+      .out_changed(out_changed)
+  );
+
+`ifndef SYNTHESIS
+  // Check a stored vector for the run-time field
+  function automatic logic well_formed(logic [2:0] p, logic [Q-1:0] mask, logic [DEC_W-1:0] dec);
+    int unsigned q;
+    int unsigned expected;
+    q = 1 << p;
+    expected = (q <= NM) ? q : NM;
+    return ($countones(mask) == expected) && ((mask >> q) == '0) && (32'(dec) < expected);
+  endfunction
+
+  logic [LANES-1:0] init_formed;
+  logic [LANES-1:0] update_formed;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      init_formed[lane] = well_formed(field_p, init_vec[lane].mask, init_vec[lane].dec);
+      update_formed[lane] =
+          well_formed(field_p, vnu_p2_app_new[lane].mask, vnu_p2_app_new[lane].dec);
+    end
+  end
+
+  // Store only well-formed vectors
+  assert property (@(posedge clk) disable iff (!rst_n) init_fire |-> init_formed == '1)
+  else $error("nbl_core: init row %0d holds malformed vectors %b", init_row, ~init_formed);
+  assert property (@(posedge clk) disable iff (!rst_n) (vnu_p2_out_valid & ~update_formed) == '0)
+  else $error("nbl_core: VNU lanes %b return malformed vectors", vnu_p2_out_valid & ~update_formed);
+
+  // Keep the VNU sideband and lanes in step
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_side_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vnu_p1_out_valid[lane] |-> vnu_p1_out_side[lane] == 1'b0)
+    else $error("nbl_core: phase-1 VNU output of lane %0d carries a phase-2 tag", lane);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vnu_p2_out_valid[lane] |-> vnu_p2_out_side[lane] == 1'b1)
+    else $error("nbl_core: phase-2 VNU output of lane %0d carries a phase-1 tag", lane);
+  end
+
+  // Read whole rows for the output
+  assert property (@(posedge clk) disable iff (!rst_n) out_read |-> app_rd_bank_valid == '1)
+  else $error("nbl_core: output row read touched banks %b", app_rd_bank_valid);
+
+  // Hold the init and output requests until taken
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid && !init_ready |=> init_valid)
+  else $error("nbl_core: init_valid dropped before init_ready");
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid)
+  else $error("nbl_core: job_valid dropped before job_ready");
+  assert property (@(posedge clk) disable iff (!rst_n) !(init_fire && out_fire))
+  else $error("nbl_core: init and output met on the channel-decision RAM");
+`endif
+
+endmodule

@@ -1,0 +1,787 @@
+// Systematic QC encoder
+
+module nbl_enc #(
+    parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
+    localparam int unsigned STAGE_WORDS = nbl_pkg::N_MAX / 2,
+    localparam int unsigned STAGE_W = 2 * CFG.GF_PMAX * nbl_pkg::CH_LLR_W,
+    localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_WORDS)
+) (
+    clk,
+    rst_n,
+    stage_valid,
+    stage_ready,
+    stage_job,
+    stage_done_valid,
+    stage_done_err,
+    slot_geom,
+    slot_table,
+    info_req_valid,
+    info_req_ready,
+    info_req_addr,
+    info_req_bytes,
+    info_data_valid,
+    info_data_ready,
+    info_data,
+    info_data_last,
+    info_done_valid,
+    info_done_err,
+    info_cancel,
+    cw_req_valid,
+    cw_req_ready,
+    cw_req_addr,
+    cw_req_bytes,
+    cw_data_valid,
+    cw_data_ready,
+    cw_data,
+    cw_done_valid,
+    cw_done_err,
+    cw_cancel,
+    stage_free,
+    stage_claim,
+    stage_release,
+    stage_en,
+    stage_we,
+    stage_addr,
+    stage_wdata,
+    stage_rdata
+);
+
+  localparam int unsigned P = CFG.GF_PMAX;
+  localparam int unsigned Q = 1 << P;
+  localparam int unsigned NM = CFG.NM;
+  localparam int unsigned LANES = CFG.LANES;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nbl_types.svh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int unsigned SYM_W = nbl_pkg::SYM_W;
+  localparam int unsigned Z_W = nbl_pkg::Z_W;
+  localparam int unsigned CIRC_W = nbl_pkg::CIRC_W;
+  localparam int unsigned SLOTS = nbl_pkg::SLOTS;
+  localparam int unsigned HALF_W = STAGE_W / 2;
+  localparam int unsigned BEAT_BYTES = 16;
+  localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
+  localparam int unsigned BYTES_W = 16;
+  localparam int unsigned STEP_W = 2;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic stage_valid;
+  output logic stage_ready;
+  // Read only the encoding fields of the job
+  /* verilator lint_off UNUSEDSIGNAL */
+  input nbl_pkg::job_t stage_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic stage_done_valid;
+  output logic stage_done_err;
+
+  // Only the entry count of the geometry is read, the job carries the rest
+  /* verilator lint_off UNUSEDSIGNAL */
+  input nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input nbl_pkg::table_t [SLOTS-1:0] slot_table;
+
+  output logic info_req_valid;
+  input logic info_req_ready;
+  output logic [31:0] info_req_addr;
+  output logic [BYTES_W-1:0] info_req_bytes;
+  input logic info_data_valid;
+  output logic info_data_ready;
+  input logic [BEAT_W-1:0] info_data;
+  input logic info_data_last;
+  input logic info_done_valid;
+  input logic info_done_err;
+  output logic info_cancel;
+
+  output logic cw_req_valid;
+  input logic cw_req_ready;
+  output logic [31:0] cw_req_addr;
+  output logic [BYTES_W-1:0] cw_req_bytes;
+  output logic cw_data_valid;
+  input logic cw_data_ready;
+  output logic [BEAT_W-1:0] cw_data;
+  input logic cw_done_valid;
+  input logic cw_done_err;
+  output logic cw_cancel;
+
+  input logic stage_free;
+  output logic stage_claim;
+  output logic stage_release;
+  output logic stage_en;
+  output logic stage_we;
+  output logic [STAGE_ADDR_W-1:0] stage_addr;
+  output logic [STAGE_W-1:0] stage_wdata;
+  input logic [STAGE_W-1:0] stage_rdata;
+
+  typedef enum logic [2:0] {
+    IDLE,
+    SETUP,
+    LOAD,
+    PREP,
+    MAC,
+    DRAIN,
+    OUTPUT,
+    FINISH
+  } state_e;
+
+  state_e state;
+  logic [STEP_W-1:0] step;
+  logic stage_fire;
+  logic failed;
+
+  // Job fields
+  logic [2:0] field_p;
+  logic [Z_W-1:0] job_z;
+  logic [3:0] job_rows;
+  logic [5:0] job_cols;
+  logic [5:0] job_punct_cols;
+  logic [SYM_W-1:0] job_short_syms;
+  logic [nbl_pkg::SLOT_W-1:0] job_slot;
+  logic [31:0] job_in_addr;
+  logic [31:0] job_out_addr;
+  logic [CIRC_W-1:0] job_entries;
+
+  // Job geometry
+  logic [5:0] column_operand;
+  logic [SYM_W-1:0] column_product;
+  logic [SYM_W-1:0] n_syms;
+  logic [SYM_W-1:0] k_syms;
+  logic [SYM_W-1:0] punct_end;
+  logic [SYM_W-1:0] short_start;
+  logic [SYM_W-1:0] cw_syms;
+  logic [5:0] info_cols;
+  logic [5:0] order;
+
+  // Codeword placement
+  logic [SYM_W-1:0] place_sym;
+  logic [1:0][P-1:0] assembly;
+  logic place_valid;
+  logic [5:0] place_index;
+  logic place_flush;
+  logic write_now;
+  logic [STAGE_ADDR_W-1:0] write_addr;
+
+  // Information load
+  logic info_pending;
+  logic info_open;
+  logic [3:0] info_byte;
+  logic info_need;
+  logic info_pop;
+  logic info_release;
+  logic load_step;
+
+  // Block-row walk
+  logic [3:0] block_row;
+  logic [CIRC_W-1:0] table_index;
+  logic [CIRC_W-1:0] row_start;
+  logic [CIRC_W-1:0] row_end;
+  logic [5:0] diag_exp;
+  logic [5:0] diag_inverse;
+  logic [Z_W-1:0] check_row;
+  logic front_active;
+  logic front_go;
+  logic front_last;
+  logic [5:0] parity_col;
+  nbl_pkg::entry_t entry;
+  logic entry_in_row;
+
+  // Multiply-accumulate pipeline
+  logic ent_valid;
+  logic [4:0] ent_col;
+  logic [Z_W-1:0] ent_shift;
+  logic [5:0] ent_exp;
+  logic ent_diag;
+  logic ent_first;
+  logic ent_last;
+  logic [Z_W-1:0] ent_k;
+  logic [Z_W:0] wrapped_sum;
+  logic [Z_W:0] wrapped;
+  logic [SYM_W-1:0] source_sym;
+
+  logic adr_valid;
+  logic [STAGE_ADDR_W-1:0] adr_addr;
+  logic adr_half;
+  logic [5:0] adr_exp;
+  logic adr_diag;
+  logic adr_first;
+  logic adr_last;
+  logic mac_read;
+
+  logic rdv_valid;
+  logic rdv_half;
+  logic [5:0] rdv_exp;
+  logic rdv_diag;
+  logic rdv_first;
+  logic rdv_last;
+  logic [5:0] rdv_symbol;
+
+  logic term_valid;
+  logic [5:0] term_index;
+  logic term_first;
+  logic term_last;
+  logic [5:0] term_poly;
+  logic [5:0] accumulator;
+  logic [5:0] accumulator_next;
+
+  logic sum_valid;
+  logic [5:0] sum_poly;
+  logic par_valid;
+  logic [5:0] par_index;
+  logic [Z_W-1:0] parity_count;
+  logic pipe_empty;
+
+  // Codeword output
+  logic cw_pending;
+  logic cw_open;
+  logic [SYM_W-1:0] out_sym;
+  logic [SYM_W-1:0] out_next;
+  logic [SYM_W-1:0] out_first;
+  logic out_active;
+  logic word_ready;
+  logic out_read;
+  logic output_start;
+  logic [SYM_W-1:0] out_read_sym;
+  logic emit_go;
+  logic emit_valid;
+  logic [5:0] emit_index;
+  logic emit_last;
+  logic emit_take;
+  logic [BEAT_W-1:0] cw_beat;
+  logic [3:0] cw_fill;
+  logic cw_full;
+  logic output_done;
+
+  assign stage_ready = (state == IDLE) && stage_free;
+  assign stage_fire  = stage_valid && stage_ready;
+  assign stage_claim = stage_fire;
+
+  // Time-share the geometry multiplier
+  always_comb begin
+    unique case (step)
+      2'd0: column_operand = job_cols;
+      2'd1: column_operand = job_cols - 6'(job_rows);
+      default: column_operand = job_punct_cols;
+    endcase
+    column_product = SYM_W'(job_z) * SYM_W'(column_operand);
+  end
+
+  // Skip the shortened information symbols on output
+  assign out_first = (punct_end == short_start) ? k_syms : punct_end;
+  assign out_next  = (out_sym + 1'b1 == short_start) ? k_syms : out_sym + 1'b1;
+
+  // Sequence the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= IDLE;
+      step <= '0;
+      field_p <= '0;
+      job_z <= '0;
+      job_rows <= '0;
+      job_cols <= '0;
+      job_punct_cols <= '0;
+      job_short_syms <= '0;
+      job_slot <= '0;
+      job_in_addr <= '0;
+      job_out_addr <= '0;
+      job_entries <= '0;
+      n_syms <= '0;
+      k_syms <= '0;
+      punct_end <= '0;
+      short_start <= '0;
+      cw_syms <= '0;
+      info_cols <= '0;
+      order <= '0;
+      block_row <= '0;
+      row_start <= '0;
+      row_end <= '0;
+      diag_exp <= '0;
+      diag_inverse <= '0;
+      info_pending <= 1'b0;
+      cw_pending <= 1'b0;
+    end else begin
+      unique case (state)
+        IDLE: begin
+          step <= '0;
+          if (stage_fire) begin
+            field_p <= stage_job.p;
+            job_z <= stage_job.z;
+            job_rows <= stage_job.rows;
+            job_cols <= stage_job.cols;
+            job_punct_cols <= stage_job.punct_cols;
+            job_short_syms <= stage_job.short_syms;
+            job_slot <= stage_job.slot;
+            job_in_addr <= stage_job.in_addr;
+            job_out_addr <= stage_job.out_addr;
+            job_entries <= slot_geom[stage_job.slot].entries;
+            state <= SETUP;
+          end
+        end
+        SETUP: begin
+          step <= step + 1'b1;
+          unique case (step)
+            2'd0: begin
+              n_syms <= column_product;
+              info_cols <= job_cols - 6'(job_rows);
+              order <= (6'd1 << field_p) - 6'd1;
+            end
+            2'd1: k_syms <= column_product;
+            2'd2: begin
+              punct_end   <= column_product;
+              short_start <= k_syms - job_short_syms;
+            end
+            default: begin
+              cw_syms <= n_syms - punct_end - job_short_syms;
+              info_pending <= (short_start != '0);
+              block_row <= '0;
+              row_start <= '0;
+              state <= LOAD;
+            end
+          endcase
+        end
+        LOAD: begin
+          if (info_req_ready) info_pending <= 1'b0;
+          if (failed) state <= FINISH;
+          else if ((place_sym == k_syms) && !info_pending && !info_open && !write_now) begin
+            state <= PREP;
+          end
+        end
+        PREP: begin
+          if (!entry_in_row) begin
+            row_end <= table_index;
+            diag_inverse <= (diag_exp == '0) ? '0 : order - diag_exp;
+            state <= MAC;
+          end else if (entry.column == 5'(parity_col)) begin
+            diag_exp <= entry.exponent;
+          end
+        end
+        MAC: if (front_go && front_last) state <= DRAIN;
+        DRAIN: begin
+          if (pipe_empty) begin
+            block_row <= block_row + 1'b1;
+            row_start <= row_end;
+            if (block_row == job_rows - 1'b1) begin
+              cw_pending <= 1'b1;
+              state <= OUTPUT;
+            end else begin
+              state <= PREP;
+            end
+          end
+        end
+        OUTPUT: begin
+          if (cw_req_ready) cw_pending <= 1'b0;
+          if (output_done) state <= FINISH;
+        end
+        FINISH: state <= IDLE;
+        default: state <= IDLE;
+      endcase
+    end
+  end
+
+  // Report the job and return the staging RAM
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_done_valid <= 1'b0;
+      stage_done_err <= 1'b0;
+      stage_release <= 1'b0;
+    end else begin
+      stage_done_valid <= (state == FINISH);
+      stage_done_err <= (state == FINISH) && failed;
+      stage_release <= (state == FINISH);
+    end
+  end
+
+  // Track the streams and their errors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_open <= 1'b0;
+      cw_open <= 1'b0;
+      failed <= 1'b0;
+    end else if (stage_fire) begin
+      failed <= 1'b0;
+    end else begin
+      if ((state == SETUP) && (step == 2'd3)) info_open <= (short_start != '0);
+      else if (info_done_valid) info_open <= 1'b0;
+      if (output_start) cw_open <= 1'b1;
+      else if (cw_done_valid) cw_open <= 1'b0;
+      if ((info_done_valid && info_done_err) || (cw_done_valid && cw_done_err)) failed <= 1'b1;
+    end
+  end
+
+  assign info_req_valid = (state == LOAD) && info_pending;
+  assign info_req_addr = job_in_addr;
+  assign info_req_bytes = BYTES_W'(short_start);
+  assign info_cancel = 1'b0;
+  assign cw_req_valid = (state == OUTPUT) && cw_pending;
+  assign cw_req_addr = job_out_addr;
+  assign cw_req_bytes = BYTES_W'(cw_syms);
+  assign cw_cancel = 1'b0;
+
+  // Load information symbols, then zeros for the shortened ones. Bytes are taken from the
+  // presented beat in place, and the beat is released after its last byte.
+  assign info_need = (place_sym < short_start);
+  assign load_step = (state == LOAD) && !failed && (place_sym != k_syms)
+      && (!info_need || info_data_valid);
+  assign info_pop = load_step && info_need;
+  assign info_release = info_pop && ((info_byte == 4'd15) || (place_sym == short_start - 1'b1));
+  assign info_data_ready = (state == LOAD) && (failed ? info_open : info_release);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_byte <= '0;
+    end else if (state == SETUP) begin
+      info_byte <= '0;
+    end else if (info_pop) begin
+      info_byte <= info_byte + 1'b1;
+    end
+  end
+
+  // Walk the rows of one block row in table order
+  assign parity_col = info_cols + 6'(block_row);
+  assign entry = slot_table[job_slot][table_index];
+  assign entry_in_row = (table_index < job_entries) && (entry.row == block_row[2:0]);
+  assign front_go = (state == MAC) && front_active && !write_now;
+  assign front_last = (table_index == row_end - 1'b1) && (check_row == job_z - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_index <= '0;
+      check_row <= '0;
+      front_active <= 1'b0;
+    end else begin
+      unique case (state)
+        PREP: begin
+          if (entry_in_row) begin
+            table_index <= table_index + 1'b1;
+          end else begin
+            table_index  <= row_start;
+            check_row    <= '0;
+            front_active <= 1'b1;
+          end
+        end
+        MAC: begin
+          if (front_go) begin
+            if (table_index == row_end - 1'b1) begin
+              table_index <= row_start;
+              check_row   <= check_row + 1'b1;
+              if (front_last) front_active <= 1'b0;
+            end else begin
+              table_index <= table_index + 1'b1;
+            end
+          end
+        end
+        DRAIN:   table_index <= row_end;
+        SETUP:   table_index <= '0;
+        default: ;
+      endcase
+    end
+  end
+
+  // Register the entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid <= 1'b0;
+    end else if (!write_now) begin
+      ent_valid <= front_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_go) begin
+      ent_col <= entry.column;
+      ent_shift <= entry.shift;
+      ent_exp <= entry.exponent;
+      ent_diag <= (6'(entry.column) == parity_col);
+      ent_first <= (table_index == row_start);
+      ent_last <= (table_index == row_end - 1'b1);
+      ent_k <= check_row;
+    end
+  end
+
+  // Find the symbol that the entry connects to the check row
+  assign wrapped_sum = (Z_W + 1)'(ent_k) + (Z_W + 1)'(ent_shift);
+  assign wrapped = (wrapped_sum >= (Z_W + 1)'(job_z)) ? wrapped_sum - (Z_W + 1)'(job_z)
+      : wrapped_sum;
+  assign source_sym = SYM_W'(ent_col) * SYM_W'(job_z) + SYM_W'(wrapped);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adr_valid <= 1'b0;
+    end else if (!write_now) begin
+      adr_valid <= ent_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!write_now) begin
+      adr_addr  <= STAGE_ADDR_W'(source_sym >> 1);
+      adr_half  <= source_sym[0];
+      adr_exp   <= ent_exp;
+      adr_diag  <= ent_diag;
+      adr_first <= ent_first;
+      adr_last  <= ent_last;
+    end
+  end
+
+  // Read the symbol, skipping the diagonal. A parity write takes the port first, and the
+  // entry and address stages hold for that cycle.
+  assign mac_read = adr_valid && !adr_diag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdv_valid <= 1'b0;
+    end else begin
+      rdv_valid <= adr_valid && !write_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rdv_half  <= adr_half;
+    rdv_exp   <= adr_exp;
+    rdv_diag  <= adr_diag;
+    rdv_first <= adr_first;
+    rdv_last  <= adr_last;
+  end
+
+  // Multiply by the coefficient in power form
+  assign rdv_symbol = 6'(stage_rdata[rdv_half*HALF_W+:P]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_valid <= 1'b0;
+    end else begin
+      term_valid <= rdv_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    term_index <= rdv_diag ? '0 : nbl_pkg::gf_scale(field_p, rdv_symbol, rdv_exp);
+    term_first <= rdv_first;
+    term_last  <= rdv_last;
+  end
+
+  // Accumulate the row sum in polynomial form
+  assign term_poly = nbl_pkg::to_poly(field_p, term_index);
+  assign accumulator_next = (term_first ? '0 : accumulator) ^ term_poly;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accumulator <= '0;
+      sum_valid   <= 1'b0;
+    end else begin
+      if (term_valid) accumulator <= accumulator_next;
+      sum_valid <= term_valid && term_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (term_valid && term_last) sum_poly <= accumulator_next;
+  end
+
+  // Take the logarithm of the row sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_valid <= 1'b0;
+    end else begin
+      par_valid <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    par_index <= nbl_pkg::to_index(field_p, sum_poly);
+  end
+
+  // Divide by the diagonal coefficient and place the parity symbol
+  always_comb begin
+    place_valid = 1'b0;
+    place_index = '0;
+    place_flush = 1'b0;
+    if (state == LOAD) begin
+      place_valid = load_step;
+      place_index = info_need ? nbl_pkg::to_index(field_p, info_data[8*info_byte+:6] & order) : '0;
+      place_flush = (place_sym == k_syms - 1'b1);
+    end else begin
+      place_valid = par_valid;
+      place_index = nbl_pkg::gf_scale(field_p, par_index, diag_inverse);
+      place_flush = (parity_count == job_z - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_sym <= '0;
+      parity_count <= '0;
+      write_now <= 1'b0;
+      write_addr <= '0;
+    end else if (state == SETUP) begin
+      place_sym <= '0;
+      parity_count <= '0;
+      write_now <= 1'b0;
+    end else begin
+      write_now <= place_valid && (place_sym[0] || place_flush);
+      if (place_valid) begin
+        place_sym  <= place_sym + 1'b1;
+        write_addr <= STAGE_ADDR_W'(place_sym >> 1);
+        if (state != LOAD) parity_count <= place_flush ? '0 : parity_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (place_valid) assembly[place_sym[0]] <= P'(place_index);
+  end
+
+  assign pipe_empty = !front_active && !ent_valid && !adr_valid && !rdv_valid && !term_valid
+      && !sum_valid && !par_valid && !write_now;
+
+  // Read the codeword back in transmitted order
+  assign emit_take = emit_valid && (!cw_full || cw_data_ready);
+  assign emit_go = (state == OUTPUT) && out_active && word_ready && (!emit_valid || emit_take);
+  assign output_start = (state == DRAIN) && pipe_empty && (block_row == job_rows - 1'b1);
+  assign out_read = output_start
+      || (emit_go && (out_next != n_syms) && (out_next[SYM_W-1:1] != out_sym[SYM_W-1:1]));
+  assign out_read_sym = output_start ? out_first : out_next;
+  assign output_done = !cw_pending && !cw_open && !out_active && !emit_valid && !cw_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_sym <= '0;
+      out_active <= 1'b0;
+      word_ready <= 1'b0;
+      emit_valid <= 1'b0;
+      emit_last <= 1'b0;
+    end else if (output_start) begin
+      out_sym <= out_first;
+      out_active <= 1'b1;
+      word_ready <= 1'b1;
+      emit_valid <= 1'b0;
+    end else begin
+      if (emit_go) begin
+        out_sym <= out_next;
+        if (out_next == n_syms) out_active <= 1'b0;
+        emit_last <= (out_next == n_syms);
+      end
+      if (emit_go) emit_valid <= 1'b1;
+      else if (emit_take) emit_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit_go) emit_index <= 6'(stage_rdata[out_sym[0]*HALF_W+:P]);
+  end
+
+  // Pack codeword bytes into beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_fill <= '0;
+      cw_full <= 1'b0;
+    end else if (state == SETUP) begin
+      cw_fill <= '0;
+      cw_full <= 1'b0;
+    end else if (emit_take) begin
+      cw_fill <= cw_fill + 1'b1;
+      cw_full <= (cw_fill == 4'd15) || emit_last;
+    end else if (cw_data_valid && cw_data_ready) begin
+      cw_full <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit_take) begin
+      if (cw_fill == '0) cw_beat <= '0;
+      cw_beat[8*cw_fill+:8] <= {2'b00, nbl_pkg::to_poly(field_p, emit_index)};
+    end
+  end
+
+  assign cw_data_valid = cw_full;
+  assign cw_data = cw_beat;
+
+  // Share the staging RAM port between the phases
+  always_comb begin
+    stage_en = 1'b0;
+    stage_we = 1'b0;
+    stage_addr = out_read ? STAGE_ADDR_W'(out_read_sym >> 1) : adr_addr;
+    stage_wdata = '0;
+    for (int unsigned half = 0; half < 2; half++) begin
+      stage_wdata[half*HALF_W+:P] = assembly[half];
+    end
+    if (write_now) begin
+      stage_en   = 1'b1;
+      stage_we   = 1'b1;
+      stage_addr = write_addr;
+    end else if (mac_read || out_read) begin
+      stage_en = 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic info_last_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) info_last_seen <= 1'b0;
+    else if (state == SETUP) info_last_seen <= 1'b0;
+    else if (info_data_valid && info_data_ready && info_data_last) info_last_seen <= 1'b1;
+  end
+
+  // Command and port handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid && !stage_ready |=> stage_valid)
+  else $error("nbl_enc: stage command dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) info_req_valid && !info_req_ready
+      |=> info_req_valid && $stable(
+      info_req_bytes
+  ))
+  else $error("nbl_enc: information request dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) cw_req_valid && !cw_req_ready
+      |=> cw_req_valid && $stable(
+      cw_req_bytes
+  ))
+  else $error("nbl_enc: codeword request dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) cw_data_valid && !cw_data_ready
+      |=> cw_data_valid && $stable(
+      cw_data
+  ))
+  else $error("nbl_enc: codeword beat dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) info_done_valid
+      |-> info_open && !info_pending)
+  else $error("nbl_enc: information done without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) cw_done_valid |-> cw_open && !cw_pending)
+  else $error("nbl_enc: codeword done without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) info_data_valid
+      |-> info_open && !info_last_seen)
+  else $error("nbl_enc: information beat outside the stream");
+  assert property (@(posedge clk) disable iff (!rst_n) info_data_valid && !info_data_ready
+      |=> info_data_valid && $stable(
+      info_data
+  ))
+  else $error("nbl_enc: information beat changed before its release");
+  assert property (@(posedge clk) disable iff (!rst_n) info_release && !failed
+      |-> (info_byte == 4'd15) || info_data_last)
+  else $error("nbl_enc: information beat released early");
+
+  // Staging RAM only between claim and release, one access per cycle
+  assert property (@(posedge clk) disable iff (!rst_n) stage_en
+      |-> (state != IDLE) && (state != SETUP)
+      && (state != FINISH))
+  else $error("nbl_enc: staging access without ownership");
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_now && out_read))
+  else $error("nbl_enc: staging write and read in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) (state == LOAD) |-> !mac_read && !out_read)
+  else $error("nbl_enc: read during the load");
+
+  // Counters in range
+  assert property (@(posedge clk) disable iff (!rst_n) place_valid |-> place_sym < n_syms)
+  else $error("nbl_enc: placement past the codeword");
+  assert property (@(posedge clk) disable iff (!rst_n) adr_valid |-> 32'(adr_addr) < STAGE_WORDS)
+  else $error("nbl_enc: source address out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) (state == MAC) |-> table_index < row_end
+      && check_row < job_z)
+  else $error("nbl_enc: walk out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) (state == OUTPUT) && out_active
+      |-> out_sym < n_syms && !((out_sym >= short_start) && (out_sym < k_syms)))
+  else $error("nbl_enc: output symbol not transmitted");
+  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> (state == MAC)
+      || (state == DRAIN))
+  else $error("nbl_enc: parity outside a block row");
+`endif
+
+endmodule

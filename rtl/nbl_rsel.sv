@@ -1,0 +1,402 @@
+// Radix select of the NM entries
+
+module nbl_rsel #(
+    parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
+    parameter int unsigned SIDE_W = 1,
+    parameter bit HOLD = 1'b0,
+    localparam int unsigned RSEL_LAT = 3
+) (
+    clk,
+    rst_n,
+    in_valid,
+    field_p,
+    in_rotate,
+    in_value,
+    in_side,
+    out_valid,
+    out_mask,
+    out_dec,
+    out_value,
+    out_side
+);
+
+  localparam int unsigned P = CFG.GF_PMAX;
+  localparam int unsigned Q = 1 << P;
+  localparam int unsigned NM = CFG.NM;
+  localparam int unsigned LANES = CFG.LANES;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nbl_types.svh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int unsigned LLR_W = nbl_pkg::LLR_W;
+  localparam int unsigned DIGIT_W = LLR_W / 2;
+  localparam int unsigned DIGITS = 1 << DIGIT_W;
+  localparam int unsigned COUNT_W = $clog2(Q + 1);
+  localparam int unsigned K_W = $clog2(NM + 1);
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = Q / GROUP;
+  localparam int unsigned LOCAL_W = $clog2(GROUP) + 1;
+  localparam int unsigned SIGNED_W = COUNT_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_valid;
+  input logic [2:0] field_p;
+  input logic [5:0] in_rotate;
+  input full_t in_value;
+  input logic [SIDE_W-1:0] in_side;
+  output logic out_valid;
+  output logic [Q-1:0] out_mask;
+  output logic [5:0] out_dec;
+  output full_t out_value;
+  output logic [SIDE_W-1:0] out_side;
+
+  // Stage registers
+  logic s1_valid;
+  logic [2:0] s1_field;
+  logic [5:0] s1_rotate;
+  logic [5:0] s1_dec;
+  logic [DIGIT_W-1:0] s1_digit;
+  logic [K_W-1:0] s1_need;
+  logic [SIDE_W-1:0] s1_side;
+  logic s2_valid;
+  logic [2:0] s2_field;
+  logic [5:0] s2_rotate;
+  logic [5:0] s2_dec;
+  logic [LLR_W-1:0] s2_threshold;
+  logic [K_W-1:0] s2_take;
+  logic [SIDE_W-1:0] s2_side;
+  full_t stage1_value;
+  full_t stage2_value;
+
+  // Stage 1 signals
+  logic [Q-1:0] in_field;
+  logic [DIGITS-1:1][COUNT_W-1:0] high_count;
+  logic [DIGITS-1:1] high_short;
+  logic [DIGIT_W-1:0] high_digit;
+  logic [DIGITS-1:1][K_W-1:0] high_left;
+  logic [K_W-1:0] high_need;
+  logic [Q-1:0] zero;
+  logic zero_found;
+  logic [5:0] zero_index;
+
+  // Stage 2 signals
+  logic [Q-1:0] s1_in_field;
+  logic [Q-1:0] high_match;
+  logic [DIGITS-1:1][COUNT_W-1:0] low_count;
+  logic [DIGITS-1:1] low_short;
+  logic [DIGIT_W-1:0] low_digit;
+  logic [K_W-1:0] need;
+  logic [DIGITS-1:1][K_W-1:0] low_left;
+  logic [K_W-1:0] take;
+
+  // Stage 3 signals
+  logic [Q-1:0] s2_in_field;
+  logic [Q-1:0] tied;
+  logic [Q-1:0] below;
+  logic [Q-1:0] upper;
+  logic [Q-1:0] tied_upper;
+  logic [Q-1:0] tied_lower;
+  logic [GROUPS-1:0][GROUP-1:0][LOCAL_W-1:0] upper_before;
+  logic [GROUPS-1:0][GROUP-1:0][LOCAL_W-1:0] lower_before;
+  logic [GROUPS-1:0][LOCAL_W-1:0] upper_count;
+  logic [GROUPS-1:0][LOCAL_W-1:0] lower_count;
+  logic [GROUPS-1:0][COUNT_W-1:0] upper_groups;
+  logic [GROUPS-1:0][COUNT_W-1:0] lower_groups;
+  logic [COUNT_W-1:0] upper_total;
+  logic [COUNT_W-1:0] lower_total;
+  logic [GROUPS-1:0][SIGNED_W-1:0] upper_limit;
+  logic [GROUPS-1:0][SIGNED_W-1:0] lower_limit;
+  logic [SIGNED_W-1:0] rest;
+  logic [Q-1:0] upper_take;
+  logic [Q-1:0] lower_take;
+  logic [Q-1:0] chosen;
+  logic [Q-1:0] mask;
+
+  // Mark the symbols of the field
+  function automatic logic [Q-1:0] field_mask(logic [2:0] p);
+    logic [Q-1:0] result;
+    for (int unsigned symbol = 0; symbol < Q; symbol++) result[symbol] = (7'(symbol) < (7'd1 << p));
+    return result;
+  endfunction
+
+  // Stage 1: high digit of the threshold and the decision
+
+  assign in_field = field_mask(field_p);
+
+  // Count the symbols below each high digit
+  for (genvar d = 1; d < DIGITS; d++) begin : gen_high
+    logic [Q-1:0] under;
+    always_comb begin
+      for (int unsigned x = 0; x < Q; x++) begin
+        under[x] = in_field[x] && (in_value[x][LLR_W-1:DIGIT_W] < DIGIT_W'(d));
+      end
+    end
+    nbl_vnu_count #(
+        .WIDTH  (Q),
+        .COUNT_W(COUNT_W)
+    ) u_count (
+        .bits (under),
+        .count(high_count[d])
+    );
+    assign high_short[d] = (high_count[d] < COUNT_W'(NM));
+    assign high_left[d]  = K_W'(NM) - K_W'(high_count[d]);
+  end
+
+  // Pick the highest digit that still leaves fewer than NM below
+  always_comb begin
+    high_digit = '0;
+    high_need  = K_W'(NM);
+    for (int unsigned d = 1; d < DIGITS; d++) begin
+      if (high_short[d]) begin
+        high_digit = DIGIT_W'(d);
+        high_need  = high_left[d];
+      end
+    end
+  end
+
+  // Find the decision among the zeros
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++) zero[x] = in_field[x] && (in_value[x] == '0);
+  end
+
+  nbl_vnu_first #(
+      .CFG(CFG)
+  ) u_decision (
+      .candidates(zero),
+      .rotate    (in_rotate),
+      .found     (zero_found),
+      .index     (zero_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s1_valid <= 1'b0;
+    else s1_valid <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      s1_field <= field_p;
+      s1_rotate <= in_rotate;
+      s1_dec <= zero_index;
+      s1_digit <= high_digit;
+      s1_need <= high_need;
+      s1_side <= in_side;
+    end
+  end
+
+  // Stage 2: low digit of the threshold and the ties to take
+
+  assign s1_in_field = field_mask(s1_field);
+
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++) begin
+      high_match[x] = s1_in_field[x] && (stage1_value[x][LLR_W-1:DIGIT_W] == s1_digit);
+    end
+  end
+
+  // Count the matching symbols below each low digit
+  assign need = s1_need;
+
+  for (genvar d = 1; d < DIGITS; d++) begin : gen_low
+    logic [Q-1:0] under;
+    always_comb begin
+      for (int unsigned x = 0; x < Q; x++) begin
+        under[x] = high_match[x] && (stage1_value[x][DIGIT_W-1:0] < DIGIT_W'(d));
+      end
+    end
+    nbl_vnu_count #(
+        .WIDTH  (Q),
+        .COUNT_W(COUNT_W)
+    ) u_count (
+        .bits (under),
+        .count(low_count[d])
+    );
+    assign low_short[d] = (low_count[d] < COUNT_W'(need));
+    assign low_left[d]  = need - K_W'(low_count[d]);
+  end
+
+  always_comb begin
+    low_digit = '0;
+    take = need;
+    for (int unsigned d = 1; d < DIGITS; d++) begin
+      if (low_short[d]) begin
+        low_digit = DIGIT_W'(d);
+        take = low_left[d];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s2_valid <= 1'b0;
+    else s2_valid <= s1_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_field <= s1_field;
+      s2_rotate <= s1_rotate;
+      s2_dec <= s1_dec;
+      s2_threshold <= {s1_digit, low_digit};
+      s2_take <= take;
+      s2_side <= s1_side;
+    end
+  end
+
+  // Stage 3: ties in rotated priority order
+
+  assign s2_in_field = field_mask(s2_field);
+
+  // Split the tied symbols at the rotation point
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++) begin
+      tied[x]  = s2_in_field[x] && (stage2_value[x] == s2_threshold);
+      below[x] = s2_in_field[x] && (stage2_value[x] < s2_threshold);
+      upper[x] = (6'(x) > s2_rotate);
+    end
+    tied_upper = tied & upper;
+    tied_lower = tied & ~upper;
+    tied_lower[0] = 1'b0;
+  end
+
+  // Count the tied symbols before each symbol, first within each group
+  for (genvar g = 0; g < GROUPS; g++) begin : gen_group
+    nbl_vnu_prefix #(
+        .COUNT  (GROUP),
+        .VALUE_W(1),
+        .SUM_W  (LOCAL_W)
+    ) u_upper (
+        .values(tied_upper[g*GROUP+:GROUP]),
+        .below (upper_before[g]),
+        .total (upper_count[g])
+    );
+    nbl_vnu_prefix #(
+        .COUNT  (GROUP),
+        .VALUE_W(1),
+        .SUM_W  (LOCAL_W)
+    ) u_lower (
+        .values(tied_lower[g*GROUP+:GROUP]),
+        .below (lower_before[g]),
+        .total (lower_count[g])
+    );
+  end
+
+  nbl_vnu_prefix #(
+      .COUNT  (GROUPS),
+      .VALUE_W(LOCAL_W),
+      .SUM_W  (COUNT_W)
+  ) u_upper_groups (
+      .values(upper_count),
+      .below (upper_groups),
+      .total (upper_total)
+  );
+
+  nbl_vnu_prefix #(
+      .COUNT  (GROUPS),
+      .VALUE_W(LOCAL_W),
+      .SUM_W  (COUNT_W)
+  ) u_lower_groups (
+      .values(lower_count),
+      .below (lower_groups),
+      .total (lower_total)
+  );
+
+  // Take index 0 first, then the upper side, then the lower side, up to the ties left
+  always_comb begin
+    rest = SIGNED_W'(s2_take) - SIGNED_W'(tied[0]);
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      upper_limit[g] = rest - SIGNED_W'(upper_groups[g]);
+      lower_limit[g] = rest - SIGNED_W'(upper_total) - SIGNED_W'(lower_groups[g]);
+    end
+    for (int unsigned x = 0; x < Q; x++) begin
+      upper_take[x] = $signed(SIGNED_W'(upper_before[x/GROUP][x%GROUP])) <
+          $signed(upper_limit[x/GROUP]);
+      lower_take[x] = $signed(SIGNED_W'(lower_before[x/GROUP][x%GROUP])) <
+          $signed(lower_limit[x/GROUP]);
+      chosen[x] = (tied_upper[x] && upper_take[x]) || (tied_lower[x] && lower_take[x]);
+    end
+    chosen[0] = tied[0];
+  end
+
+  // Keep every field symbol when nothing is truncated
+  always_comb begin
+    if ((7'd1 << s2_field) <= 7'(NM)) mask = s2_in_field;
+    else mask = below | chosen;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_valid <= 1'b0;
+    else out_valid <= s2_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      out_mask <= mask;
+      out_dec  <= s2_dec;
+      out_side <= s2_side;
+    end
+  end
+
+  // Value path: registered, or read from the held input
+  if (HOLD) begin : gen_hold
+    assign stage1_value = in_value;
+    assign stage2_value = in_value;
+    assign out_value = in_value;
+  end else begin : gen_pipe
+    full_t s1_value;
+    full_t s2_value;
+    always_ff @(posedge clk) begin
+      if (in_valid) s1_value <= in_value;
+      if (s1_valid) s2_value <= s1_value;
+      if (s2_valid) out_value <= s2_value;
+    end
+    assign stage1_value = s1_value;
+    assign stage2_value = s2_value;
+  end
+
+`ifndef SYNTHESIS
+  logic [2:0] out_field;
+  always_ff @(posedge clk) begin
+    if (s2_valid) out_field <= s2_field;
+  end
+
+  // Fixed latency
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##RSEL_LAT out_valid)
+  else $error("nbl_rsel: output not RSEL_LAT cycles after the input");
+
+  // Never more ties to take than tied symbols
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> 32'(s2_take) <= 32'(upper_total) + 32'(lower_total) + 32'(tied[0]))
+  else $error("nbl_rsel: more ties to take than tied symbols");
+
+  // Stored-vector invariants
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ($countones(
+      out_mask
+  ) == NM) || ((7'd1 << out_field) <= 7'(NM)))
+  else $error("nbl_rsel: mask does not hold NM entries");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && ((7'd1 << out_field) <= 7'(NM)) |-> out_mask == field_mask(
+      out_field
+  ))
+  else $error("nbl_rsel: untruncated mask is not the whole field");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (out_mask & ~field_mask(
+      out_field
+  )) == '0)
+  else $error("nbl_rsel: mask bit above the field");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mask[out_dec])
+  else $error("nbl_rsel: decision not in the mask");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_value[out_dec] == '0)
+  else $error("nbl_rsel: decision LLR not 0");
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> zero_found)
+  else $error("nbl_rsel: input vector has no zero");
+
+  // Held input
+  if (HOLD) begin : gen_hold_check
+    for (genvar d = 1; d <= RSEL_LAT; d++) begin : gen_delay
+      assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##d $stable(in_value))
+      else $error("nbl_rsel: held value changed %0d cycles after in_valid", d);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,496 @@
+// Channel vectors and APP init
+
+module nbl_symllr #(
+    parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
+    localparam int unsigned STAGE_WORDS = nbl_pkg::N_MAX / 2,
+    localparam int unsigned STAGE_W = 2 * CFG.GF_PMAX * nbl_pkg::CH_LLR_W,
+    localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_WORDS)
+) (
+    clk,
+    rst_n,
+    exec_valid,
+    exec_ready,
+    exec_job,
+    job_valid,
+    job_ready,
+    job,
+    stage_rd_en,
+    stage_rd_addr,
+    stage_rdata,
+    stage_release,
+    init_valid,
+    init_ready,
+    init_row,
+    init_vec,
+    init_chdec,
+    init_last,
+    out_hold,
+    out_frontier
+);
+
+  localparam int unsigned P = CFG.GF_PMAX;
+  localparam int unsigned Q = 1 << P;
+  localparam int unsigned NM = CFG.NM;
+  localparam int unsigned LANES = CFG.LANES;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "nbl_types.svh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int unsigned SYM_W = nbl_pkg::SYM_W;
+  localparam int unsigned LLR_W = nbl_pkg::CH_LLR_W;
+  localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
+  localparam int unsigned SPC = (LANES >= 8) ? 2 : 1;
+  localparam int unsigned SPC_SHIFT = (SPC == 2) ? 1 : 0;
+  localparam int unsigned SLOTS_PER_ROW = LANES / SPC;
+  localparam int unsigned SLOT_W = (SLOTS_PER_ROW > 1) ? $clog2(SLOTS_PER_ROW) : 1;
+  localparam int unsigned LOW_BITS = 3;
+  localparam int unsigned HIGH_BITS = P - LOW_BITS;
+  localparam int unsigned SUM_W = LLR_W + 1;
+  localparam int unsigned RSEL_SIDE_W = SYM_W;
+  localparam int unsigned PACK_SIDE_W = SYM_W + 6;
+  localparam int unsigned FIRST_FIELD = 4;
+  localparam int unsigned STEP_W = 2;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic exec_valid;
+  output logic exec_ready;
+  input nbl_pkg::job_t exec_job;
+
+  output logic job_valid;
+  input logic job_ready;
+  output nbl_pkg::job_t job;
+
+  output logic stage_rd_en;
+  output logic [STAGE_ADDR_W-1:0] stage_rd_addr;
+  input logic [STAGE_W-1:0] stage_rdata;
+  output logic stage_release;
+
+  output logic init_valid;
+  input logic init_ready;
+  output logic [SYM_W-1:0] init_row;
+  output vec_t [LANES-1:0] init_vec;
+  output logic [LANES-1:0][5:0] init_chdec;
+  output logic init_last;
+
+  input logic out_hold;
+  input logic [SYM_W-1:0] out_frontier;
+
+  typedef enum logic [1:0] {
+    IDLE,
+    SETUP,
+    STREAM,
+    DRAIN
+  } state_e;
+
+  typedef enum logic [1:0] {
+    KIND_NORMAL,
+    KIND_ERASED,
+    KIND_KNOWN
+  } kind_e;
+
+  state_e state;
+  logic [STEP_W-1:0] step;
+  logic exec_fire;
+
+  // Job fields
+  logic [2:0] field_p;
+  logic [nbl_pkg::Z_W-1:0] job_z;
+  logic [3:0] job_rows;
+  logic [5:0] job_cols;
+  logic [5:0] job_punct_cols;
+  logic [SYM_W-1:0] job_short_syms;
+
+  // Job geometry
+  logic [5:0] column_operand;
+  logic [SYM_W-1:0] column_product;
+  logic [SYM_W-1:0] n_syms;
+  logic [SYM_W-1:0] k_syms;
+  logic [SYM_W-1:0] punct_end;
+  logic [SYM_W-1:0] short_start;
+  logic [SYM_W-1:0] end_sym;
+  logic [SYM_W-1:0] last_row;
+
+  // Issue
+  logic [SYM_W-1:0] issue_sym;
+  logic issue_go;
+  logic issue_allowed;
+  logic read_valid;
+  logic [SYM_W-1:0] read_sym;
+
+  // Bit LLRs
+  logic capture_valid;
+  logic [SYM_W-1:0] capture_sym;
+  logic [SPC-1:0][P-1:0][LLR_W-1:0] capture_llr;
+  kind_e [SPC-1:0] read_kind;
+  kind_e [SPC-1:0] capture_kind;
+
+  // Partial sums and full channel vectors
+  logic partial_valid;
+  logic [SYM_W-1:0] partial_sym;
+  kind_e [SPC-1:0] partial_kind;
+  logic value_valid;
+  logic [SYM_W-1:0] value_sym;
+
+  // Selection and packing
+  logic [SPC-1:0] select_valid;
+  logic [SPC-1:0][Q-1:0] select_mask;
+  logic [SPC-1:0][5:0] select_dec;
+  full_t [SPC-1:0] select_value;
+  logic [SPC-1:0][RSEL_SIDE_W-1:0] select_side;
+  logic [SPC-1:0] pack_valid;
+  vec_t [SPC-1:0] pack_vec;
+  logic [SPC-1:0][PACK_SIDE_W-1:0] pack_side;
+
+  // Row assembly
+  logic [SYM_W-1:0] arrive_sym;
+  logic [SLOT_W-1:0] arrive_slot;
+  logic [SYM_W-1:0] next_expect;
+  logic in_order;
+  logic room;
+  logic accept;
+  logic drop;
+  logic row_full;
+  logic [SYM_W-1:0] row_index;
+  logic init_fire;
+  logic row_allowed;
+  logic last_item;
+
+  // Pass the job to the core and take the command with it
+  assign job_valid = exec_valid && (state == IDLE);
+  assign job = exec_job;
+  assign exec_ready = job_ready && (state == IDLE);
+  assign exec_fire = exec_valid && exec_ready;
+
+  // Time-share the geometry multiplier
+  always_comb begin
+    unique case (step)
+      2'd0: column_operand = job_cols;
+      2'd1: column_operand = job_cols - 6'(job_rows);
+      default: column_operand = job_punct_cols;
+    endcase
+    column_product = SYM_W'(job_z) * SYM_W'(column_operand);
+  end
+
+  // Take the job and derive its geometry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= IDLE;
+      step <= '0;
+      field_p <= '0;
+      job_z <= '0;
+      job_rows <= '0;
+      job_cols <= '0;
+      job_punct_cols <= '0;
+      job_short_syms <= '0;
+      n_syms <= '0;
+      k_syms <= '0;
+      punct_end <= '0;
+      short_start <= '0;
+      end_sym <= '0;
+      last_row <= '0;
+    end else begin
+      unique case (state)
+        IDLE: begin
+          step <= '0;
+          if (exec_fire) begin
+            field_p <= exec_job.p;
+            job_z <= exec_job.z;
+            job_rows <= exec_job.rows;
+            job_cols <= exec_job.cols;
+            job_punct_cols <= exec_job.punct_cols;
+            job_short_syms <= exec_job.short_syms;
+            state <= SETUP;
+          end
+        end
+        SETUP: begin
+          step <= step + 1'b1;
+          unique case (step)
+            2'd0: n_syms <= column_product;
+            2'd1: begin
+              k_syms  <= column_product;
+              end_sym <= (n_syms + SYM_W'(LANES - 1)) & ~SYM_W'(LANES - 1);
+            end
+            2'd2: begin
+              punct_end <= column_product;
+              short_start <= k_syms - job_short_syms;
+              last_row <= (end_sym >> LANE_W) - 1'b1;
+            end
+            default: state <= STREAM;
+          endcase
+        end
+        STREAM:  if (accept && last_item) state <= DRAIN;
+        DRAIN:   if (init_fire && init_last) state <= IDLE;
+        default: state <= IDLE;
+      endcase
+    end
+  end
+
+  // Issue staging reads in symbol order, rewinding after a drop
+  assign issue_allowed = !out_hold || ((issue_sym >> LANE_W) < out_frontier);
+  assign issue_go = (state == STREAM) && (issue_sym < end_sym) && issue_allowed
+      && !(row_full && !init_ready);
+  assign stage_rd_en = issue_go;
+  assign stage_rd_addr = STAGE_ADDR_W'(issue_sym >> 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_sym  <= '0;
+      read_valid <= 1'b0;
+      read_sym   <= '0;
+    end else begin
+      if (state == SETUP) issue_sym <= '0;
+      else if (drop) issue_sym <= next_expect;
+      else if (issue_go) issue_sym <= issue_sym + SYM_W'(SPC);
+      read_valid <= issue_go;
+      read_sym   <= issue_sym;
+    end
+  end
+
+  // Classify the symbols and capture their bit LLRs
+  always_comb begin
+    for (int unsigned j = 0; j < SPC; j++) begin
+      logic [SYM_W-1:0] sym;
+      sym = read_sym + SYM_W'(j);
+      if (sym >= short_start && sym < k_syms) read_kind[j] = KIND_KNOWN;
+      else if (sym < punct_end || sym >= n_syms) read_kind[j] = KIND_ERASED;
+      else read_kind[j] = KIND_NORMAL;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_valid <= 1'b0;
+      capture_sym   <= '0;
+      capture_kind  <= '0;
+    end else begin
+      capture_valid <= read_valid;
+      capture_sym   <= read_sym;
+      capture_kind  <= read_kind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < SPC; j++) begin
+      capture_llr[j] <= stage_rdata[(read_sym[0]+j)*P*LLR_W+:P*LLR_W];
+    end
+  end
+
+  // Tabulate sums of disagreeing magnitudes over the low and high bit groups
+  for (genvar j = 0; j < SPC; j++) begin : gen_symbol
+    logic [P-1:0][SUM_W-1:0] agree;
+    logic [P-1:0][SUM_W-1:0] differ;
+    logic [(1<<LOW_BITS)-1:0][SUM_W-1:0] partial_low;
+    logic [(1<<HIGH_BITS)-1:0][SUM_W-1:0] partial_high;
+    logic [Q-1:0][LLR_W-1:0] by_poly;
+    full_t value;
+
+    // Split each bit LLR into the cost of a 0 and of a 1
+    always_comb begin
+      for (int unsigned b = 0; b < P; b++) begin
+        logic [LLR_W-1:0] llr;
+        logic [LLR_W-1:0] magnitude;
+        llr = capture_llr[j][b];
+        magnitude = llr[LLR_W-1] ? (LLR_W'(0) - llr) : llr;
+        if (3'(b) >= field_p) magnitude = '0;
+        agree[b]  = llr[LLR_W-1] ? SUM_W'(magnitude) : '0;
+        differ[b] = llr[LLR_W-1] ? '0 : SUM_W'(magnitude);
+      end
+    end
+
+    for (genvar b = 0; b < LOW_BITS; b++) begin : gen_low
+      logic [(2<<b)-1:0][SUM_W-1:0] table_bits;
+      if (b == 0) begin : gen_first
+        assign table_bits = {differ[0], agree[0]};
+      end else begin : gen_next
+        for (genvar x = 0; x < (1 << b); x++) begin : gen_entry
+          assign table_bits[x] = gen_low[b-1].table_bits[x] + agree[b];
+          assign table_bits[x+(1<<b)] = gen_low[b-1].table_bits[x] + differ[b];
+        end
+      end
+    end
+
+    for (genvar b = 0; b < HIGH_BITS; b++) begin : gen_high
+      logic [(2<<b)-1:0][SUM_W-1:0] table_bits;
+      if (b == 0) begin : gen_first
+        assign table_bits = {differ[LOW_BITS], agree[LOW_BITS]};
+      end else begin : gen_next
+        for (genvar x = 0; x < (1 << b); x++) begin : gen_entry
+          assign table_bits[x] = gen_high[b-1].table_bits[x] + agree[LOW_BITS+b];
+          assign table_bits[x+(1<<b)] = gen_high[b-1].table_bits[x] + differ[LOW_BITS+b];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      partial_low  <= gen_low[LOW_BITS-1].table_bits;
+      partial_high <= gen_high[HIGH_BITS-1].table_bits;
+    end
+
+    // Combine the halves, saturate and reorder into power indices
+    always_comb begin
+      for (int unsigned x = 0; x < Q; x++) begin
+        logic [SUM_W:0] total;
+        total = (SUM_W + 1)'(partial_low[x%(1<<LOW_BITS)])
+            + (SUM_W + 1)'(partial_high[x>>LOW_BITS]);
+        by_poly[x] = (total > (SUM_W + 1)'(SAT)) ? SAT : total[LLR_W-1:0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned i = 0; i < Q; i++) begin
+        logic [LLR_W-1:0] entry;
+        entry = '0;
+        for (int unsigned field = FIRST_FIELD; field <= P; field++) begin
+          if (field_p == 3'(field) && i < (1 << field)) begin
+            entry = by_poly[nbl_pkg::to_poly(3'(field), 6'(i))];
+          end
+        end
+        unique case (partial_kind[j])
+          KIND_KNOWN: value[i] <= (i == 0) ? '0 : SAT;
+          KIND_ERASED: value[i] <= '0;
+          default: value[i] <= entry;
+        endcase
+      end
+    end
+
+    // Select the NM most reliable symbols
+    nbl_rsel #(
+        .CFG(CFG),
+        .SIDE_W(RSEL_SIDE_W)
+    ) u_rsel (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(value_valid),
+        .field_p(field_p),
+        .in_rotate(6'd0),
+        .in_value(value),
+        .in_side(value_sym + SYM_W'(j)),
+        .out_valid(select_valid[j]),
+        .out_mask(select_mask[j]),
+        .out_dec(select_dec[j]),
+        .out_value(select_value[j]),
+        .out_side(select_side[j])
+    );
+
+    // Pack the truncated vector
+    nbl_vec_pack #(
+        .CFG(CFG),
+        .SIDE_W(PACK_SIDE_W)
+    ) u_pack (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(select_valid[j]),
+        .field_p(field_p),
+        .in_mask(select_mask[j]),
+        .in_dec(select_dec[j]),
+        .in_value(select_value[j]),
+        .in_side({select_side[j], select_dec[j]}),
+        .out_valid(pack_valid[j]),
+        .out_vec(pack_vec[j]),
+        .out_side(pack_side[j])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_valid <= 1'b0;
+      partial_sym <= '0;
+      partial_kind <= '0;
+      value_valid <= 1'b0;
+      value_sym <= '0;
+    end else begin
+      partial_valid <= capture_valid;
+      partial_sym <= capture_sym;
+      partial_kind <= capture_kind;
+      value_valid <= partial_valid;
+      value_sym <= partial_sym;
+    end
+  end
+
+  // Accept items in symbol order into the row register. The select pipeline cannot stall, so
+  // an item that finds the row register still waiting for the core is dropped and the issue
+  // rewinds to it. The staging RAM keeps the data until the last item is accepted.
+  assign arrive_sym = pack_side[0][PACK_SIDE_W-1-:SYM_W];
+  assign arrive_slot = SLOT_W'(arrive_sym[LANE_W-1:0] >> SPC_SHIFT);
+  assign in_order = pack_valid[0] && (arrive_sym == next_expect) && (state == STREAM);
+  assign room = !row_full || init_fire;
+  assign accept = in_order && room;
+  assign drop = in_order && !room;
+  assign last_item = (arrive_sym + SYM_W'(SPC) == end_sym);
+
+  assign row_allowed = !out_hold || (row_index < out_frontier);
+  assign init_valid = row_full && row_allowed;
+  assign init_fire = init_valid && init_ready;
+  assign init_row = row_index;
+  assign init_last = (row_index == last_row);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_expect <= '0;
+      row_full <= 1'b0;
+      row_index <= '0;
+      stage_release <= 1'b0;
+    end else begin
+      stage_release <= accept && last_item;
+      if (state == SETUP) begin
+        next_expect <= '0;
+        row_full <= 1'b0;
+      end else begin
+        if (init_fire) row_full <= 1'b0;
+        if (accept) begin
+          next_expect <= next_expect + SYM_W'(SPC);
+          if (arrive_slot == SLOT_W'(SLOTS_PER_ROW - 1)) begin
+            row_full  <= 1'b1;
+            row_index <= arrive_sym >> LANE_W;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (accept && (SLOT_W'(lane >> SPC_SHIFT) == arrive_slot)) begin
+        init_vec[lane]   <= pack_vec[lane%SPC];
+        init_chdec[lane] <= pack_side[lane%SPC][5:0];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Command and port handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid && !init_ready
+      |=> init_valid && $stable(
+      init_row
+  ))
+  else $error("nbl_symllr: init row dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) exec_valid && !exec_ready |=> exec_valid)
+  else $error("nbl_symllr: exec command dropped");
+
+  // Items of one issue travel together and only while streaming
+  for (genvar j = 1; j < SPC; j++) begin : gen_check_lanes
+    assert property (@(posedge clk) disable iff (!rst_n) pack_valid[j] == pack_valid[0]
+        && (!pack_valid[0] || pack_side[j][PACK_SIDE_W-1-:SYM_W] == arrive_sym + SYM_W'(j)))
+    else $error("nbl_symllr: converter lanes out of step");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) pack_valid[0] |-> state == STREAM
+      || state == DRAIN)
+  else $error("nbl_symllr: item outside a job");
+
+  // Staging RAM read only while it holds the job
+  assert property (@(posedge clk) disable iff (!rst_n) stage_rd_en |-> state == STREAM)
+  else $error("nbl_symllr: staging read outside a job");
+  assert property (@(posedge clk) disable iff (!rst_n) stage_release |-> state == DRAIN)
+  else $error("nbl_symllr: release before the last item");
+
+  // Counters in range
+  assert property (@(posedge clk) disable iff (!rst_n) (state == STREAM) |-> next_expect < end_sym
+      && issue_sym <= end_sym && end_sym <= SYM_W'(nbl_pkg::N_MAX))
+  else $error("nbl_symllr: symbol counter out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> row_index <= last_row)
+  else $error("nbl_symllr: row out of range");
+`endif
+
+endmodule
