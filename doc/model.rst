@@ -174,8 +174,8 @@ edge per basis element.
      - the radix select of a full check-domain vector of an edge with coefficient alpha^e
    * - ``channel_vector(bits, p, kind)``
      - the channel vector of one symbol (kind 0 sent, 1 punctured, 2 shortened)
-   * - ``check_node(vectors, p, order)``
-     - the trellis, basis and state of one row, edges arriving in the given order
+   * - ``check_node(vectors, p, order, variant)``
+     - the trellis, basis and state of one row, edges arriving in the given order (``variant`` selects an own-edge option below and is 0 for the specification)
    * - ``State.pack(pmax)``
      - the bits of ``state_t``
    * - ``recover(state, y, n)``
@@ -360,6 +360,190 @@ keeping entries at SAT through the phase-2 renormalization (``fixed:1``),
 skipping the subtraction where the APP entry is below the old message
 (``fixed:2``) and reading unstored symbols as SAT (``fixed:4``). Every one of
 the 32 frames failed with each of them and with their combinations.
+
+Own-edge rule options
+~~~~~~~~~~~~~~~~~~~~~
+
+The options in this subsection keep the check state at 147 bits at GF(64).
+Each one changes only the second value that the state stores for a basis
+element in place of min2. Recovery stays as specified, so an element found on
+edge n contributes its second value to edge n and its min1 to every other
+edge. The check-node unit computes the second value once the basis and the
+coordinate matrix are known, and neither the recovery logic nor the
+check-state RAM changes. None of these options is the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model name
+     - second value r_k of basis element k
+   * - ``fixed:64``
+     - the smallest value over the table entries whose coordinates have bit k
+       set, where an entry whose edge is edge_k gives its min2 and any other
+       entry gives its min1
+   * - ``fixed:128``
+     - as ``fixed:64``, searched only over the entries whose highest
+       coordinate bit is k (the entries that element k brings into the span)
+   * - ``fixed:256``
+     - as ``fixed:64``, but only the delta of element k itself gives its min2
+       and every other entry gives its min1, even when its edge is edge_k
+   * - ``fixed:512``
+     - the smaller of min2_k and the largest min1 of the basis
+
+Every table entry with bit k set in its coordinates comes at or after element
+k in the (min1, delta) order of the basis selection. A search restricted to
+the entries at or above k in that order is therefore the same as
+``fixed:64``, and ``fixed:128`` is the narrower search that was measured
+instead. For the same reason, the coordinates of the entry that gives r_k
+involve only elements whose min1 is at most r_k. When edge n owns exactly one
+basis element, ``fixed:64`` thus gives the same vector as the exact
+replacement of ``fixed:32``, which the tests check on random rows at GF(16),
+GF(32) and GF(64). The two differ only for an edge that owns two or more
+elements.
+
+Each option was first run on 200 frames at 3.75 and 4.0 dB. An option with an
+FER above 0.1 at 4.0 dB was dropped. ``fixed:64`` and ``fixed:512`` then ran
+the curve at the points of the table above, with the same frames as the
+floating-point run, and the float points around its crossing were run again.
+The conditions are those of the table above (default code, 10 iterations with
+early termination, demapper scale 1.5, seed 11). The FER at 3.75 and 4.0 dB of
+those two options comes from the curve. In the screening run they had 3 and 0
+(``fixed:64``) and 17 and 0 (``fixed:512``) frame errors of 200.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - state bits
+     - check-state SRAM
+     - FER at 3.75 dB
+     - FER at 4.0 dB
+     - Eb/N0 at FER 1e-2
+     - gap to float
+     - frames run per point
+   * - ``fixed``
+     - 147
+     - as budgeted
+     - 1.0
+     - 1.0
+     - not reached
+     - misses
+     - 200 at 3.75 and 4.0 dB
+   * - ``fixed:32``
+     - 183
+     - plus 9.2 kbit
+     - 0.030
+     - 0.001
+     - 3.818 dB
+     - 0.077 dB
+     - 400, 1,800, 2,000, 2,000
+   * - ``fixed:64``
+     - 147
+     - no change
+     - 0.031
+     - 0.001
+     - 3.819 dB
+     - 0.078 dB
+     - 300, 1,650, 2,000, 2,000
+   * - ``fixed:128``
+     - 147
+     - no change
+     - 1.0
+     - 0.995
+     - not reached
+     - dropped
+     - 200 at 3.75 and 4.0 dB
+   * - ``fixed:256``
+     - 147
+     - no change
+     - 0.82
+     - 0.74
+     - not reached
+     - dropped
+     - 200 at 3.75 and 4.0 dB
+   * - ``fixed:512``
+     - 147
+     - no change
+     - 0.127
+     - 0.016
+     - above 4.0 dB
+     - more than 0.26 dB
+     - 150, 450, 1,950, 2,000
+
+The curve points were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - ``fixed:64`` errors / frames
+     - ``fixed:512`` errors / frames
+   * - 3.625
+     - 56 / 300
+     - 55 / 150
+   * - 3.75
+     - 51 / 1,650
+     - 57 / 450
+   * - 3.875
+     - 8 / 2,000
+     - 51 / 1,950
+   * - 4.0
+     - 2 / 2,000
+     - 32 / 2,000
+
+The float run gave 56 frame errors of 700 at 3.625 dB and 17 of 2,000 at
+3.75 dB, so the floating-point decoder again reaches FER 1e-2 at 3.741 dB. It
+was not run again at 3.875 and 4.0 dB, which had no error in 2,000 frames in
+the earlier run and do not bear on its crossing. ``fixed:64`` matches
+``fixed:32`` within the frames run (0.078 dB against 0.077 dB) with 36 fewer
+bits per check state.
+
+The commands were::
+
+   PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.75 4.0 --frames 200 \
+       --models fixed:64 fixed:512 fixed:128 fixed:256 --processes 4
+   PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 3.875 4.0 \
+       --frames 2000 --max-errors 50 --models fixed:64 fixed:512 --processes 3
+   PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 \
+       --frames 2000 --max-errors 50 --models float --processes 4
+   PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 4.25 --punct 1 \
+       --frames 200 --models fixed:64 --processes 1
+
+The frame seeds depend on the seed, the position of a point in the
+``--ebn0`` list and the chunk, so the float run with the first two points
+decodes the same frames as the first two points of the curve. The number of
+processes only changes where a point that reaches ``--max-errors`` stops.
+
+At the punctured point (``--punct 1``, 4.25 dB, 200 frames) ``fixed:64``
+failed 137 frames (FER 0.685), the same count as ``fixed:32``, and
+``fixed:512`` failed all 200. The punctured point therefore still misses the
+target with every option.
+
+``fixed:512`` costs almost nothing in hardware. It needs the largest of up to
+p min1 values and one minimum per element, a few hundred cells per lane, and
+fits in the stage that writes the state. It has not reached FER 1e-2
+at 4.0 dB, at least 0.18 dB later than ``fixed:64``, and it fails every
+punctured frame, because an edge that owns the largest element reads its own
+min1 back.
+
+``fixed:64`` needs, for each basis element k and each of the q - 1 table
+entries, a 5-bit comparison of the entry's edge with edge_k, a 6-bit choice
+between the entry's min1 and min2, and a mask that forces SAT where bit k of
+the entry's coordinates is clear. The coordinates of all q - 1 deltas are the
+XOR of the coord_i of their set bits, one 6-bit XOR per delta when they are
+built in index order, which the unit may already form for basis construction.
+A minimum over the 63 masked values then gives r_k. At GF(64), done for all
+six elements at once, that is 378 edge comparisons and choices and six trees
+of 62 two-input 6-bit minimum cells, roughly 13,000 cells per lane by count
+of gates (not synthesized), and about four pipeline stages at two or three
+minimum levels a stage. The check-node unit has at least 4 x dc cycles per
+check node, so you can also fold the search over eight cycles with eight
+entries per element a cycle. That needs about a tenth of the logic plus an
+eight-way read of the trellis buffer, and it adds about 12 cycles to the basis
+latency. Both forms therefore exceed the basis latency of 40 cycles that the
+architecture allows. With a basis latency of 44 (parallel) or 52 (folded)
+instead of 40, ``schedule`` predicts 30,352 or 30,600 cycles per codeword
+instead of 30,228, within the 32,000 of the requirement.
 
 Stall prediction
 ----------------

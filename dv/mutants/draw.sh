@@ -24,6 +24,19 @@ unit_files() {
   esac
 }
 
+# Test command that runs against each unit's mutants
+unit_test() {
+  case "$1" in
+    cnu) echo "test_cnu CNU_CONFIGS=16-6" ;;
+    vnu) echo "test_vnu VNU_CONFIGS=8-16-6 RSEL_CONFIGS=8-16-6" ;;
+    app) echo "test_app APP_CONFIGS=8-16-6" ;;
+    dma) echo "test_dma" ;;
+    core) echo "test_core CORE_CONFIGS=8-16-6 CORE_FRAMES=g64_z21:8 'CORE_CASES_8-16-6=core_g64_z8_r2:0 core_g64_z21:0 core_g16_z8_r1:0 tie_g64_z21:0 et_g64_z21:0 punct_g64_z21:0'" ;;
+    stage) echo "test_stage STAGE_CONFIGS=8-16-6" ;;
+    host) echo "test_host HOST_CONFIGS=8-16-6" ;;
+  esac
+}
+
 # List candidate lines: statements inside always blocks and assigns, no assertions
 candidates() {
   for unit in "$@"; do
@@ -40,11 +53,17 @@ candidates() {
   done
 }
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\n' > "$table"
-next_id=$(($(wc -l < "$table")))
+if [ ! -f "$table" ]; then
+  echo "# Deliberate test bugs: each row is a one-line fault that dv/mutants/run.sh plants in a copy of the RTL" > "$table"
+  printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' >> "$table"
+fi
+next_id=$(($(grep -vc '^#' "$table") - 1))
 
 # Shuffle with a fixed seed, then let the operator list pick the faults
 candidates "$@" \
   | shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null) \
-  | python3 dv/mutants/mutate.py draw "$count" "$next_id" >> "$table"
-echo "draw: table now has $(($(wc -l < "$table") - 1)) rows"
+  | python3 dv/mutants/mutate.py draw "$count" "$next_id" \
+  | while IFS=$'\t' read -r id unit rest; do
+      printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$rest" "$(unit_test "$unit")"
+    done >> "$table"
+echo "draw: table now has $(($(grep -vc '^#' "$table") - 1)) rows"

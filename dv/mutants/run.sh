@@ -14,21 +14,21 @@ mkdir -p "$work"
 
 # Run one row in its own copy of the tree
 run_row() {
-  local id="$1" unit="$2" file="$3" line="$4" kind="$5" old="$6" new="$7"
+  local id="$1" unit="$2" file="$3" line="$4" kind="$5" old="$6" new="$7" test="$8"
   local copy="$work/$id"
   rm -rf "$copy"
   if ! python3 dv/mutants/mutate.py apply . "$copy" "$file" "$line" "$old" "$new" >"$work/$id.log" 2>&1; then
     echo "$id	$unit	gone"
     return
   fi
-  # A compile error in any build log means the mutant did not build
+  # A compile error in any log means the mutant did not build
   local rc=0
-  timeout 900 make -C "$copy" --no-print-directory "test_$unit" BUILD=build >>"$work/$id.log" 2>&1 || rc=$?
+  eval "timeout 900 make -C \"$copy\" --no-print-directory $test BUILD=build" >>"$work/$id.log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ]; then
     echo "$id	$unit	survived"
   elif [ "$rc" -eq 124 ]; then
     echo "$id	$unit	timeout"
-  elif grep -qs '^%Error' "$copy"/build/*/*.build.log "$copy"/build/*/*/*.build.log; then
+  elif grep -rqs --include='*.log' '%Error: Exiting due to' "$copy/build" "$work/$id.log"; then
     echo "$id	$unit	no-build"
   else
     echo "$id	$unit	killed"
@@ -39,9 +39,9 @@ export -f run_row
 export work
 
 units=" $* "
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new; do
-  case "$units" in *" $unit "*) printf '%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" ;; esac
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_row "$@"' _ | sort > "$work/results.tsv"
+grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind old new test; do
+  case "$units" in *" $unit "*) printf '%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test" ;; esac
+done | xargs -0 -n 8 -P "$jobs" bash -c 'run_row "$@"' _ | sort > "$work/results.tsv"
 
 killed=$(grep -c $'\tkilled$' "$work/results.tsv")
 other=$(grep -vc $'\tkilled$' "$work/results.tsv")

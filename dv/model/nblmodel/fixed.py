@@ -19,6 +19,11 @@ VARIANT_NO_NEG_SUB = 2
 VARIANT_UNSTORED_SAT = 4
 VARIANT_EDGE_BASIS = 16
 VARIANT_EXCHANGE = 32
+VARIANT_REPLACE = 64
+VARIANT_REPLACE_TOP = 128
+VARIANT_REPLACE_ANY_EDGE = 256
+VARIANT_BOUNDED = 512
+VARIANT_SECOND = VARIANT_REPLACE | VARIANT_REPLACE_TOP | VARIANT_REPLACE_ANY_EDGE | VARIANT_BOUNDED
 
 STATUS_OK = 0
 STATUS_MAX_ITER = 1
@@ -303,6 +308,49 @@ def exchange_k(rank, coord, edge, table_min1, table_min2, table_edge, p, q):
 
 
 @njit(cache=True)
+def second_value_k(variant, rank, basis, coord, min1, min2, edge, table_min1, table_min2,
+                   table_edge, p, q):
+    """Experimental: the second value that the state keeps for every basis
+    element in place of min2. Recovery is unchanged and reads it when edge n
+    owns the element.
+    VARIANT_REPLACE: smallest value over the table entries whose coordinates
+    have bit k set, reading min2 for an entry whose edge is edge_k.
+    VARIANT_REPLACE_TOP: the same over entries whose highest coordinate bit
+    is k (the entries that element k brings into the span).
+    VARIANT_REPLACE_ANY_EDGE: the same as VARIANT_REPLACE, but only the
+    element's own delta reads min2 and every other entry reads min1.
+    VARIANT_BOUNDED: min(min2_k, largest min1 of the basis)."""
+    second = min2.copy()
+    if variant & VARIANT_BOUNDED:
+        largest = 0
+        for k in range(rank):
+            if min1[k] > largest:
+                largest = min1[k]
+        for k in range(rank):
+            second[k] = min(min2[k], largest)
+        return second
+    for k in range(rank):
+        best = SAT
+        for d in range(1, q):
+            c = 0
+            for i in range(p):
+                if (d >> i) & 1:
+                    c ^= coord[i]
+            if not (c >> k) & 1:
+                continue
+            if (variant & VARIANT_REPLACE_TOP) and (c >> (k + 1)) != 0:
+                continue
+            if variant & VARIANT_REPLACE_ANY_EDGE:
+                value = table_min2[d] if d == basis[k] else table_min1[d]
+            else:
+                value = table_min2[d] if table_edge[d] == edge[k] else table_min1[d]
+            if value < best:
+                best = value
+        second[k] = best
+    return second
+
+
+@njit(cache=True)
 def recover_exchange_k(syndrome, rank, coord, min1, edge, rep_coord, rep_value, y_poly, n,
                        p, q, poly_of):
     out = np.empty(q, np.int64)
@@ -456,13 +504,15 @@ def decode_k(app_stored, app_val, app_dec, lay_dc, lay_col, lay_shift, lay_exp,
                     clean = False
 
                 # Check node
-                syn, rank, coord, m1, m2, eg, _, t1, t2, te = check_node_k(
+                syn, rank, coord, m1, m2, eg, basis, t1, t2, te = check_node_k(
                     ustored[:dc], uval[:dc], ycheck[:dc], order, p, q, poly_of)
                 if variant & VARIANT_EXCHANGE:
                     rc, rv = exchange_k(rank, coord, eg, t1, t2, te, p, q)
                 else:
                     rc = zero_c2v[:p]
                     rv = zero_c2v[:p]
+                if variant & VARIANT_SECOND:
+                    m2 = second_value_k(variant, rank, basis, coord, m1, m2, eg, t1, t2, te, p, q)
 
                 # Phase 2: APP update
                 for n in range(dc):
@@ -752,9 +802,11 @@ class State:
         return pmax + pmax.bit_length() + pmax * pmax + pmax * (W + W + EDGE_W)
 
 
-def check_node(vectors, p, order=None):
+def check_node(vectors, p, order=None, variant=0):
     """Check node on truncated check-domain vectors u_0..u_{dc-1} (TVec).
-    order: arrival order of the edge positions (table order by default)."""
+    order: arrival order of the edge positions (table order by default).
+    variant: experimental second-value rule (VARIANT_SECOND bits), 0 for the
+    specification."""
     gf = field(p)
     dc = len(vectors)
     ustored = np.zeros((dc, gf.q), np.bool_)
@@ -765,6 +817,8 @@ def check_node(vectors, p, order=None):
     order = np.arange(dc) if order is None else np.asarray(order, np.int64)
     syn, rank, coord, m1, m2, eg, basis, t1, t2, te = check_node_k(
         ustored, uval, y, order, p, gf.q, gf.poly_of)
+    if variant & VARIANT_SECOND:
+        m2 = second_value_k(variant, rank, basis, coord, m1, m2, eg, t1, t2, te, p, gf.q)
     eg = np.where(np.arange(p) < rank, eg, 0)
     return State(p, int(syn), int(rank), [int(c) for c in coord], [int(v) for v in m1],
                  [int(v) for v in m2], [int(v) for v in eg], [int(b) for b in basis[:rank]],

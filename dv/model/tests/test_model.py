@@ -346,3 +346,83 @@ def test_ordering_rule_places_feeding_columns():
 def test_group_symbols_wrap():
     assert schedule.group_symbols(63, 8, 7, 60) == {(56 + l + 60) % 63 for l in range(7)}
     assert len(schedule.group_symbols(63, 8, 7, 0)) == 7
+
+
+# Own-edge second-value options (experimental variant bits)
+
+def test_second_value_options_hand_checked():
+    # Edge 2 offers delta 3 at 9, which reaches delta 1 and delta 2 without edges 0 and 1
+    us = [vector(4, {0: 0, 1: 5}), vector(4, {0: 0, 2: 7}), vector(4, {0: 0, 5: 9, 1: 12})]
+    expected = {fixed.VARIANT_REPLACE: [9, 9], fixed.VARIANT_REPLACE_TOP: [12, 9],
+                fixed.VARIANT_REPLACE_ANY_EDGE: [9, 9], fixed.VARIANT_BOUNDED: [7, 7]}
+    for variant, second in expected.items():
+        state = fixed.check_node(us, 4, variant=variant)
+        assert state.rank == 2 and state.min1 == [5, 7, 0, 0] and state.edge == [0, 1, 0, 0]
+        assert state.min2 == second + [0, 0]
+        assert state.pack(6) < (1 << fixed.State.pack_width(6))
+    gf = field(4)
+    state = fixed.check_node(us, 4, variant=fixed.VARIANT_REPLACE)
+    by_delta = lambda out: {d: int(out[gf.index_of[d]]) for d in (0, 1, 2, 3, 4)}
+    assert by_delta(fixed.recover(state, 0, 0)) == {0: 0, 1: 9, 2: 7, 3: 9, 4: SAT}
+    assert by_delta(fixed.recover(state, 0, 1)) == {0: 0, 1: 5, 2: 9, 3: 9, 4: SAT}
+
+
+def _random_row(rng, p, dc):
+    q = 1 << p
+    us = []
+    for _ in range(dc):
+        values = rng.integers(1, 40, q)
+        values[rng.integers(0, q)] = 0
+        us.append(fixed.select(values, int(rng.integers(0, q - 1)), 16))
+    return us
+
+
+def test_replace_matches_exchange_for_one_owned_element():
+    rng = np.random.default_rng(5)
+    compared = 0
+    for p, dc in ((4, 6), (5, 8), (6, 12)):
+        gf = field(p)
+        for _ in range(30):
+            us = _random_row(rng, p, dc)
+            state = fixed.check_node(us, p, variant=fixed.VARIANT_REPLACE)
+            spec = fixed.check_node(us, p)
+            t1, t2, te = (np.asarray(t, np.int64) for t in (spec.table_min1, spec.table_min2, spec.table_edge))
+            coord = np.asarray(spec.coord, np.int64)
+            edge = np.asarray(spec.edge, np.int64)
+            rep_coord, rep_value = fixed.exchange_k(spec.rank, coord, edge, t1, t2, te, p, gf.q)
+            assert list(rep_value[:spec.rank]) == state.min2[:spec.rank]
+            for n in range(dc):
+                if sum(1 for k in range(spec.rank) if spec.edge[k] == n) != 1:
+                    continue
+                y = us[n].decision()
+                exact = fixed.recover_exchange_k(spec.syndrome, spec.rank, coord,
+                                                 np.asarray(spec.min1, np.int64), edge, rep_coord,
+                                                 rep_value, gf.poly_of[y], n, p, gf.q, gf.poly_of)
+                assert np.array_equal(fixed.recover(state, y, n), exact)
+                compared += 1
+    assert compared > 20
+
+
+def test_second_value_bounds():
+    rng = np.random.default_rng(9)
+    for _ in range(40):
+        us = _random_row(rng, 6, 10)
+        spec = fixed.check_node(us, 6)
+        replace = fixed.check_node(us, 6, variant=fixed.VARIANT_REPLACE)
+        top = fixed.check_node(us, 6, variant=fixed.VARIANT_REPLACE_TOP)
+        bounded = fixed.check_node(us, 6, variant=fixed.VARIANT_BOUNDED)
+        largest = max(spec.min1[: spec.rank], default=0)
+        for k in range(spec.rank):
+            assert spec.min1[k] <= replace.min2[k] <= top.min2[k] <= spec.min2[k]
+            assert bounded.min2[k] == min(spec.min2[k], largest)
+
+
+@pytest.mark.parametrize("variant", [fixed.VARIANT_REPLACE, fixed.VARIANT_BOUNDED])
+def test_second_value_options_decode_clean_frames(variant):
+    code = codes.by_name("g64_z21")
+    for seed in range(2):
+        info, _, staged = _frame(code, 7.0, seed)
+        result = fixed.decode(code, staged, 10, True, variant=variant)
+        assert result.status == fixed.STATUS_OK
+        assert encoder.is_codeword(code, result.decisions[-1])
+        assert np.array_equal(result.output, info)
