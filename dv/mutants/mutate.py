@@ -45,14 +45,24 @@ def mutate(text, kind):
     code = text.split("//")[0]
     # Mutate only the condition or the right-hand side, never the assignment itself
     offset = 0
-    if "if (" not in code:
+    limit = len(code)
+    if "if (" in code:
+        # Keep to the condition of the if
+        offset = code.index("if (") + 3
+        depth = 0
+        for position in range(offset, len(code)):
+            depth += {"(": 1, ")": -1}.get(code[position], 0)
+            if depth == 0:
+                limit = position + 1
+                break
+    else:
         assign = re.search(r"\s(<=|=)\s", code)
         if assign is None:
             return None
         offset = assign.end()
     ordered = [op for op in OPERATORS if op[2] == kind] + [op for op in OPERATORS if op[2] != kind]
     for pattern, replacement, _ in ordered:
-        match = re.search(pattern, code[offset:])
+        match = re.search(pattern, code[offset:limit])
         if match:
             start, end = match.start() + offset, match.end() + offset
             return text[:start] + replacement + text[end:]
