@@ -14,10 +14,10 @@ LINT_WAIVE := -Wno-SYNCASYNCNET
 
 TESTS :=
 
-.PHONY: all ci lint test elab accuracy cases test_model clean
+.PHONY: all ci lint test elab mutants accuracy cases test_model clean
 all: lint test elab
 
-CI_STEPS ?= lint test elab
+CI_STEPS ?= lint test elab mutants
 
 # Run every CI step, report each, fail if any failed
 ci:
@@ -31,6 +31,13 @@ ci:
 	test $$failed -eq 0
 
 include $(sort $(wildcard dv/mk/*.mk))
+
+# The top elaborates every unit, so elaboration reads it alone
+LINT_TOPS += nbl_top
+ELAB_TOPS := nbl_top
+
+# Units whose own tests pass, so their mutants run in CI
+MUTANT_UNITS ?= cnu vnu app dma core stage host
 
 # Tests of the reference model itself
 TESTS += test_model
@@ -63,6 +70,10 @@ elab:
 	  TOP=$$top RTL_F=$(RTL_F) TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$top.log -c syn/elab.tcl; \
 	done
 	@echo "elab: done"
+
+mutants:
+	@echo "mutants: units $(MUTANT_UNITS)"
+	@dv/mutants/run.sh $(MUTANT_UNITS)
 
 cases:
 	$(PYTHON) -m nblmodel cases --out dv/tests/cases

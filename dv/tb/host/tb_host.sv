@@ -911,6 +911,10 @@ module tb_host #(
                 cases[i].entries, cases[i].state, cases[i].reason, cases[i].index, cases[i].count);
       if (i == 0) expect_reg(SLOT_GEOM, 32'h8401_0804);
       if (i == cases.size() - 2) expect_reg(SLOT_GEOM + 12'h4, 0);
+
+      // Check every resolved commit raises the load interrupt
+      expect_reg(INT_STATUS, 32'h4, 32'h4);
+      if (i != cases.size() - 1) write_ok(INT_STATUS, 32'h4);
     end
 
     check(slot_geom[1].p == 3'd5 && slot_geom[1].rows == 4'd2 && slot_geom[1].cols == 6'd5,
