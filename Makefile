@@ -18,13 +18,14 @@ TESTS :=
 all: lint test elab
 
 CI_STEPS ?= lint test elab mutants
+CI_JOBS ?= -j4
 
 # Run every CI step, report each, fail if any failed
 ci:
 	@passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
 	  echo "ci: step $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then passed=$$((passed + 1)); \
+	  if $(MAKE) --no-print-directory $(CI_JOBS) $$step; then passed=$$((passed + 1)); \
 	  else echo "ci: step $$step FAILED"; failed=$$((failed + 1)); fi; \
 	done; \
 	echo "ci: $$passed passed, $$failed failed"; \

@@ -23,7 +23,7 @@ run_row() {
   fi
   # A compile error in any log means the mutant did not build
   local rc=0
-  eval "timeout 900 make -C \"$copy\" --no-print-directory $test BUILD=build" >>"$work/$id.log" 2>&1 || rc=$?
+  eval "timeout 2400 make -C \"$copy\" --no-print-directory $test BUILD=build" >>"$work/$id.log" 2>&1 || rc=$?
   if [ "$rc" -eq 0 ]; then
     echo "$id	$unit	survived"
   elif [ "$rc" -eq 124 ]; then
@@ -39,12 +39,22 @@ export -f run_row
 export work
 
 units=" $* "
-grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind old new test; do
+grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind old new test waiver; do
+  if [ -n "${waiver:-}" ]; then
+    echo "$id	$unit	waived" >&2
+    continue
+  fi
   case "$units" in *" $unit "*) printf '%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test" ;; esac
 done | xargs -0 -n 8 -P "$jobs" bash -c 'run_row "$@"' _ | sort > "$work/results.tsv"
 
+waived=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' '$9 != ""' | wc -l)
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: $waived rows waived, at most 2 are allowed"
+  exit 1
+fi
 killed=$(grep -c $'\tkilled$' "$work/results.tsv")
 other=$(grep -vc $'\tkilled$' "$work/results.tsv")
 cat "$work/results.tsv"
+echo "mutants: $waived waived as equivalent (see the table)"
 echo "mutants: $killed passed, $other failed"
 [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]

@@ -307,6 +307,8 @@ module tb_host #(
             w_valid <= 1'b0;
           end
         end
+        // Hold the response back for a few cycles to test its stability
+        repeat ($urandom_range(0, 3)) @(posedge clk);
         b_ready <= 1'b1;
         do @(posedge clk); while (!(lite_rsp.b_valid && b_ready));
         result.data = '0;
@@ -317,7 +319,8 @@ module tb_host #(
         ar_addr  <= op.address;
         do @(posedge clk); while (!(ar_valid && lite_rsp.ar_ready));
         ar_valid <= 1'b0;
-        r_ready  <= 1'b1;
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        r_ready <= 1'b1;
         do @(posedge clk); while (!(lite_rsp.r_valid && r_ready));
         result.data = lite_rsp.r.data;
         result.resp = lite_rsp.r.resp;
