@@ -5,8 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added rows 13 to 15.
 Each row gives the failing case, its severity, the fix now in the design and
-the test or run that covers it. The last column says whether that test exists
-and passes today.
+the test or run that covers it. The README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +25,9 @@ and passes today.
        when fetching has reached the producer index sampled at the commit, and
        is refused if any job in the table then uses the slot. Validation and
        insertion are atomic with the commit.
-     - Top-level test with a commit behind a full job table (load status
-       busy, then BAD_CODE, jobs decode with the old code). Not built yet.
+     - ``commit_behind_full`` in the top-level testbench (load status busy,
+       then BAD_CODE, the waiting jobs decode with the old code), and the
+       commit cases of ``make test_host``.
    * - 2
      - One layer with Z = LANES and dc = 4 or 12. The next iteration reads the
        check-state word before phase 2 of the previous iteration wrote it and
@@ -47,16 +47,18 @@ and passes today.
      - One abort path: no new transfers, read data absorbed, accepted write
        bursts completed with WSTRB = 0, staging RAM released, the job passes
        execute as a bubble and retires in order with AXI_ERR.
-     - ``make test_dma`` for the DMA's side of the contract. The top-level
-       error tests are not built yet.
+     - ``axi_err_llr``, ``axi_err_out`` and ``axi_err_aw`` in the top-level
+       testbench, whose AXI checker counts the beats of every burst, and
+       ``make test_dma`` for the DMA's side of the contract.
    * - 4
      - Reset of the block alone with reads outstanding and a half-sent write
        burst feeds stale beats into the next transfers.
      - high
      - The block's reset is also the reset of its AXI peers. Transfers
        outstanding at reset are discarded by both sides.
-     - ``make test_dma`` resets the DMA and its memory model together in
-       mid-traffic. The top-level reset test is not built yet.
+     - ``reset_mid`` in the top-level testbench (block and bus models reset
+       together in mid-traffic, a register access in the first cycle after
+       reset, then a new job), and the mid-traffic reset of ``make test_dma``.
    * - 5
      - SLVERR on the completion write of job k. If retire continues, job k
        completes zero times or twice.
@@ -64,7 +66,8 @@ and passes today.
      - Retire stops at job k without advancing the ring, the error status and
        interrupt are raised and fetching halts. After the clear, the record
        is written again.
-     - Top-level test with a completion-write error. Not built yet.
+     - ``cpl_err`` in the top-level testbench, and the completion-write error
+       case of ``make test_host``.
    * - 6
      - A vector holds zeros at two symbols. "Lowest index holding 0" picks one
        symbol in the variable domain and another after rotation, so OK is
@@ -91,15 +94,15 @@ and passes today.
      - medium
      - Execute holds only decodes. An encode runs in the stage slot and waits
        in the job table for retirement.
-     - Top-level sequence test. Not built yet.
+     - ``dec_enc_dec`` in the top-level testbench.
    * - 9
      - An ENCODE cannot know which symbols a later DECODE with puncturing and
        shortening expects.
      - medium
      - ``punct_cols`` and ``short_syms`` are in every descriptor, ENCODE
        included.
-     - Top-level encode test with puncturing and shortening, then decoded in
-       loopback. Not built yet.
+     - ``encode`` in the top-level testbench, against the model's encoder
+       with puncturing and shortening.
    * - 10
      - With edges in rank order, a column with shift difference 55 between
        layers stalls nearly every boundary by P1 + P2 + 36 cycles and the
@@ -116,13 +119,16 @@ and passes today.
      - high
      - Saturation-aware subtraction. The fixed-point format is frozen only
        after the model shows the 0.3 dB target.
-     - ``make accuracy`` (outside CI).
+     - ``make accuracy`` (outside CI). Run with at most 2,000 frames per
+       point: the fixed point as specified misses the target for another
+       reason, the own-edge rule of basis recovery (see the model chapter).
    * - 12
      - Two adds per stage leave nothing for flop overhead and clock
        uncertainty at the slow corner.
      - medium
      - At most about 1.6 ns of logic per stage, within the depth limits.
-     - ``make synth`` at 400 MHz at the slow corner. Not built yet.
+     - ``make synth`` at 400 MHz at the slow corner. Not run yet: only unit
+       estimates for parts of ``nbl_perm`` and ``nbl_cnu`` exist.
    * - 13
      - A punctured GF(64) symbol keeps indices 0 to 15 at 0 and reads the
        other 48 as saturated. If the true symbol is one of the 48, phase 2
@@ -143,7 +149,8 @@ and passes today.
        responses, so HARQ reads never pass HARQ writes. Other input reads may
        pass earlier jobs' writes, and firmware must wait for the earlier
        completion before reusing an output buffer as an input.
-     - Interface rule. The top-level HARQ sequence test is not built yet.
+     - Interface rule (buffer ordering between jobs), and ``harq`` in the
+       top-level testbench.
    * - 15
      - Firmware waits inside a code load while the completion ring is full.
        Retire stops, the job table fills, fetching stops short of the sampled
@@ -151,4 +158,5 @@ and passes today.
      - medium
      - Firmware must keep consuming completions and clearing errors while
        the load status reads busy, and the firmware task does so.
-     - Top-level test of a load with the completion ring full. Not built yet.
+     - ``load_cpl_full`` in the top-level testbench, whose load task keeps
+       consuming completions.

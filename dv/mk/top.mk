@@ -1,0 +1,98 @@
+# Top-level testbench, bus models and model replay
+
+TESTS += test_bfm
+
+TOPTB_BUILD := $(BUILD)/top
+TOPTB_SEED ?= 3
+TOPTB_CASES := dv/tests/cases
+TOPTB_BFM := dv/bfm/nbl_bfm_pkg.sv dv/bfm/nbl_axil_master_bfm.sv dv/bfm/nbl_axi_mem_bfm.sv dv/bfm/nbl_axi_checker.sv
+TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_sb.svh dv/tb/top/tb_top_tests.svh
+
+# Testbench warnings are not fatal here because make lint checks the RTL with -Wall.
+TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb/top \
+	--x-assign unique --x-initial unique -CFLAGS -O1
+
+# Tests of the integrated design, each a separate run
+TOPTB_TESTS := regs awgn_decode back_to_back small_codes short_after_long encode dec_enc_dec harq commit_behind_full \
+	axi_err_llr axi_err_out axi_err_aw fetch_err reset_mid cpl_err load_cpl_full bad_code throughput
+TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
+
+# Replay settings of make sim
+TEST ?= awgn_decode
+CODE ?= g64_r56
+EBN0 ?= 3.5
+FRAMES ?= 200
+SEED ?= 7
+SIM_DIR := $(BUILD)/sim/$(CODE)_$(EBN0)_$(FRAMES)_$(SEED)
+
+.PHONY: test_bfm test_top_wip top_build top_cases sim $(TOPTB_RUNS)
+
+# Bus models against each other
+test_bfm:
+	@mkdir -p $(TOPTB_BUILD)
+	@echo "test_bfm: build"
+	@$(VERILATOR) $(TOPTB_VFLAGS) rtl/nbl_pkg.sv $(TOPTB_BFM) dv/tb/top/tb_bfm.sv --top-module tb_bfm \
+	  -Mdir $(TOPTB_BUILD)/obj_bfm -o tb_bfm > $(TOPTB_BUILD)/bfm.build.log 2>&1 \
+	  || { tail -20 $(TOPTB_BUILD)/bfm.build.log; echo "test_bfm: build failed"; echo "0 passed, 1 failed"; exit 1; }
+	@echo "test_bfm: run (seed $(TOPTB_SEED))"
+	@set -o pipefail; $(TOPTB_BUILD)/obj_bfm/tb_bfm +SEED=$(TOPTB_SEED) 2>&1 | tee $(TOPTB_BUILD)/bfm.log
+	@grep -qE "^[0-9]+ passed, 0 failed$$" $(TOPTB_BUILD)/bfm.log
+
+# Streams that the model writes at test time: encoder loopback and HARQ pairs
+top_cases:
+	@mkdir -p $(TOPTB_BUILD)/cases
+	@echo "top_cases: loopback and HARQ streams from the model"
+	@set -e; for name in enc_g16_z8_r1 enc_small enc_g64_r56; do \
+	  $(PYTHON) dv/tb/top/top_cases.py loopback --case $(TOPTB_CASES)/$$name \
+	    --out $(TOPTB_BUILD)/cases/loop_$$name; \
+	done
+	@$(PYTHON) dv/tb/top/top_cases.py harq --code g64_z21 --pairs 6 --ebn0 4.0 --out $(TOPTB_BUILD)/cases/harq_g64_z21
+	@$(PYTHON) -m nblmodel schedule --code g64_r56 \
+	  | sed -n 's/.*ordering rule:.* = \([0-9]*\) per codeword.*/\1/p' > $(TOPTB_BUILD)/predicted.txt
+	@echo "top_cases: model predicts $$(cat $(TOPTB_BUILD)/predicted.txt) cycles per codeword"
+
+# One build of the default configuration
+top_build: $(TOPTB_BUILD)/obj/tb_top
+
+$(TOPTB_BUILD)/obj/tb_top: dv/mk/top.mk $(TOPTB_SOURCES) $(TOPTB_BFM) $(shell cat $(RTL_F) 2>/dev/null) $(RTL_F)
+	@mkdir -p $(TOPTB_BUILD)
+	@echo "test_top: build"
+	@$(VERILATOR) $(TOPTB_VFLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top \
+	  -Mdir $(TOPTB_BUILD)/obj -o tb_top > $(TOPTB_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(TOPTB_BUILD)/build.log; echo "test_top: build failed"; rm -f $@; exit 1; }
+
+# Run one test and keep its log and exit status
+$(TOPTB_RUNS): top_run_%: top_build top_cases
+	@rm -f $(TOPTB_BUILD)/$*.log $(TOPTB_BUILD)/$*.status
+	@echo "test_top: $* (seed $(TOPTB_SEED))"
+	@set -o pipefail; $(TOPTB_BUILD)/obj/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
+	  +WORK=$(TOPTB_BUILD)/cases +PREDICTED=$$(cat $(TOPTB_BUILD)/predicted.txt) \
+	  +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 > $(TOPTB_BUILD)/$*.log 2>&1; \
+	echo $$? > $(TOPTB_BUILD)/$*.status; \
+	grep -E "FAIL|passed, .* failed|throughput:|watchdog|Assertion|%Error" $(TOPTB_BUILD)/$*.log | sed "s/^/[$*] /"
+
+# Every top-level test; stays out of TESTS until it passes on the integrated design
+test_top_wip: $(TOPTB_RUNS)
+	@passed=0; failed=0; \
+	for name in $(TOPTB_TESTS); do \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOPTB_BUILD)/$$name.log 2>/dev/null | tail -n 1); \
+	  status=$$(cat $(TOPTB_BUILD)/$$name.status 2>/dev/null || echo missing); \
+	  if [ -n "$$line" ]; then set -- $$line; passed=$$((passed + $$1)); failed=$$((failed + $$3)); fi; \
+	  if [ -z "$$line" ] || { [ "$$status" != 0 ] && [ "$$3" = 0 ]; }; then \
+	    echo "test_top: $$name did not finish cleanly (status $$status), see $(TOPTB_BUILD)/$$name.log"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "test_top: $(words $(TOPTB_TESTS)) tests"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Replay frames that the model makes, for example
+# make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
+sim: top_build
+	@mkdir -p $(SIM_DIR)
+	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(SIM_DIR)
+	@echo "sim: $(TEST) on $(SIM_DIR)"
+	@set -o pipefail; $(TOPTB_BUILD)/obj/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
+	  +WORK=$(TOPTB_BUILD)/cases +FRAMES=$(FRAMES) +WATCHDOG=$$(( $(FRAMES) * 200000 + 2000000 )) \
+	  +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/sim/$(TEST).log

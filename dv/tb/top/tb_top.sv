@@ -1,0 +1,178 @@
+// Top-level testbench
+
+`timescale 1ns / 1ps
+
+module tb_top;
+
+  import tb_top_pkg::*;
+
+  parameter int unsigned LANES = 8;
+  parameter int unsigned NM = 16;
+  parameter int unsigned PMAX = 6;
+
+  localparam nbl_pkg::cfg_t CFG = '{
+      LANES: LANES,
+      NM: NM,
+      GF_PMAX: PMAX,
+      AXI_ADDR_W: 32,
+      AXI_DATA_W: 128,
+      AXI_ID_W: 4,
+      LITE_ADDR_W: 12,
+      LITE_DATA_W: 32
+  };
+
+  // Targets and limits
+  localparam int unsigned CYCLES_TARGET = 32000;
+  localparam longint unsigned STALL_LIMIT = 400000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #1.25 clk = !clk;
+
+  // Assert reset with an edge, and hold assertions off until reset has been sampled on two clock edges.
+  // Flops start from random values, and a synchronized reset that starts low sees no edge before the first clock.
+  initial begin
+    $assertoff;
+    #0.5 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Buses
+  nbl_pkg::lite_req_t lite_req;
+  nbl_pkg::lite_rsp_t lite_rsp;
+  nbl_pkg::axi_req_t axi_req;
+  nbl_pkg::axi_rsp_t axi_rsp;
+  logic irq;
+
+  nbl_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lite_req(lite_req),
+      .lite_rsp(lite_rsp),
+      .axi_req (axi_req),
+      .axi_rsp (axi_rsp),
+      .irq     (irq)
+  );
+
+  nbl_axil_master_bfm lite (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lite_req(lite_req),
+      .lite_rsp(lite_rsp)
+  );
+
+  nbl_axi_mem_bfm #(
+      .BASE(MEM_BASE),
+      .SIZE(MEM_SIZE)
+  ) mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .axi_req(axi_req),
+      .axi_rsp(axi_rsp)
+  );
+
+  nbl_axi_checker protocol (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .axi_req(axi_req),
+      .axi_rsp(axi_rsp)
+  );
+
+  // Results and the scoreboard
+  tb_report report = new;
+
+  // Made once the memory model holds its store
+  tb_scoreboard sb;
+  string test_name = "awgn_decode";
+  longint unsigned last_progress = 0;
+  bit finishing = 1'b0;
+
+  always @(posedge clk) report.cycle = cycle;
+
+  function automatic void check(bit condition, string text);
+    report.check(condition, text);
+  endfunction
+
+  function automatic void note(string text);
+    report.note(text);
+  endfunction
+
+  `include "tb_top_fw.svh"
+  `include "tb_top_sb.svh"
+  `include "tb_top_tests.svh"
+
+  // Interrupt monitor
+  longint unsigned irq_high_cycles = 0;
+  always @(posedge clk) if (irq) irq_high_cycles++;
+
+  // Irq stays low while the block is in reset
+  logic [1:0] reset_age;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_age <= '0;
+    else reset_age <= {reset_age[0], 1'b1};
+  end
+
+  irq_quiet_in_reset :
+  assert property (@(posedge clk) !reset_age[1] |-> !irq)
+  else check(1'b0, "irq high while the block is in reset");
+
+  // Finish with the tally
+  task automatic finish_test();
+    finishing = 1'b1;
+    check(lite.errors == 0, $sformatf("AXI4-Lite protocol faults: %0d", lite.errors));
+    check(protocol.errors == 0, $sformatf(
+          "AXI4 protocol faults: %0d (first: %s)", protocol.errors, protocol.first_error));
+    $display(
+        "cover: reads open peak %0d, interleaved read beats %0d, early W beats %0d, error responses %0d",
+        protocol.reads_open_peak, protocol.interleaved_reads, protocol.early_write_beats,
+        protocol.error_responses);
+    $display("%s: %0d cycles", test_name, cycle);
+    $display("%0d passed, %0d failed", report.passed, report.failed);
+    if (report.failed != 0) $fatal(1, "%s failed", test_name);
+    $finish;
+  endtask
+
+  // Cycle watchdog: progress is a completion record, a load result or a test step
+  initial begin
+    longint unsigned limit;
+    limit = 20_000_000;
+    void'($value$plusargs("WATCHDOG=%d", limit));
+    forever begin
+      @(posedge clk);
+      if (!finishing && (cycle > limit || cycle - last_progress > STALL_LIMIT)) begin
+        check(1'b0, $sformatf(
+              "watchdog: no progress since cycle %0d (%0d jobs awaiting completion)",
+              last_progress,
+              sb.expected.size()
+              ));
+        $display("watchdog: %s", protocol.open_summary());
+        $display("%0d passed, %0d failed", report.passed, report.failed);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  initial begin
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("TEST=%s", test_name));
+    report.test_name = test_name;
+    sb = new(report, mem.store);
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    $display("tb_top: TEST=%s SEED=%0d LANES=%0d NM=%0d GF_PMAX=%0d", test_name, seed, LANES, NM,
+             PMAX);
+    read_options();
+    apply_reset(8);
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule

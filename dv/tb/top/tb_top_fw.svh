@@ -1,0 +1,251 @@
+// Firmware tasks
+
+// Register offsets
+localparam logic [11:0] REG_ID = 12'h000;
+localparam logic [11:0] REG_CONFIG = 12'h004;
+localparam logic [11:0] REG_CTRL = 12'h008;
+localparam logic [11:0] REG_STATUS = 12'h00C;
+localparam logic [11:0] REG_INT_STATUS = 12'h010;
+localparam logic [11:0] REG_INT_ENABLE = 12'h014;
+localparam logic [11:0] REG_ERR_STATUS = 12'h018;
+localparam logic [11:0] REG_ERR_POSITION = 12'h01C;
+localparam logic [11:0] REG_SQ_BASE = 12'h020;
+localparam logic [11:0] REG_SQ_SIZE = 12'h024;
+localparam logic [11:0] REG_SQ_TAIL = 12'h028;
+localparam logic [11:0] REG_SQ_HEAD = 12'h02C;
+localparam logic [11:0] REG_CQ_BASE = 12'h030;
+localparam logic [11:0] REG_CQ_SIZE = 12'h034;
+localparam logic [11:0] REG_CQ_TAIL = 12'h038;
+localparam logic [11:0] REG_CQ_HEAD = 12'h03C;
+localparam logic [11:0] REG_CODE_GEOM = 12'h040;
+localparam logic [11:0] REG_CODE_ENTRIES = 12'h044;
+localparam logic [11:0] REG_CODE_INDEX = 12'h048;
+localparam logic [11:0] REG_CODE_DATA = 12'h04C;
+localparam logic [11:0] REG_CODE_COMMIT = 12'h050;
+localparam logic [11:0] REG_LOAD_STATUS = 12'h054;
+localparam logic [11:0] REG_SLOT_GEOM = 12'h060;
+
+// Firmware state
+int unsigned sq_size = 16;
+int unsigned cq_size = 16;
+int unsigned sq_tail = 0;
+int unsigned cq_head = 0;
+bit cq_phase = 1'b1;
+int unsigned next_tag = 16'h100;
+int unsigned last_tag = 0;
+int unsigned int_enable = INT_COMPLETION | INT_ERROR | INT_LOAD;
+int unsigned load_busy_reads = 0;
+int unsigned fetch_errors_seen = 0;
+int unsigned completion_errors_seen = 0;
+logic [31:0] last_err_position = 0;
+bit clear_errors = 1'b1;
+
+// Register access with an expected response
+task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                         input logic [1:0] expect_resp = RESP_OKAY);
+  logic [1:0] resp;
+  lite.write(addr, data, resp);
+  if (resp != expect_resp)
+    check(1'b0, $sformatf("write %h to %h: response %0d, not %0d", data, addr, resp, expect_resp));
+endtask
+
+task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                        input logic [1:0] expect_resp = RESP_OKAY);
+  logic [1:0] resp;
+  lite.read(addr, data, resp);
+  if (resp != expect_resp)
+    check(1'b0, $sformatf("read of %h answered %0d, expected %0d", addr, resp, expect_resp));
+endtask
+
+// Wait a number of cycles, or less once the interrupt is high
+task automatic idle_wait(input int unsigned cycles);
+  for (int unsigned i = 0; i < cycles && !irq; i++) @(posedge clk);
+  @(posedge clk);
+endtask
+
+task automatic apply_reset(input int unsigned cycles);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (cycles) @(negedge clk);
+  rst_n = 1'b1;
+  sq_tail = 0;
+  cq_head = 0;
+  cq_phase = 1'b1;
+  last_progress = cycle;
+endtask
+
+// Bring the block up after reset
+task automatic nbl_init(input int unsigned sq_entries = 16, input int unsigned cq_entries = 16);
+  logic [31:0] value;
+  reg_read(REG_ID, value);
+  if (value != ID_VALUE) check(1'b0, $sformatf("ID reads %h", value));
+  reg_read(REG_CONFIG, value);
+  if (value != {8'd4, 4'd4, 4'(PMAX), 8'(NM), 8'(LANES)})
+    check(1'b0, $sformatf("CONFIG reads %h", value));
+  sq_size = sq_entries;
+  cq_size = cq_entries;
+  mem.store.fill_value(CQ_ADDR, cq_size * 16, 8'h00);
+  mem.store.fill_value(SQ_ADDR, sq_size * 32, 8'h00);
+  reg_write(REG_SQ_BASE, SQ_ADDR);
+  reg_write(REG_SQ_SIZE, sq_size);
+  reg_write(REG_CQ_BASE, CQ_ADDR);
+  reg_write(REG_CQ_SIZE, cq_size);
+  reg_write(REG_INT_ENABLE, int_enable);
+  reg_write(REG_CTRL, 32'h1);
+  sq_tail  = 0;
+  cq_head  = 0;
+  cq_phase = 1'b1;
+endtask
+
+// Read and clear error status, and restart fetching when allowed
+task automatic service_interrupts();
+  logic [31:0] status;
+  logic [31:0] errors;
+  reg_read(REG_INT_STATUS, status);
+  if (status & INT_ERROR) begin
+    reg_read(REG_ERR_STATUS, errors);
+    reg_read(REG_ERR_POSITION, last_err_position);
+    if (errors & ERR_FETCH) fetch_errors_seen++;
+    if (errors & ERR_COMPLETION) completion_errors_seen++;
+    reg_write(REG_INT_STATUS, INT_ERROR);
+    if (clear_errors && errors != 0) reg_write(REG_ERR_STATUS, errors);
+  end
+  if (status & INT_LOAD) reg_write(REG_INT_STATUS, INT_LOAD);
+endtask
+
+// Place a raw descriptor in the submission ring
+task automatic submit_raw(input byte unsigned descriptor[32], input bit doorbell = 1'b1);
+  logic [31:0] head;
+  logic [31:0] address;
+  bit got;
+  int unsigned tag;
+  int unsigned status;
+  int unsigned iterations;
+  int unsigned changed;
+  reg_read(REG_SQ_HEAD, head);
+  while ((sq_tail + 1) % sq_size == head) begin
+    nbl_poll(got, tag, status, iterations, changed);
+    if (!got) idle_wait(200);
+    reg_read(REG_SQ_HEAD, head);
+  end
+  address = SQ_ADDR + 32'(32 * sq_tail);
+  for (int unsigned b = 0; b < 32; b++) mem.store.write_byte(address + b, descriptor[b]);
+  sq_tail = (sq_tail + 1) % sq_size;
+  if (doorbell) reg_write(REG_SQ_TAIL, sq_tail);
+endtask
+
+task automatic nbl_doorbell();
+  reg_write(REG_SQ_TAIL, sq_tail);
+endtask
+
+function automatic void put_word(ref byte unsigned bytes[32], input int unsigned at,
+                                 input logic [31:0] value);
+  for (int unsigned b = 0; b < 4; b++) bytes[at+b] = value[8*b+:8];
+endfunction
+
+// Submit a job as firmware does; the tag it gets is left in last_tag
+task automatic nbl_submit(
+    input int unsigned op, input int unsigned slot, input logic [31:0] llr = 0,
+    input logic [31:0] harq = 0, input bit combine = 1'b0, input int unsigned punct_cols = 0,
+    input int unsigned short_syms = 0, input int unsigned max_iter = 10, input bit et = 1'b0,
+    input logic [31:0] out = 0, input logic [31:0] info = 0, input bit doorbell = 1'b1);
+  byte unsigned descriptor[32];
+  foreach (descriptor[b]) descriptor[b] = 8'h00;
+  last_tag = next_tag;
+  next_tag = (next_tag + 1) & 16'hFFFF;
+  descriptor[0] = 8'(op);
+  descriptor[1] = {4'h0, et, combine, 2'(slot)};
+  descriptor[2] = 8'(max_iter);
+  descriptor[3] = 8'(punct_cols);
+  descriptor[4] = last_tag[7:0];
+  descriptor[5] = last_tag[15:8];
+  descriptor[6] = 8'(short_syms);
+  descriptor[7] = 8'(short_syms >> 8);
+  put_word(descriptor, 8, op == ENCODE ? info : llr);
+  put_word(descriptor, 12, harq);
+  put_word(descriptor, 16, out);
+  submit_raw(descriptor, doorbell);
+endtask
+
+// Take one completion record if a new one is waiting
+task automatic nbl_poll(output bit got, output int unsigned tag, output int unsigned status,
+                        output int unsigned iterations, output int unsigned changed);
+  logic [31:0] address;
+  byte unsigned record[16];
+  got = 1'b0;
+  reg_write(REG_INT_STATUS, INT_COMPLETION);
+  address = CQ_ADDR + 32'(16 * cq_head);
+  foreach (record[b]) record[b] = mem.store.read_byte(address + b);
+  if (record[8][0] != cq_phase) return;
+  got = 1'b1;
+  tag = {record[1], record[0]};
+  status = record[2];
+  iterations = record[3];
+  changed = {record[5], record[4]};
+  sb.record(record, cq_head);
+  cq_head = (cq_head + 1) % cq_size;
+  if (cq_head == 0) cq_phase = !cq_phase;
+  reg_write(REG_CQ_HEAD, cq_head);
+  last_progress = cycle;
+endtask
+
+// Poll until every expected record has arrived
+task automatic nbl_drain(input int unsigned wait_cycles = 300);
+  bit got;
+  int unsigned tag;
+  int unsigned status;
+  int unsigned iterations;
+  int unsigned changed;
+  while (sb.expected.size() > 0) begin
+    nbl_poll(got, tag, status, iterations, changed);
+    if (!got) begin
+      idle_wait(wait_cycles);
+      if (irq) service_interrupts();
+    end
+  end
+endtask
+
+// Commit a base matrix and wait for the result while consuming completions
+task automatic nbl_load_table(input int unsigned slot, input logic [31:0] geom,
+                              input logic [31:0] entries[$], input int unsigned count,
+                              output logic [31:0] load_status);
+  bit got;
+  int unsigned tag;
+  int unsigned status;
+  int unsigned iterations;
+  int unsigned changed;
+  reg_write(REG_CODE_GEOM, geom);
+  reg_write(REG_CODE_ENTRIES, count);
+  reg_write(REG_CODE_INDEX, 0);
+  foreach (entries[i]) reg_write(REG_CODE_DATA, entries[i]);
+  reg_write(REG_CODE_COMMIT, slot);
+  load_busy_reads = 0;
+  forever begin
+    reg_read(REG_LOAD_STATUS, load_status);
+    if (load_status[1:0] != LOAD_BUSY) break;
+    load_busy_reads++;
+    nbl_poll(got, tag, status, iterations, changed);
+    if (!got) begin
+      idle_wait(100);
+      if (irq) service_interrupts();
+    end
+  end
+  last_progress = cycle;
+endtask
+
+// Load a code table file into a slot
+task automatic nbl_load_code(input int unsigned slot, input int unsigned gf, input int unsigned z,
+                             input int unsigned rows, input int unsigned cols,
+                             input string table_file, output logic [31:0] load_status);
+  logic [31:0] entries[$];
+  logic [31:0] geom;
+  int unsigned p;
+  p = $clog2(gf);
+  if (read_hex(table_file, entries) <= 0) begin
+    check(1'b0, $sformatf("cannot read code table %s", table_file));
+    load_status = '0;
+    return;
+  end
+  geom = {2'b00, 6'(cols), 4'h0, 4'(rows), 2'b00, 6'(z), 5'h0, 3'(p)};
+  nbl_load_table(slot, geom, entries, entries.size(), load_status);
+endtask

@@ -1,0 +1,1063 @@
+// Tests
+
+// Options
+string cases_dir = "dv/tests/cases";
+string work_dir = "build/top/cases";
+string replay_dir = "";
+int unsigned frames_limit = 0;
+int unsigned predicted_cycles = 0;
+bit stalls = 1'b1;
+
+task automatic read_options();
+  void'($value$plusargs("CASES=%s", cases_dir));
+  void'($value$plusargs("WORK=%s", work_dir));
+  void'($value$plusargs("CASE=%s", replay_dir));
+  void'($value$plusargs("FRAMES=%d", frames_limit));
+  void'($value$plusargs("PREDICTED=%d", predicted_cycles));
+  if ($test$plusargs("NO_STALLS")) stalls = 1'b0;
+  mem.set_stalls(stalls);
+endtask
+
+function automatic int committed(string name);
+  return sb.load_case({cases_dir, "/", name});
+endfunction
+
+function automatic int generated(string name);
+  return sb.load_case({work_dir, "/", name});
+endfunction
+
+function automatic bit case_fits(int c);
+  if (c < 0) return 1'b0;
+  if (sb.cases[c].nm != NM) begin
+    check(1'b0, $sformatf(
+          "case %s is for NM %0d, the build has NM %0d", sb.cases[c].dir, sb.cases[c].nm, NM));
+    return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Jobs of a case, at most a number of them
+function automatic void case_jobs(int c, int unsigned limit, ref int unsigned jobs[$],
+                                  ref int unsigned slots[$], input int unsigned slot);
+  for (int unsigned j = 0; j < sb.cases[c].jobs && (limit == 0 || j < limit); j++) begin
+    jobs.push_back(sb.job_of(c, j));
+    slots.push_back(slot);
+  end
+endfunction
+
+// Wait for a register field to reach a value, consuming nothing
+task automatic wait_register(input logic [11:0] addr, input logic [31:0] mask,
+                             input logic [31:0] value, input int unsigned limit,
+                             output bit reached);
+  logic [31:0] data;
+  reached = 1'b0;
+  for (int unsigned i = 0; i < limit; i++) begin
+    reg_read(addr, data);
+    if ((data & mask) == value) begin
+      reached = 1'b1;
+      return;
+    end
+    repeat (50) @(posedge clk);
+  end
+endtask
+
+// Interrupt line against INT_STATUS and INT_ENABLE
+task automatic check_interrupt(input int c);
+  expect_t entry;
+  logic [31:0] value;
+  longint unsigned high_before;
+  int unsigned waited;
+  note("interrupt with INT_ENABLE clear, then set");
+  reg_write(REG_INT_ENABLE, 0);
+  high_before = irq_high_cycles;
+  entry = sb.prepare_job(sb.job_of(c, 0), 2);
+  launch(entry);
+  waited = 0;
+  while (mem.store.read_byte(
+      CQ_ADDR + 32'(16 * cq_head) + 8
+  ) != 8'(cq_phase) && waited < 200000) begin
+    repeat (100) @(posedge clk);
+    waited += 100;
+  end
+  repeat (4) @(posedge clk);
+  check(irq_high_cycles == high_before, "irq stays low while INT_ENABLE is 0");
+  reg_read(REG_INT_STATUS, value);
+  check(value[0] == 1'b1, $sformatf("INT_STATUS.COMPLETION set after a record (%h)", value));
+  reg_write(REG_INT_ENABLE, INT_COMPLETION);
+  repeat (3) @(posedge clk);
+  check(irq == 1'b1, "irq rises once COMPLETION is enabled");
+  reg_write(REG_INT_STATUS, INT_COMPLETION);
+  repeat (3) @(posedge clk);
+  check(irq == 1'b0, "irq falls once COMPLETION is cleared");
+  reg_write(REG_INT_ENABLE, int_enable);
+  nbl_drain();
+endtask
+
+// Replay model frames on the default code or on the case given with CASE
+task automatic test_awgn_decode();
+  int c;
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  string names[$];
+  nbl_init();
+  if (replay_dir != "") begin
+    c = sb.load_case(replay_dir);
+    if (!case_fits(c)) return;
+    load_case_code(c, 2);
+    check_interrupt(c);
+    case_jobs(c, frames_limit, jobs, slots, 2);
+    jobs.delete(0);
+    slots.delete(0);
+  end else begin
+    names = '{"awgn_g64_r56_3p0", "awgn_g64_r56_3p5", "awgn_g64_r56_4p0"};
+    foreach (names[i]) begin
+      c = committed(names[i]);
+      if (!case_fits(c)) return;
+      if (i == 0) begin
+        load_case_code(c, 2);
+        check_interrupt(c);
+      end
+      case_jobs(c, frames_limit == 0 ? 2 : frames_limit, jobs, slots, 2);
+      if (i == 0) begin
+        jobs.delete(0);
+        slots.delete(0);
+      end
+    end
+  end
+  note($sformatf("%0d frames, up to 3 in flight, half with HARQ write-back", jobs.size()));
+  run_jobs(jobs, slots, 3, 1'b1);
+  end_checks();
+endtask
+
+// Queue jobs at once and check that staging overlapped the previous decode
+task automatic test_back_to_back();
+  int c;
+  int unsigned count;
+  expect_t batch[$];
+  nbl_init();
+  c = committed("awgn_g64_r56_3p5");
+  if (!case_fits(c)) return;
+  load_case_code(c, 0);
+  count = frames_limit == 0 ? 4 : frames_limit;
+  mem.read_latency_min = 100;
+  mem.read_latency_max = 300;
+  note($sformatf("%0d jobs behind one doorbell, read latency 100 to 300 cycles", count));
+  for (int unsigned j = 0; j < count; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
+  foreach (batch[j]) launch(batch[j], j == count - 1);
+  nbl_drain();
+  for (int unsigned j = 0; j + 1 < count; j++) begin
+    longint staged_done;
+    longint output_start;
+    longint staged_start;
+    staged_start =
+        mem.store.first_read(batch[j+1].in_addr, batch[j+1].in_addr + batch[j+1].in_bytes - 1);
+    staged_done =
+        mem.store.last_read_done(batch[j+1].in_addr, batch[j+1].in_addr + batch[j+1].in_bytes - 1);
+    output_start =
+        mem.store.first_write(batch[j].out_addr, batch[j].out_addr + batch[j].out_bytes - 1);
+    note($sformatf(
+         "job %0d LLRs read in cycles %0d to %0d, job %0d output from cycle %0d",
+         j + 1,
+         staged_start,
+         staged_done,
+         j,
+         output_start
+         ));
+    check(staged_done > 0 && output_start > 0 && staged_done < output_start, $sformatf(
+          "job %0d staged during the decode of job %0d", j + 1, j));
+  end
+  end_checks();
+endtask
+
+// GF(16), GF(32) and GF(64) codes in all four slots at once
+task automatic test_small_codes();
+  string names[$];
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  int unsigned order[$];
+  nbl_init();
+  if (NM == 8) names = '{"nm8_g64_z21", "nm8_g16_z15"};
+  else if (NM == 12) names = '{"nm12_g32_z31"};
+  else if (PMAX == 5)
+    names = '{
+        "core_g16_z15",
+        "core_g32_z31",
+        "core_g16_z8_r1",
+        "core_g32_z8_r2",
+        "tie_g16_z8_r1",
+        "short_g32_z31",
+        "tie_g32_z8_r2",
+        "core_g32_r8"
+    };
+  else
+    names = '{
+        "core_g16_z15",
+        "core_g32_z31",
+        "core_g64_z21",
+        "core_g16_z8_r1",
+        "core_g64_z8_r1",
+        "core_g32_z8_r2",
+        "core_g64_z8_r2",
+        "tie_g64_z21",
+        "tie_g16_z8_r1",
+        "tie_g32_z8_r2",
+        "et1_g64_z21",
+        "et1_g64_z8_r1",
+        "punct_g64_z21",
+        "short_g32_z31",
+        "core_g32_r8",
+        "core_g16_c32"
+    };
+  for (int unsigned round = 0; round * 4 < names.size(); round++) begin
+    int c[4];
+    jobs.delete();
+    slots.delete();
+    for (int unsigned s = 0; s < 4 && round * 4 + s < names.size(); s++) begin
+      c[s] = committed(names[round*4+s]);
+      if (!case_fits(c[s])) return;
+      load_case_code(c[s], s);
+      case_jobs(c[s], frames_limit, jobs, slots, s);
+    end
+
+    // Interleave the slots in a random order
+    order.delete();
+    foreach (jobs[i]) order.push_back(i);
+    order.shuffle();
+    begin
+      int unsigned mixed_jobs [$];
+      int unsigned mixed_slots[$];
+      foreach (order[i]) begin
+        mixed_jobs.push_back(jobs[order[i]]);
+        mixed_slots.push_back(slots[order[i]]);
+      end
+      note($sformatf("round %0d: %0d jobs over 4 slots", round, mixed_jobs.size()));
+      run_jobs(mixed_jobs, mixed_slots, 4, 1'b1);
+    end
+  end
+  end_checks();
+endtask
+
+// ENCODE against the model, then the codewords decoded in loopback
+task automatic test_encode();
+  string names[$];
+  nbl_init();
+  names = '{"enc_g16_z8_r1", "enc_small", "enc_g64_r56"};
+  if (PMAX == 5) names = '{"enc_g16_z8_r1", "enc_small"};
+  foreach (names[n]) begin
+    int c;
+    int loop;
+    int unsigned jobs[$];
+    int unsigned slots[$];
+    int unsigned first;
+    int unsigned loop_index;
+    c = committed(names[n]);
+    loop = generated({"loop_", names[n]});
+    if (!case_fits(c) || !case_fits(loop)) return;
+    load_case_code(c, n % 4);
+    case_jobs(c, 0, jobs, slots, n % 4);
+    first = sb.finished.size();
+    note($sformatf("%s: %0d ENCODE jobs", names[n], jobs.size()));
+    run_jobs(jobs, slots, 3);
+
+    // Decode each codeword as the block wrote it
+    loop_index = 0;
+    for (int unsigned f = first; f < sb.finished.size(); f++) begin
+      expect_t encoded;
+      expect_t decode;
+      int unsigned bad;
+      int unsigned p;
+      encoded = sb.finished[f];
+      if (encoded.op != ENCODE) continue;
+      decode = sb.prepare_job(sb.job_of(loop, loop_index), n % 4);
+      p = sb.cases[c].p;
+      bad = 0;
+      for (int unsigned s = 0; s < encoded.out_bytes; s++) begin
+        byte unsigned symbol;
+        symbol = mem.store.read_byte(encoded.out_addr + s);
+        for (int unsigned b = 0; b < p; b++) begin
+          byte unsigned want;
+          want = symbol[b] ? 8'(-20) : 8'(20);
+          if (sb.llr_pool[sb.job_llr_at[decode.job]+s*p+b][5:0] != want[5:0]) bad++;
+        end
+      end
+      check(
+          bad == 0 && decode.in_bytes == encoded.out_bytes * p && decode.punct_cols == encoded.punct_cols &&
+              decode.short_syms == encoded.short_syms,
+          $sformatf(
+          "loopback LLRs from codeword %0d match the model's (%0d differ)", loop_index, bad));
+      launch(decode);
+      loop_index++;
+    end
+    nbl_drain();
+  end
+  end_checks();
+endtask
+
+// DECODE, ENCODE, DECODE: order kept and the second decode staged during the first
+task automatic test_dec_enc_dec();
+  int decodes;
+  int encodes;
+  expect_t batch[$];
+  longint first_output;
+  longint second_staged;
+  longint encode_written;
+  nbl_init();
+  decodes = committed("awgn_g64_r56_3p5");
+  encodes = committed("enc_g64_r56");
+  if (!case_fits(decodes) || !case_fits(encodes)) return;
+  check(
+      sb.cases[decodes].geom == sb.cases[encodes].geom && sb.cases[decodes].table_count == sb.cases[encodes].table_count,
+      "decode and encode cases share the code");
+  load_case_code(decodes, 1);
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 0), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(encodes, 0), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 1), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(encodes, 1), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 2), 1));
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  first_output =
+      mem.store.first_write(batch[0].out_addr, batch[0].out_addr + batch[0].out_bytes - 1);
+  second_staged =
+      mem.store.last_read_done(batch[2].in_addr, batch[2].in_addr + batch[2].in_bytes - 1);
+  encode_written =
+      mem.store.last_write(batch[1].out_addr, batch[1].out_addr + batch[1].out_bytes - 1);
+  note($sformatf(
+       "first decode output from cycle %0d, encode written by %0d, second decode staged by %0d",
+       first_output,
+       encode_written,
+       second_staged
+       ));
+  check(encode_written > 0 && encode_written < first_output,
+        "the encode ran during the first decode");
+  check(second_staged > 0 && second_staged < first_output,
+        "the second decode staged during the first decode");
+  end_checks();
+endtask
+
+// Commit into a slot whose jobs wait unfetched behind a full job table
+task automatic test_commit_behind_full();
+  int long_case;
+  int old_case;
+  int new_case;
+  expect_t batch[$];
+  logic [31:0] entries[$];
+  logic [31:0] load_status;
+  logic [31:0] value;
+  logic [31:0] geom_before;
+  bit reached;
+  nbl_init();
+  long_case = committed("awgn_g64_r56_3p5");
+  old_case  = long_case;
+  new_case  = committed("core_g32_z31");
+  if (!case_fits(long_case) || !case_fits(new_case)) return;
+  load_case_code(long_case, 1);
+  load_case_code(old_case, 2);
+  reg_read(REG_SLOT_GEOM + 12'd8, geom_before);
+  for (int unsigned j = 0; j < 4; j++) batch.push_back(sb.prepare_job(sb.job_of(long_case, j), 1));
+  for (int unsigned j = 4; j < 6; j++) batch.push_back(sb.prepare_job(sb.job_of(old_case, j), 2));
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  wait_register(REG_STATUS, 32'h700, 32'h400, 2000, reached);
+  check(reached, "job table fills with four jobs");
+  reg_read(REG_SQ_HEAD, value);
+  check(value == 4, $sformatf("two descriptors wait unfetched (SQ_HEAD %0d)", value));
+
+  // Commit a different code into slot 2
+  for (int unsigned i = 0; i < sb.cases[new_case].table_count; i++)
+    entries.push_back(sb.table_words[sb.cases[new_case].table_at+i]);
+  note("commit into slot 2 behind the full job table");
+  nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
+  check(load_busy_reads > 0, $sformatf("LOAD_STATUS read BUSY %0d times first", load_busy_reads));
+  check(load_status[1:0] == LOAD_BAD && load_status[7:4] == 1 && load_status[9:8] == 2, $sformatf(
+        "commit refused with SLOT_IN_USE (LOAD_STATUS %h)", load_status));
+  reg_read(REG_SLOT_GEOM + 12'd8, value);
+  check(value == geom_before, $sformatf("slot 2 keeps its code (%h, was %h)", value, geom_before));
+  nbl_drain();
+
+  // Once nothing uses the slot the same commit succeeds
+  nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
+  check(load_status[1:0] == LOAD_OK, $sformatf(
+        "commit succeeds once slot 2 is free (LOAD_STATUS %h)", load_status));
+  reg_read(REG_INT_STATUS, value);
+  reg_write(REG_INT_STATUS, INT_LOAD);
+  launch(sb.prepare_job(sb.job_of(new_case, 0), 2));
+  nbl_drain();
+  end_checks();
+endtask
+
+// SLVERR in the middle of an LLR fetch with jobs queued, DECERR at the start of another
+task automatic test_axi_err_llr();
+  int c;
+  expect_t batch[$];
+  logic [31:0] error_at;
+  longint error_done;
+  nbl_init();
+  c = committed("awgn_g64_r56_3p5");
+  if (!case_fits(c)) return;
+  load_case_code(c, 0);
+  for (int unsigned j = 0; j < 4; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0, j == 1));
+  error_at = (batch[1].in_addr & ~32'hF) + 32'(16 * 300);
+  mem.store.add_fault(error_at, error_at, RESP_SLVERR, 1'b0);
+  mem.store.add_fault(batch[3].in_addr + 32, batch[3].in_addr + 32, RESP_DECERR, 1'b0);
+  batch[1].status = AXI_ERR;
+  batch[3].status = AXI_ERR;
+  note($sformatf(
+       "SLVERR at beat 300 of job 1's LLR buffer (%h), DECERR at beat 2 of job 3's", error_at));
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  error_done = mem.store.last_read_done(error_at, error_at);
+  check(mem.store.count_writes(batch[1].out_addr, batch[1].out_addr + batch[1].out_bytes - 1) == 0,
+        "the failed job writes no output");
+  check(mem.store.count_writes(batch[3].out_addr, batch[3].out_addr + batch[3].out_bytes - 1) == 0,
+        "the second failed job writes no output");
+  check(mem.store.last_read_done(batch[1].in_addr, batch[1].in_addr + batch[1].in_bytes - 1
+        ) <= error_done + 2000, "the failed job stops reading its LLRs");
+  mem.store.clear_faults();
+  end_checks();
+endtask
+
+// Error on the B response of an output write, and on a HARQ write-back
+task automatic test_axi_err_out();
+  int c;
+  expect_t batch[$];
+  nbl_init();
+  c = committed("awgn_g64_r56_3p5");
+  if (!case_fits(c)) return;
+  load_case_code(c, 3);
+  for (int unsigned j = 0; j < 4; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 3, j == 2));
+  mem.store.add_fault(batch[0].out_addr + 100, batch[0].out_addr + 100, RESP_SLVERR, 1'b1);
+  mem.store.add_fault(batch[2].harq_addr + 500, batch[2].harq_addr + 500, RESP_DECERR, 1'b1);
+  batch[0].status = AXI_ERR;
+  batch[2].status = AXI_ERR;
+  note("SLVERR on an output write of job 0, DECERR on a HARQ write-back of job 2");
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  mem.store.clear_faults();
+  end_checks();
+endtask
+
+// Errors while write bursts are open: every accepted AW still gets all its W beats
+task automatic test_axi_err_aw();
+  int c;
+  int tiny;
+  expect_t batch[$];
+  longint unsigned early;
+  nbl_init();
+  c = committed("awgn_g64_r56_3p5");
+  tiny = committed("core_g64_z21");
+  if (!case_fits(c) || !case_fits(tiny)) return;
+  load_case_code(c, 0);
+  load_case_code(tiny, 1);
+
+  // Slow W channel and late responses keep several bursts open
+  mem.w_ready_pct = 25;
+  mem.write_latency_min = 60;
+  mem.write_latency_max = 200;
+  batch.push_back(sb.prepare_job(sb.job_of(c, 0), 0, 1'b1));
+  batch.push_back(sb.prepare_job(sb.job_of(c, 1), 0, 1'b1));
+  batch.push_back(sb.prepare_job(sb.job_of(tiny, 0), 1, 1'b1));
+  batch.push_back(sb.prepare_job(sb.job_of(tiny, 1), 1));
+  mem.store.add_fault(batch[0].harq_addr, batch[0].harq_addr, RESP_SLVERR, 1'b1);
+  mem.store.add_fault(batch[1].in_addr + batch[1].in_bytes - 200,
+                      batch[1].in_addr + batch[1].in_bytes - 200, RESP_SLVERR, 1'b0);
+  mem.store.add_fault(batch[2].out_addr, batch[2].out_addr, RESP_SLVERR, 1'b1);
+  batch[0].status = AXI_ERR;
+  batch[1].status = AXI_ERR;
+  batch[2].status = AXI_ERR;
+  note(
+      "errors on the first HARQ burst, late in an LLR fetch with HARQ write-back open, and on the first output burst");
+  early = protocol.zero_strobe_beats;
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  mem.set_stalls(stalls);
+  mem.store.clear_faults();
+  note($sformatf("%0d write beats with WSTRB clear", protocol.zero_strobe_beats - early));
+  end_checks();
+endtask
+
+// Reset of the block and its bus models in mid-traffic
+task automatic test_reset_mid();
+  int c;
+  expect_t batch[$];
+  logic [31:0] value;
+  logic [1:0] resp;
+  logic [31:0] read_data;
+  logic [1:0] read_resp;
+  bit read_aborted;
+  bit write_aborted;
+  logic [31:0] unused;
+  logic [11:0] addresses[15];
+  longint unsigned staged_start;
+  int unsigned open_reads;
+  int unsigned open_writes;
+  nbl_init();
+  c = committed("awgn_g64_r56_3p5");
+  if (!case_fits(c)) return;
+  load_case_code(c, 1);
+  for (int unsigned j = 0; j < 3; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 1, 1'b1));
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+
+  // Wait until job 1 stages while job 0 decodes, ideally with reads and a write open
+  staged_start = cycle;
+  while (cycle - staged_start < 100000 && !(mem.store.count_reads(
+      batch[1].in_addr, batch[1].in_addr + 16
+  ) > 0 && mem.open_transfers() >= 3 && mem.open_writes() > 0))
+    @(posedge clk);
+  while (cycle - staged_start < 200000 && mem.open_transfers() == 0) @(posedge clk);
+  open_reads  = mem.open_transfers() - mem.open_writes();
+  open_writes = mem.open_writes();
+  check(mem.store.count_reads(batch[1].in_addr, batch[1].in_addr + batch[1].in_bytes - 1
+        ) > 0 && open_reads + open_writes > 0, $sformatf(
+        "traffic open when reset comes (%0d reads, %0d writes)", open_reads, open_writes));
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (6) @(negedge clk);
+  check(mem.open_transfers() == 0 && protocol.idle(),
+        "reset discards open transfers on both sides");
+  sb.expected.delete();
+  rst_n = 1'b1;
+  sq_tail = 0;
+  cq_head = 0;
+  cq_phase = 1'b1;
+
+  // Access in the first cycle after reset ends
+  lite.start_delay_max = 0;
+  fork
+    lite.access(1'b0, REG_ID, 32'h0, read_data, read_resp, read_aborted);
+    begin
+      @(posedge clk);
+      @(negedge clk);
+      check(lite_req.ar_valid, "register read presented in the first cycle after reset");
+    end
+  join
+  lite.start_delay_max = 3;
+  check(!read_aborted && read_resp == RESP_OKAY && read_data == ID_VALUE, $sformatf(
+        "first read after reset returns ID (%h, resp %0d)", read_data, read_resp));
+  lite.access(1'b1, REG_INT_ENABLE, 32'h5, unused, resp, write_aborted);
+  reg_read(REG_INT_ENABLE, value);
+  check(!write_aborted && resp == RESP_OKAY && value == 32'h5,
+        "register write right after reset takes effect");
+  reg_write(REG_INT_ENABLE, 0);
+
+  // Reset values
+  reg_read(REG_STATUS, value);
+  check(value == 32'h1, $sformatf("STATUS after reset reads %h", value));
+  reg_read(REG_CQ_TAIL, value);
+  check(value == 32'h10000, $sformatf("CQ_TAIL after reset reads %h", value));
+  reg_read(REG_LOAD_STATUS, value);
+  check(value == 0, $sformatf("LOAD_STATUS after reset reads %h", value));
+  for (int unsigned s = 0; s < 4; s++) begin
+    reg_read(REG_SLOT_GEOM + 12'(4 * s), value);
+    check(value == 0, $sformatf("SLOT_GEOM[%0d] after reset reads %h", s, value));
+  end
+  addresses = '{
+      REG_CTRL,
+      REG_INT_STATUS,
+      REG_ERR_STATUS,
+      REG_ERR_POSITION,
+      REG_SQ_BASE,
+      REG_SQ_SIZE,
+      REG_SQ_TAIL,
+      REG_SQ_HEAD,
+      REG_CQ_BASE,
+      REG_CQ_SIZE,
+      REG_CQ_HEAD,
+      REG_CODE_GEOM,
+      REG_CODE_ENTRIES,
+      REG_CODE_INDEX,
+      REG_CODE_DATA
+  };
+  foreach (addresses[r]) begin
+    reg_read(addresses[r], value);
+    check(value == 0, $sformatf("register %h after reset reads %h", addresses[r], value));
+  end
+
+  // A new job completes correctly
+  nbl_init();
+  load_case_code(c, 1);
+  launch(sb.prepare_job(sb.job_of(c, 3), 1, 1'b1));
+  nbl_drain();
+  end_checks();
+endtask
+
+// SLVERR and DECERR on completion writes: retire stops until firmware clears the error
+task automatic test_cpl_err();
+  int c;
+  expect_t batch[$];
+  logic [31:0] value;
+  bit got;
+  int unsigned tag;
+  int unsigned status;
+  int unsigned iterations;
+  int unsigned changed;
+  int unsigned count;
+  nbl_init();
+  c = committed("core_g64_z21");
+  if (!case_fits(c)) return;
+  load_case_code(c, 0);
+  count = sb.cases[c].jobs;
+  for (int unsigned j = 0; j < count; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
+  mem.store.add_fault(CQ_ADDR + 32'(16 * 2), CQ_ADDR + 32'(16 * 2), RESP_SLVERR, 1'b1, 1);
+  mem.store.add_fault(CQ_ADDR + 32'(16 * 5), CQ_ADDR + 32'(16 * 5), RESP_DECERR, 1'b1, 1);
+  note("one-shot SLVERR on completion record 2 and DECERR on record 5");
+  clear_errors = 1'b0;
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  for (int unsigned round = 0; round < 2; round++) begin
+    int unsigned failed_index;
+    failed_index = round == 0 ? 2 : 5;
+
+    // Take records until retire stops on the failed one
+    while (cq_head < failed_index) begin
+      nbl_poll(got, tag, status, iterations, changed);
+      if (!got) idle_wait(200);
+    end
+    value = 0;
+    for (int unsigned i = 0; i < 4000 && value == 0; i++) begin
+      reg_read(REG_ERR_STATUS, value);
+      repeat (20) @(posedge clk);
+    end
+    check(value == ERR_COMPLETION, $sformatf(
+          "ERR_STATUS reads %h after record %0d failed", value, failed_index));
+    reg_read(REG_ERR_POSITION, value);
+    check(value[31:16] == failed_index, $sformatf("ERR_POSITION.CQ_INDEX reads %0d", value[31:16]));
+    reg_read(REG_INT_STATUS, value);
+    check(value[1] == 1'b1, "INT_STATUS.ERROR set");
+    reg_read(REG_STATUS, value);
+    check(value[1] == 1'b1, "STATUS.HALTED set");
+    repeat (2000) @(posedge clk);
+    reg_read(REG_CQ_TAIL, value);
+    check(value[15:0] == failed_index, $sformatf(
+          "CQ_TAIL stays at %0d (%0d)", failed_index, value[15:0]));
+    nbl_poll(got, tag, status, iterations, changed);
+    check(!got, "no record is written while the error is set");
+
+    // Clear the error and let retire continue
+    reg_write(REG_INT_STATUS, INT_ERROR);
+    reg_write(REG_ERR_STATUS, ERR_COMPLETION);
+    reg_read(REG_STATUS, value);
+    check(value[1] == 1'b0, "STATUS.HALTED clear after the error bit is cleared");
+  end
+  clear_errors = 1'b1;
+  nbl_drain();
+  check(sb.finished.size() == count, $sformatf("%0d records, %0d jobs", sb.finished.size(), count));
+  mem.store.clear_faults();
+  end_checks();
+endtask
+
+// Code load while the completion ring is full: the load task keeps consuming completions
+task automatic test_load_cpl_full();
+  int c;
+  int other;
+  expect_t batch[$];
+  logic [31:0] entries[$];
+  logic [31:0] load_status;
+  logic [31:0] value;
+  bit reached;
+  nbl_init(16, 4);
+  c = committed("core_g64_z21");
+  other = committed("core_g16_z15");
+  if (!case_fits(c) || !case_fits(other)) return;
+  load_case_code(c, 0);
+  for (int unsigned j = 0; j < 8; j++)
+    batch.push_back(sb.prepare_job(sb.job_of(c, j % sb.cases[c].jobs), 0));
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+
+  // Three records fill the ring, then the job table fills behind it
+  wait_register(REG_CQ_TAIL, 32'hFFFF, 32'h3, 4000, reached);
+  check(reached, "completion ring full with three records");
+  wait_register(REG_STATUS, 32'h700, 32'h400, 4000, reached);
+  check(reached, "job table full behind the full completion ring");
+  reg_read(REG_SQ_HEAD, value);
+  check(value < 8, $sformatf("descriptors wait unfetched (SQ_HEAD %0d)", value));
+  for (int unsigned i = 0; i < sb.cases[other].table_count; i++)
+    entries.push_back(sb.table_words[sb.cases[other].table_at+i]);
+  note("load into slot 1 with the completion ring full");
+  nbl_load_table(1, sb.cases[other].geom, entries, entries.size(), load_status);
+  check(load_busy_reads > 0, $sformatf("LOAD_STATUS read BUSY %0d times", load_busy_reads));
+  check(load_status[1:0] == LOAD_OK && load_status[9:8] == 1, $sformatf(
+        "load resolves OK (%h)", load_status));
+  launch(sb.prepare_job(sb.job_of(other, 0), 1));
+  nbl_drain();
+  end_checks();
+endtask
+
+// Refused commits: the expected reason and index, and the slot unchanged
+task automatic refused_commit(input string what, input int unsigned slot, input logic [31:0] geom,
+                              input logic [31:0] entries[$], input int unsigned count,
+                              input int unsigned reason, input int unsigned index,
+                              input bit check_index);
+  logic [31:0] load_status;
+  logic [31:0] previous;
+  logic [31:0] after;
+  reg_read(REG_SLOT_GEOM + 12'(4 * slot), previous);
+  nbl_load_table(slot, geom, entries, count, load_status);
+  reg_read(REG_SLOT_GEOM + 12'(4 * slot), after);
+  check(
+      load_status[1:0] == LOAD_BAD && load_status[7:4] == reason && load_status[9:8] == slot &&
+          (!check_index || load_status[22:16] == index) && after == previous,
+      $sformatf(
+      "%s: LOAD_STATUS %h, expected reason %0d index %0d; slot %h, was %h",
+      what,
+      load_status,
+      reason,
+      index,
+      after,
+      previous
+      ));
+endtask
+
+task automatic test_bad_code();
+  int c;
+  int big;
+  int encodes;
+  expect_t entry;
+  logic [31:0] base[$];
+  logic [31:0] altered[$];
+  logic [31:0] geom;
+  logic [31:0] default_geom;
+  byte unsigned descriptor[32];
+  nbl_init();
+  c = committed("core_g64_z21");
+  if (PMAX == 5) c = committed("core_g32_z31");
+  big = committed("awgn_g64_r56_3p5");
+  encodes = committed("enc_g16_z8_r1");
+  if (!case_fits(c) || big < 0 || !case_fits(encodes)) return;
+  load_case_code(c, 1);
+  for (int unsigned i = 0; i < sb.cases[c].table_count; i++)
+    base.push_back(sb.table_words[sb.cases[c].table_at+i]);
+  geom = sb.cases[c].geom;
+
+  // Jobs on an empty slot and out-of-code fields, between good jobs
+  note("descriptors refused with BAD_CODE between good jobs");
+  launch(sb.prepare_job(sb.job_of(c, 0), 1));
+  entry = sb.prepare_job(sb.job_of(c, 1), 3);
+  entry.status = BAD_CODE;
+  launch(entry);
+  entry = sb.prepare_job(sb.job_of(encodes, 0), 3);
+  entry.status = BAD_CODE;
+  launch(entry);
+  entry = sb.prepare_job(sb.job_of(c, 1), 1);
+  entry.punct_cols = sb.cases[c].cols - sb.cases[c].rows;
+  entry.short_syms = 1;
+  entry.status = BAD_CODE;
+  launch(entry);
+  entry = sb.prepare_job(sb.job_of(c, 1), 1);
+  entry.short_syms = sb.cases[c].k;
+  entry.status = BAD_CODE;
+  launch(entry);
+  entry = sb.prepare_job(sb.job_of(c, 1), 1);
+  entry.max_iter = 0;
+  entry.status = BAD_CODE;
+  launch(entry);
+  entry = sb.prepare_job(sb.job_of(c, 1), 1);
+  entry.combine = 1'b1;
+  entry.harq_addr = 0;
+  entry.status = BAD_CODE;
+  launch(entry);
+  launch(sb.prepare_job(sb.job_of(c, 3), 1));
+
+  // An op that is neither DECODE nor ENCODE
+  entry = sb.prepare_job(sb.job_of(c, 1), 1);
+  entry.status = BAD_CODE;
+  foreach (descriptor[b]) descriptor[b] = 8'h00;
+  descriptor[0] = 8'd2;
+  descriptor[1] = 8'h01;
+  descriptor[2] = 8'd10;
+  descriptor[4] = 8'(next_tag);
+  descriptor[5] = 8'(next_tag >> 8);
+  put_word(descriptor, 8, entry.in_addr);
+  put_word(descriptor, 16, entry.out_addr);
+  entry.tag = next_tag;
+  next_tag++;
+  sb.expected.push_back(entry);
+  submit_raw(descriptor);
+  launch(sb.prepare_job(sb.job_of(c, 4), 1));
+  nbl_drain();
+
+  // Commits refused for their geometry
+  note("commits refused for geometry and altered faults");
+  refused_commit("p above GF_PMAX", 1, {geom[31:3], 3'(PMAX + 1)}, base, base.size(), 2, 0, 1'b0);
+  refused_commit("p of 3", 1, {geom[31:3], 3'd3}, base, base.size(), 2, 0, 1'b0);
+  refused_commit("Z below LANES", 1, {geom[31:14], 6'(LANES - 1), geom[7:0]}, base, base.size(), 3,
+                 0, 1'b0);
+  refused_commit("no block rows", 1, {geom[31:20], 4'd0, geom[15:0]}, base, base.size(), 4, 0,
+                 1'b0);
+  refused_commit("nine block rows", 1, {geom[31:20], 4'd9, geom[15:0]}, base, base.size(), 4, 0,
+                 1'b0);
+  refused_commit("33 block columns", 1, {2'b00, 6'd33, geom[23:0]}, base, base.size(), 4, 0, 1'b0);
+  refused_commit("rows not below cols", 1, {2'b00, 6'd8, 4'h0, 4'd8, geom[15:0]}, base, base.size(),
+                 4, 0, 1'b0);
+  refused_commit("N above 1512", 1, {2'b00, 6'd25, 4'h0, 4'd2, 2'b00, 6'd63, geom[7:0]}, base,
+                 base.size(), 5, 0, 1'b0);
+  refused_commit("no entries", 1, geom, base, 0, 6, 0, 1'b0);
+  refused_commit("97 entries", 1, geom, base, 97, 6, 0, 1'b0);
+  refused_commit("320 check rows", 1, {2'b00, 6'd6, 4'h0, 4'd5, 2'b00, 6'd63, geom[7:0]}, base,
+                 base.size(), 7, 0, 1'b0);
+  default_geom = sb.cases[big].geom;
+  refused_commit("5824 edges", 1, default_geom, base, 91, 8, 0, 1'b0);
+
+  // Commits refused entry by entry
+  altered = base;
+  altered[3][5:0] = 6'(sb.cases[c].z);
+  refused_commit("shift not below Z", 1, geom, altered, altered.size(), 9, 3, 1'b1);
+  altered = base;
+  altered[5][13:8] = 6'(sb.cases[c].q - 1);
+  refused_commit("exponent not below q-1", 1, geom, altered, altered.size(), 9, 5, 1'b1);
+  altered = base;
+  altered[2][20:16] = 5'(sb.cases[c].cols);
+  refused_commit("column not below cols", 1, geom, altered, altered.size(), 9, 2, 1'b1);
+  altered = base;
+  altered[altered.size()-1][26:24] = 3'(sb.cases[c].rows);
+  refused_commit("row not below rows", 1, geom, altered, altered.size(), 9, altered.size() - 1,
+                 1'b1);
+  altered = base;
+  altered[1][20:16] = altered[0][20:16];
+  refused_commit("two entries in one column", 1, geom, altered, altered.size(), 11, 1, 1'b1);
+  begin
+    int unsigned first_of_row1;
+    first_of_row1 = 0;
+    while (base[first_of_row1][26:24] == 0) first_of_row1++;
+    altered = base;
+    altered[first_of_row1-1] = base[first_of_row1];
+    altered[first_of_row1] = base[first_of_row1-1];
+    refused_commit("rows out of order", 1, geom, altered, altered.size(), 10, first_of_row1, 1'b1);
+    altered = base;
+    altered[0][20:16] = 5'(sb.cases[c].cols - 1);
+    altered[0][5:0] = 6'd3;
+    refused_commit("entry above the diagonal in a parity column", 1, geom, altered, altered.size(),
+                   12, 0, 1'b1);
+  end
+  altered = base;
+  altered[altered.size()-1][5:0] = 6'd4;
+  refused_commit("diagonal with a shift", 1, geom, altered, altered.size(), 12, altered.size() - 1,
+                 1'b1);
+  altered = base;
+  void'(altered.pop_back());
+  refused_commit("no diagonal in the last block row", 1, geom, altered, altered.size(), 13,
+                 sb.cases[c].rows - 1, 1'b1);
+
+  // The slot still decodes with its code
+  launch(sb.prepare_job(sb.job_of(c, 5), 1));
+  nbl_drain();
+  end_checks();
+endtask
+
+// Cycles per codeword on the default code without AXI stalls
+task automatic test_throughput();
+  int c;
+  int unsigned count;
+  expect_t batch[$];
+  longint unsigned first_done;
+  longint unsigned last_done;
+  real per_codeword;
+  mem.set_stalls(1'b0);
+  lite.start_delay_max = 0;
+  lite.skew_max = 0;
+  lite.ready_pct = 100;
+  nbl_init();
+  c = committed("awgn_g64_r56_3p5");
+  if (!case_fits(c)) return;
+  load_case_code(c, 0);
+  count = frames_limit == 0 ? 5 : frames_limit;
+  for (int unsigned j = 0; j < count; j++) begin
+    batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
+    check(batch[j].max_iter == 10 && !batch[j].et,
+          "throughput job runs 10 iterations without early termination");
+  end
+  foreach (batch[j]) launch(batch[j], j == count - 1);
+  nbl_drain();
+  first_done = sb.finished[sb.finished.size()-count+1].done_cycle;
+  last_done = sb.finished[sb.finished.size()-1].done_cycle;
+  per_codeword = real'(last_done - first_done) / real'(count - 2);
+  $display(
+      "throughput: first codeword done %0d cycles after submission",
+      sb.finished[sb.finished.size()-count].done_cycle - sb.finished[sb.finished.size()-count].submit_cycle);
+  $display(
+      "throughput: %0.1f cycles per codeword in steady state over %0d codewords (target %0d, model %0d)",
+      per_codeword, count - 2, CYCLES_TARGET, predicted_cycles);
+  check(per_codeword <= real'(CYCLES_TARGET), $sformatf(
+        "%0.1f cycles per codeword within %0d", per_codeword, CYCLES_TARGET));
+  end_checks();
+endtask
+
+// Two attempts on one HARQ buffer, the second combined with the first
+task automatic test_harq();
+  int c;
+  expect_t first;
+  expect_t second;
+  nbl_init();
+  c = generated("harq_g64_z21");
+  if (!case_fits(c)) return;
+  load_case_code(c, 2);
+  for (int unsigned pair = 0; 2 * pair + 1 < sb.cases[c].jobs; pair++) begin
+    first = sb.prepare_job(sb.job_of(c, 2 * pair), 2, 1'b1);
+    second = sb.prepare_job(sb.job_of(c, 2 * pair + 1), 2, 1'b1);
+    second.harq_addr = first.harq_addr;
+    first.check_harq = pair % 2;
+    check(!first.combine && second.combine, "attempts combine as the case says");
+    launch(first);
+    if (pair % 2) nbl_drain();
+    launch(second);
+  end
+  nbl_drain();
+  end_checks();
+endtask
+
+// A short decode right behind a long one, and a long one behind a short one
+task automatic test_short_after_long();
+  int long_case;
+  int tiny_case;
+  int mid_case;
+  expect_t batch[$];
+  nbl_init();
+  long_case = committed("awgn_g64_r56_3p5");
+  tiny_case = committed("core_g16_z8_r1");
+  mid_case  = committed("core_g64_z21");
+  if (!case_fits(long_case) || !case_fits(tiny_case) || !case_fits(mid_case)) return;
+  load_case_code(long_case, 0);
+  load_case_code(tiny_case, 1);
+  load_case_code(mid_case, 2);
+  batch.push_back(sb.prepare_job(sb.job_of(long_case, 0), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(tiny_case, 0), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(mid_case, 0), 2));
+  batch.push_back(sb.prepare_job(sb.job_of(long_case, 1), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(tiny_case, 1), 1));
+  note("default code, one-layer GF(16) code, GF(64) Z=21, default code, one-layer code");
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  end_checks();
+endtask
+
+// SLVERR on a descriptor fetch: fetching halts on that descriptor until firmware clears the error
+task automatic test_fetch_err();
+  int c;
+  expect_t batch[$];
+  logic [31:0] value;
+  logic [31:0] failed_at;
+  bit got;
+  int unsigned tag;
+  int unsigned status;
+  int unsigned iterations;
+  int unsigned changed;
+  nbl_init();
+  c = committed("core_g64_z21");
+  if (!case_fits(c)) return;
+  load_case_code(c, 0);
+  for (int unsigned j = 0; j < 6; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
+  failed_at = SQ_ADDR + 32'(32 * 3);
+  mem.store.add_fault(failed_at + 8, failed_at + 8, RESP_SLVERR, 1'b0, 1);
+  note("one-shot SLVERR on the fetch of descriptor 3");
+  clear_errors = 1'b0;
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+
+  // Take the three accepted jobs, then find fetching halted on descriptor 3
+  while (sb.finished.size() < 3) begin
+    nbl_poll(got, tag, status, iterations, changed);
+    if (!got) idle_wait(200);
+  end
+  value = 0;
+  for (int unsigned i = 0; i < 4000 && value == 0; i++) begin
+    reg_read(REG_ERR_STATUS, value);
+    repeat (20) @(posedge clk);
+  end
+  check(value == ERR_FETCH, $sformatf("ERR_STATUS reads %h after the failed fetch", value));
+  reg_read(REG_ERR_POSITION, value);
+  check(value[15:0] == 3, $sformatf("ERR_POSITION.SQ_INDEX reads %0d", value[15:0]));
+  reg_read(REG_SQ_HEAD, value);
+  check(value == 3, $sformatf("SQ_HEAD stays on descriptor 3 (%0d)", value));
+  reg_read(REG_STATUS, value);
+  check(value[1] == 1'b1, "STATUS.HALTED set");
+  repeat (2000) @(posedge clk);
+  nbl_poll(got, tag, status, iterations, changed);
+  check(!got, "no job past the failed descriptor completes while the error is set");
+
+  // Clear the error: the same descriptor is fetched again
+  reg_write(REG_INT_STATUS, INT_ERROR);
+  reg_write(REG_ERR_STATUS, ERR_FETCH);
+  clear_errors = 1'b1;
+  nbl_drain();
+  check(sb.finished.size() == 6, $sformatf("%0d records for 6 jobs", sb.finished.size()));
+  mem.store.clear_faults();
+  end_checks();
+endtask
+
+// Register access rules
+task automatic test_regs();
+  logic [31:0] value;
+  logic [ 1:0] resp;
+  note("reset values and refused writes");
+  reg_read(REG_ID, value);
+  check(value == ID_VALUE, $sformatf("ID reads %h", value));
+  reg_read(REG_CQ_TAIL, value);
+  check(value == 32'h10000, $sformatf("CQ_TAIL reads %h", value));
+  reg_write(REG_ID, 32'h1, RESP_SLVERR);
+  reg_write(REG_STATUS, 32'h0, RESP_SLVERR);
+  reg_read(12'h058, value, RESP_SLVERR);
+  check(value == 0, "unmapped offset reads 0");
+  reg_write(12'h0FC, 32'h1, RESP_SLVERR);
+  lite.write(REG_INT_ENABLE, 32'h7, resp, 4'b0011);
+  reg_read(REG_INT_ENABLE, value);
+  check(resp == RESP_SLVERR && value == 0, "partial WSTRB refused and changes nothing");
+  reg_write(REG_SQ_SIZE, 1, RESP_SLVERR);
+  reg_write(REG_SQ_SIZE, 8);
+  reg_write(REG_SQ_TAIL, 8, RESP_SLVERR);
+  reg_write(REG_SQ_TAIL, 7);
+  reg_read(REG_SQ_TAIL, value);
+  check(value == 7, "SQ_TAIL takes an index below SIZE");
+  reg_write(REG_SQ_SIZE, 8);
+  reg_read(REG_SQ_TAIL, value);
+  check(value == 0, "a write to SQ_SIZE clears SQ_TAIL");
+  reg_write(REG_SQ_BASE, 32'h8000_003F);
+  reg_read(REG_SQ_BASE, value);
+  check(value == 32'h8000_0020, $sformatf("SQ_BASE keeps bits 31:5 (%h)", value));
+  reg_write(REG_CQ_BASE, 32'h8000_803F);
+  reg_read(REG_CQ_BASE, value);
+  check(value == 32'h8000_8030, $sformatf("CQ_BASE keeps bits 31:4 (%h)", value));
+  reg_write(REG_CTRL, 1);
+  reg_write(REG_SQ_BASE, SQ_ADDR, RESP_SLVERR);
+  reg_write(REG_CQ_SIZE, 4, RESP_SLVERR);
+  reg_write(REG_CTRL, 0);
+
+  // Shadow altered access
+  reg_write(REG_CODE_INDEX, 96, RESP_SLVERR);
+  reg_write(REG_CODE_INDEX, 94);
+  reg_write(REG_CODE_DATA, 32'h0102_0304);
+  reg_write(REG_CODE_DATA, 32'h0201_0203);
+  reg_read(REG_CODE_INDEX, value);
+  check(value == 96, $sformatf("CODE_INDEX increments to 96 (%0d)", value));
+  reg_write(REG_CODE_DATA, 32'h0, RESP_SLVERR);
+  reg_read(REG_CODE_DATA, value);
+  check(value == 0, "CODE_DATA reads 0 at index 96");
+  reg_write(REG_CODE_INDEX, 94);
+  reg_read(REG_CODE_DATA, value);
+  check(value == 32'h0102_0304, $sformatf("CODE_DATA reads back entry 94 (%h)", value));
+  reg_read(REG_CODE_INDEX, value);
+  check(value == 94, "a CODE_DATA read does not increment CODE_INDEX");
+  end_checks();
+endtask
+
+task automatic run_test(input string name);
+  // Present AW and W together outside regs, which alone checks that the slave takes them in one cycle
+  if (name != "regs") lite.skew_max = 0;
+  case (name)
+    "awgn_decode": test_awgn_decode();
+    "back_to_back": test_back_to_back();
+    "small_codes": test_small_codes();
+    "encode": test_encode();
+    "dec_enc_dec": test_dec_enc_dec();
+    "commit_behind_full": test_commit_behind_full();
+    "axi_err_llr": test_axi_err_llr();
+    "axi_err_out": test_axi_err_out();
+    "axi_err_aw": test_axi_err_aw();
+    "reset_mid": test_reset_mid();
+    "cpl_err": test_cpl_err();
+    "load_cpl_full": test_load_cpl_full();
+    "bad_code": test_bad_code();
+    "throughput": test_throughput();
+    "harq": test_harq();
+    "regs": test_regs();
+    "short_after_long": test_short_after_long();
+    "fetch_err": test_fetch_err();
+    default: check(1'b0, $sformatf("unknown test %s", name));
+  endcase
+endtask

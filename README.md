@@ -69,6 +69,8 @@ It runs `make lint`, `make test`, `make elab` and `make mutants`. Other targets:
 | `make test` | every unit test and the tests of the model |
 | `make elab` | Yosys `read_slang`, no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of the units whose tests pass |
+| `make test_top_wip` | the top-level tests, outside CI (see Known issues) |
+| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level |
 | `make formal_basis` | basis independence proof at GF(8) |
 | `make formal_dma` | DMA beat accounting proof (bounded) |
 | `make accuracy` | fixed point against floating point, outside CI |
@@ -116,6 +118,19 @@ trellis tables and their snapshots (about 3,300 per lane) and the DMA buffers
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
+- The top-level tests (`make test_top_wip`, 16 tests) run outside CI. In the
+  last full run 14 passed and two failed:
+  - `small_codes` stops on the `nbl_out` assertion "decode finished before the
+    previous output was read". On a small code the next decode can finish
+    before the output of the previous job has been read, which the
+    output-to-init interlock of `nbl_out` and `nbl_symllr` does not allow for.
+    This is open and may corrupt output or hang without assertions.
+  - `regs` reports that the AXI4-Lite slave accepts AW and W in different
+    cycles, where the interface chapter says it accepts them together. The
+    design or the chapter must change.
+- Coverage (90% of lines and branches) is not measured, and CI has no
+  coverage or formal step yet, although every unit now runs at the top level.
+
 - Accuracy target missed. The own-edge rule of basis recovery, as specified
   (an element found on edge n contributes its min2), makes the fixed-point
   decoder fail nearly every frame of the default code at 3.75 and 4.0 dB. The
@@ -142,7 +157,6 @@ or a weakness found by a probe.
 - SymbiYosys does not yet prove ring ordering. The ordering properties exist
   as concurrent SVA in `nbl_host_jobs` only. The DMA proof is bounded (depth 20
   and 22) and proves the outstanding-read limit at 3, not 8.
-- The coverage and formal CI steps are not set up yet.
 - CI takes far longer than the 10-minute aim, mostly Verilator builds of the
   decode core.
 - A descriptor-fetch error has no tag, so the block fetches the same
