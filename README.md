@@ -163,5 +163,8 @@ or a weakness found by a probe.
   descriptor again after the error is cleared rather than completing it.
 - The core testbench reads internal signals of `nbl_ctrl` and `nbl_code` by
   hierarchical name for its stall and depth figures.
+- Code is repeated between `nbl_enc` and `nbl_ratemat`, between `nbl_out`
+  and `nbl_ratemat`, and between the DMA read and write engines, where one
+  shared module could serve. It has not been factored yet.
 - The reference model does not implement HARQ combining. The combining tests
   of `nbl_ratemat` take the rule from the interface chapter.
