@@ -603,6 +603,11 @@ module nbl_code #(
       r2_valid && (r2_op == OP_ORDER_SECOND) && r2_end |-> 32'(order1_fill) + 32'(order1_take)
       == 32'(r2_index) + 1 && 32'(order2_fill) + 32'(order2_take) == 32'(r2_index) + 1)
   else $error("nbl_code: order of layer %0d incomplete", derive_layer);
+
+  // Start the next derivation step only on a drained pipeline
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (derive_state == DERIVE_WAIT) && pipe_empty |-> !r1_valid && !r2_valid && !r3_valid)
+  else $error("nbl_code: derivation step started with entries in flight");
 `endif
 
 endmodule
