@@ -188,11 +188,32 @@ Coordinate matrix
    bits i of D. D lies in the span of the minimum basis exactly when c(D) has
    no bit set at k >= r.
 
+Second values
+   Element k of the basis is *owned* by edge_k, the edge that gave its min1.
+   The owner must not read its own message back, so the state keeps for each
+   k < r a second value r_k that recovery gives to the owner in place of
+   min1_k. For every nonzero delta d (1 to q-1) let
+
+      v_k(d) = min2 of d if the edge field of d equals edge_k, else min1 of d,
+
+   with the table entry of d as the trellis left it. Then r_k is the smallest
+   v_k(d) over the deltas d whose coordinates c(d) have bit k set. An entry
+   that no deviation reached has min1 = min2 = SAT and gives SAT, whatever
+   its edge field. The delta b_k itself always qualifies, because c(b_k) has
+   only bit k set, so the minimum is never empty, and r_k is SAT only when
+   every qualifying entry gives SAT. Every other qualifying delta comes after
+   b_k in the (min1, delta) order of the selection, so
+   min1_k <= r_k <= min2 of b_k. An edge field that depends on the arrival
+   order belongs to an entry whose min1 tied, so its min1 and min2 are equal.
+   Such an entry gives the same v_k(d) for either edge, and when it is b_k
+   itself r_k = min1_k, so no output depends on the order.
+
 Check state
    The compressed state of the row is S, r, coord_0 to coord_{p-1}, and for
-   k < r the element values min1_k, min2_k and edge_k. Fields for k >= r, and
+   k < r the element values min1_k, r_k and edge_k. Fields for k >= r, and
    for i or k >= p in a build with larger GF_PMAX, are zero. At GF_PMAX = 6
-   the state has 6 + 3 + 36 + 6 x (6 + 6 + 5) = 147 bits.
+   the state has 6 + 3 + 36 + 6 x (6 + 6 + 5) = 147 bits. The field that
+   holds r_k is named ``min2`` in ``state_t``.
 
 Basis recovery
    The check-to-variable LLR of edge n at check-domain symbol x is computed
@@ -202,7 +223,7 @@ Basis recovery
    2. D = 0 gives 0.
    3. If c(D) has a bit set at k >= r, the result is SAT.
    4. Otherwise the result is the largest value_k over the set bits k of c(D),
-      where value_k is min2_k if edge_k = n and min1_k otherwise.
+      where value_k is r_k if edge_k = n and min1_k otherwise.
 
    Recovery of a whole vector gives q values, one per symbol, in 0 to SAT.
 

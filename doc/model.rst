@@ -51,7 +51,7 @@ Commands
      - regenerates the committed code tables and test cases
    * - ``frames --code g64_r56 --ebn0 3.5 --frames 200 --seed 7 --out DIR``
      - writes replay frames in the case format (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
-   * - ``schedule [--p1 16 --p2 20 --basis 40 --lanes 8 --orders]``
+   * - ``schedule [--p1 16 --p2 20 --basis 44 --lanes 8 --orders]``
      - prints the edge orders and the predicted cycles of a code
    * - ``accuracy [--ebn0 ...] [--frames 5000] [--models float fixed] [--punct 1] [--max-errors N]``
      - runs the accuracy comparison on 8 processes
@@ -157,7 +157,8 @@ The unit testbench generators call these functions of ``nblmodel.fixed``. A
 truncated vector is a ``TVec`` with the fields of the specification (mask,
 decision position, NM-1 LLRs). A check state is a ``State`` with syndrome,
 rank, coord[i] (the p-bit coordinates of unit vector e_i), and min1, min2 and
-edge per basis element.
+edge per basis element, where min2 holds the second value r_k of the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -199,8 +200,11 @@ with an H c^T computed by galois, independently of its own field tables. The
 tests compare the decoder with a second, plain implementation written from the
 same chapter in the check domain, which agrees bit for bit on every frame
 tried, and they recompute four committed cases. Hand-checked cases cover a
-check row of rank below p, ties on min1, own-edge exclusion, ties at 0 in the
-variable domain, the fill value and the saturation-aware subtraction.
+check row of rank below p, ties on min1, own-edge exclusion, an edge that owns
+two basis elements, ties at 0 in the variable domain, the fill value and the
+saturation-aware subtraction. One more test compares the second values on
+random rows at GF(16), GF(32) and GF(64) with the plain search over every
+delta that the model ran for this rule while it was an option.
 
 Accuracy
 --------
@@ -210,21 +214,23 @@ code, BPSK over AWGN, at most 10 iterations with early termination. A frame is
 in error when any information symbol is wrong. The Eb/N0 at FER 1e-2 is found
 by linear interpolation of log10(FER) between the two points around it.
 
-The fixed-point decoder as specified fails every frame of the default code
-between 3.25 and 4.25 dB that was run. Its APP decisions improve in the first
-iteration and then break away from the codeword in later ones, even on frames
-whose channel decisions are already a codeword (seen on g64_z21 at 7 dB).
-With et = 1 at high Eb/N0 it still stops with OK when an early iteration is
-clean (6.5 dB on the default code). The cause is the own-edge rule of basis recovery. When a
-basis element was found on edge n, edge n gets min2 of the same delta, which
-is often far above what the row can offer through other deltas, so the true
-symbol of edge n is penalized. Replacing the rule by a basis rebuilt without
-edge n removes the failure, with truncation to NM = 16, the fill value and
-6-bit saturation left as specified.
+The own-edge rule that the specification first gave, in which an element
+found on edge n gives edge n the min2 of its own delta, made the fixed-point
+decoder fail every frame of the default code between 3.25 and 4.25 dB that
+was run. That rule is kept as the option ``fixed:1024``. With it the APP
+decisions improve in the first iteration and then break away from the
+codeword in later ones, even on frames whose channel decisions are already a
+codeword (seen on g64_z21 at 7 dB). With et = 1 at high Eb/N0 the decoder
+still stops with OK when an early iteration is clean (6.5 dB on the default
+code). The cause is the rule itself. When a basis element was found on edge
+n, edge n gets min2 of the same delta, which is often far above what the row
+can offer through other deltas, so the true symbol of edge n is penalized.
+Replacing the rule by a basis rebuilt without edge n removes the failure, with
+truncation to NM = 16, the fill value and 6-bit saturation left as specified.
 
-Two departures from the specification are therefore measured as options.
-Neither is the specification, and the committed cases follow the
-specification.
+Two other rules were measured as options before the second value of the
+specification was found. The committed cases follow the specification
+(``fixed``).
 
 .. list-table::
    :header-rows: 1
@@ -232,7 +238,9 @@ specification.
    * - model name
      - own-edge rule
    * - ``fixed``
-     - min2 of the same delta, as specified
+     - the second value r_k of the specification (see Own-edge rule options)
+   * - ``fixed:1024``
+     - min2 of the same delta, the rule first specified
    * - ``fixed:16``
      - the minimum basis rebuilt from the trellis with edge n excluded
    * - ``fixed:32``
@@ -281,10 +289,10 @@ frames. The frames column gives exactly what was run. The command was::
      - 0.001
 
 The floating-point decoder reaches FER 1e-2 at 3.741 dB and ``fixed:32`` at
-3.818 dB, a gap of 0.077 dB against the target of 0.3 dB. The decoder as
-specified (``fixed``) failed 200 of 200 frames at 3.75 dB and at 4.0 dB, so
-it has no crossing and misses the target. The full run that the requirement
-asks for is::
+3.818 dB, a gap of 0.077 dB against the target of 0.3 dB. The decoder with
+the rule first specified (``fixed:1024``) failed 200 of 200 frames at
+3.75 dB and at 4.0 dB, so it has no crossing and misses the target. The full
+run that the requirement asks for is::
 
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 3.875 4.0 \
        --frames 5000 --models float fixed fixed:32
@@ -304,7 +312,7 @@ fixed-point decoder, even with the own-edge rule replaced. At 4.25 dB with
      - full vector
      - 400
      - 0.065
-   * - ``fixed``
+   * - ``fixed:1024``
      - 16
      - 200
      - 1.0
@@ -355,8 +363,8 @@ scale and seed 21:
      - 13
 
 Other options that keep the stored 6-bit LLR were tried on 32 frames at
-4.0 dB, at a demapper scale of 1.0 and with the specified own-edge rule:
-keeping entries at SAT through the phase-2 renormalization (``fixed:1``),
+4.0 dB, at a demapper scale of 1.0 and with the own-edge rule first
+specified: keeping entries at SAT through the phase-2 renormalization (``fixed:1``),
 skipping the subtraction where the APP entry is below the old message
 (``fixed:2``) and reading unstored symbols as SAT (``fixed:4``). Every one of
 the 32 frames failed with each of them and with their combinations.
@@ -370,45 +378,50 @@ element in place of min2. Recovery stays as specified, so an element found on
 edge n contributes its second value to edge n and its min1 to every other
 edge. The check-node unit computes the second value once the basis and the
 coordinate matrix are known, and neither the recovery logic nor the
-check-state RAM changes. None of these options is the specification.
+check-state RAM changes. The first rule of the table below reached the
+target and is now the specification (``fixed``). It was measured as the
+option ``fixed:64``, which the model no longer has, and the figures below
+give it its present name.
 
 .. list-table::
    :header-rows: 1
 
    * - model name
      - second value r_k of basis element k
-   * - ``fixed:64``
+   * - ``fixed``
      - the smallest value over the table entries whose coordinates have bit k
        set, where an entry whose edge is edge_k gives its min2 and any other
        entry gives its min1
    * - ``fixed:128``
-     - as ``fixed:64``, searched only over the entries whose highest
+     - as ``fixed``, searched only over the entries whose highest
        coordinate bit is k (the entries that element k brings into the span)
    * - ``fixed:256``
-     - as ``fixed:64``, but only the delta of element k itself gives its min2
+     - as ``fixed``, but only the delta of element k itself gives its min2
        and every other entry gives its min1, even when its edge is edge_k
    * - ``fixed:512``
      - the smaller of min2_k and the largest min1 of the basis
+   * - ``fixed:1024``
+     - min2_k, the min2 of the delta of element k, as first specified
 
 Every table entry with bit k set in its coordinates comes at or after element
 k in the (min1, delta) order of the basis selection. A search restricted to
 the entries at or above k in that order is therefore the same as
-``fixed:64``, and ``fixed:128`` is the narrower search that was measured
+``fixed``, and ``fixed:128`` is the narrower search that was measured
 instead. For the same reason, the coordinates of the entry that gives r_k
 involve only elements whose min1 is at most r_k. When edge n owns exactly one
-basis element, ``fixed:64`` thus gives the same vector as the exact
+basis element, ``fixed`` thus gives the same vector as the exact
 replacement of ``fixed:32``, which the tests check on random rows at GF(16),
 GF(32) and GF(64). The two differ only for an edge that owns two or more
 elements.
 
 Each option was first run on 200 frames at 3.75 and 4.0 dB. An option with an
-FER above 0.1 at 4.0 dB was dropped. ``fixed:64`` and ``fixed:512`` then ran
+FER above 0.1 at 4.0 dB was dropped. ``fixed`` and ``fixed:512`` then ran
 the curve at the points of the table above, with the same frames as the
 floating-point run, and the float points around its crossing were run again.
 The conditions are those of the table above (default code, 10 iterations with
 early termination, demapper scale 1.5, seed 11). The FER at 3.75 and 4.0 dB of
 those two options comes from the curve. In the screening run they had 3 and 0
-(``fixed:64``) and 17 and 0 (``fixed:512``) frame errors of 200.
+(``fixed``) and 17 and 0 (``fixed:512``) frame errors of 200.
 
 .. list-table::
    :header-rows: 1
@@ -422,6 +435,14 @@ those two options comes from the curve. In the screening run they had 3 and 0
      - gap to float
      - frames run per point
    * - ``fixed``
+     - 147
+     - no change
+     - 0.031
+     - 0.001
+     - 3.819 dB
+     - 0.078 dB
+     - 300, 1,650, 2,000, 2,000
+   * - ``fixed:1024``
      - 147
      - as budgeted
      - 1.0
@@ -437,14 +458,6 @@ those two options comes from the curve. In the screening run they had 3 and 0
      - 3.818 dB
      - 0.077 dB
      - 400, 1,800, 2,000, 2,000
-   * - ``fixed:64``
-     - 147
-     - no change
-     - 0.031
-     - 0.001
-     - 3.819 dB
-     - 0.078 dB
-     - 300, 1,650, 2,000, 2,000
    * - ``fixed:128``
      - 147
      - no change
@@ -476,7 +489,7 @@ The curve points were:
    :header-rows: 1
 
    * - Eb/N0 (dB)
-     - ``fixed:64`` errors / frames
+     - ``fixed`` errors / frames
      - ``fixed:512`` errors / frames
    * - 3.625
      - 56 / 300
@@ -494,27 +507,27 @@ The curve points were:
 The float run gave 56 frame errors of 700 at 3.625 dB and 17 of 2,000 at
 3.75 dB, so the floating-point decoder again reaches FER 1e-2 at 3.741 dB. It
 was not run again at 3.875 and 4.0 dB, which had no error in 2,000 frames in
-the earlier run and do not bear on its crossing. ``fixed:64`` matches
+the earlier run and do not bear on its crossing. ``fixed`` matches
 ``fixed:32`` within the frames run (0.078 dB against 0.077 dB) with 36 fewer
 bits per check state.
 
 The commands were::
 
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.75 4.0 --frames 200 \
-       --models fixed:64 fixed:512 fixed:128 fixed:256 --processes 4
+       --models fixed fixed:512 fixed:128 fixed:256 --processes 4
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 3.875 4.0 \
-       --frames 2000 --max-errors 50 --models fixed:64 fixed:512 --processes 3
+       --frames 2000 --max-errors 50 --models fixed fixed:512 --processes 3
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 \
        --frames 2000 --max-errors 50 --models float --processes 4
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 4.25 --punct 1 \
-       --frames 200 --models fixed:64 --processes 1
+       --frames 200 --models fixed --processes 1
 
 The frame seeds depend on the seed, the position of a point in the
 ``--ebn0`` list and the chunk, so the float run with the first two points
 decodes the same frames as the first two points of the curve. The number of
 processes only changes where a point that reaches ``--max-errors`` stops.
 
-At the punctured point (``--punct 1``, 4.25 dB, 200 frames) ``fixed:64``
+At the punctured point (``--punct 1``, 4.25 dB, 200 frames) ``fixed``
 failed 137 frames (FER 0.685), the same count as ``fixed:32``, and
 ``fixed:512`` failed all 200. The punctured point therefore still misses the
 target with every option.
@@ -522,28 +535,23 @@ target with every option.
 ``fixed:512`` costs almost nothing in hardware. It needs the largest of up to
 p min1 values and one minimum per element, a few hundred cells per lane, and
 fits in the stage that writes the state. It has not reached FER 1e-2
-at 4.0 dB, at least 0.18 dB later than ``fixed:64``, and it fails every
+at 4.0 dB, at least 0.18 dB later than ``fixed``, and it fails every
 punctured frame, because an edge that owns the largest element reads its own
 min1 back.
 
-``fixed:64`` needs, for each basis element k and each of the q - 1 table
-entries, a 5-bit comparison of the entry's edge with edge_k, a 6-bit choice
-between the entry's min1 and min2, and a mask that forces SAT where bit k of
-the entry's coordinates is clear. The coordinates of all q - 1 deltas are the
-XOR of the coord_i of their set bits, one 6-bit XOR per delta when they are
-built in index order, which the unit may already form for basis construction.
-A minimum over the 63 masked values then gives r_k. At GF(64), done for all
-six elements at once, that is 378 edge comparisons and choices and six trees
-of 62 two-input 6-bit minimum cells, roughly 13,000 cells per lane by count
-of gates (not synthesized), and about four pipeline stages at two or three
-minimum levels a stage. The check-node unit has at least 4 x dc cycles per
-check node, so you can also fold the search over eight cycles with eight
-entries per element a cycle. That needs about a tenth of the logic plus an
-eight-way read of the trellis buffer, and it adds about 12 cycles to the basis
-latency. Both forms therefore exceed the basis latency of 40 cycles that the
-architecture allows. With a basis latency of 44 (parallel) or 52 (folded)
-instead of 40, ``schedule`` predicts 30,352 or 30,600 cycles per codeword
-instead of 30,228, within the 32,000 of the requirement.
+A fully parallel search for ``fixed`` needs, for each basis element k and
+each of the q - 1 table entries, a 5-bit comparison of the entry's edge with
+edge_k, a 6-bit choice between the entry's min1 and min2, and a mask that
+forces SAT where bit k of the entry's coordinates is clear. At GF(64) that is
+378 edge comparisons and choices and six trees of 62 two-input 6-bit minimum
+cells, roughly 13,000 cells per lane by a count of gates (not synthesized).
+The check-node unit folds the search instead. It reads eight table entries a
+cycle (four at GF_PMAX = 5, two at GF(8)), forms their coordinates from the
+coord_i of their set bits, and keeps one running minimum per element. In a
+generic Yosys synthesis (not mapped to ASAP7) this grows ``nbl_basis`` from
+9,266 to 13,310 cells per lane, of which about 220 are flops. The pass adds 9
+cycles at GF_PMAX = 6, so the basis latency that the specification allows is
+44 cycles instead of 40 (Design chapter, section Pipeline depths).
 
 Stall prediction
 ----------------
@@ -570,23 +578,24 @@ LANES/4 symbols per cycle.
      - ordering rule
      - table order
    * - decode cycles (first read to last write)
-     - 29,472
-     - 31,772
+     - 29,596
+     - 31,932
    * - cycles per iteration after the first
-     - 2,932
-     - 3,168
+     - 2,944
+     - 3,184
    * - stall at a layer boundary, mean and max
-     - 12.7 and 36
-     - 70.2 and 72
+     - 15.7 and 40
+     - 74.1 and 76
    * - APP init
      - 756
      - 756
    * - cycles per codeword
-     - 30,228
-     - 32,528
+     - 30,352
+     - 32,688
 
-These figures are for LANES = 8, P1 = 16, P2 = 20 and a basis latency of 40,
-against the ideal of 28,800 cycles without stalls and the requirement of at
-most 32,000 per codeword. Run ``schedule`` with other depths to see their
-effect. With P1 = 8 and P2 = 10 the ordering rule gives 29,870 per codeword,
-and with a basis latency of 60 it gives 30,848.
+These figures are for LANES = 8 and the limits of the specification, P1 = 16,
+P2 = 20 and a basis latency of 44, against the ideal of 28,800 cycles without
+stalls and the requirement of at most 32,000 per codeword. Run ``schedule``
+with other depths to see their effect. With P1 = 8 and P2 = 10 the ordering
+rule gives 29,914 per codeword, with a basis latency of 40 it gives 30,228,
+and with 60 it gives 30,848.

@@ -34,7 +34,7 @@ module nbl_basis #(
   localparam int unsigned INVERT_CYCLES = P;
   localparam int unsigned FETCH_SPLIT = P / 2;
   localparam int unsigned FETCH_GROUPS = Q >> FETCH_SPLIT;
-  localparam int unsigned STEP_W = $clog2(INVERT_CYCLES + 1);
+  localparam int unsigned STEP_W = $clog2(INVERT_CYCLES + FETCH_GROUPS + 3);
 
   input logic clk;
   input logic rst_n;
@@ -71,7 +71,7 @@ module nbl_basis #(
     PHASE_LEAD,
     PHASE_FILL,
     PHASE_INVERT,
-    PHASE_DONE
+    PHASE_SECOND
   } phase_e;
 
   // Keep the smaller key, the lower index on a tie
@@ -141,6 +141,12 @@ module nbl_basis #(
     return ok;
   endfunction
 
+  // Smaller of two values
+  function automatic logic [LLR_W-1:0] lower(logic [LLR_W-1:0] first_value,
+                                             logic [LLR_W-1:0] second_value);
+    return (second_value < first_value) ? second_value : first_value;
+  endfunction
+
   // Snapshot of the trellis table
   logic [Q-1:1][LLR_W-1:0] snap_min1;
   logic [Q-1:1][LLR_W-1:0] snap_min2;
@@ -168,13 +174,10 @@ module nbl_basis #(
   logic [RANK_W-1:0] count;
   logic added;
   logic added_late;
-  logic [FETCH_GROUPS-1:0][LLR_W-1:0] group_min2;
   logic [FETCH_GROUPS-1:0][EDGE_W-1:0] group_edge;
-  logic [LLR_W-1:0] winner_min2;
   logic [EDGE_W-1:0] winner_edge;
   logic [P-1:0][P-1:0] basis_delta;
   logic [P-1:0][LLR_W-1:0] basis_min1;
-  logic [P-1:0][LLR_W-1:0] basis_min2;
   logic [P-1:0][EDGE_W-1:0] basis_edge;
 
   // Coordinate matrix
@@ -189,13 +192,30 @@ module nbl_basis #(
   logic [P-1:0] pivoted;
   logic [P-1:0] pivoted_next;
   logic [P-1:0][P-1:0] coord;
+
+  // Second values, one table step of ENTRY_N entries per cycle
+  localparam int unsigned ENTRY_N = 1 << FETCH_SPLIT;
+  localparam int unsigned PART_N = (ENTRY_N + 3) / 4;
+  localparam int unsigned SECOND_CYCLES = FETCH_GROUPS + 2;
+  logic read_step;
+  logic [P-1:0] high_coord;
+  logic [ENTRY_N-1:0][LLR_W-1:0] entry_min1;
+  logic [ENTRY_N-1:0][LLR_W-1:0] entry_min2;
+  logic [ENTRY_N-1:0][P-1:0] entry_inside;
+  logic [ENTRY_N-1:0][P-1:0] entry_own;
+  logic entry_valid;
+  logic [P-1:0][PART_N-1:0][LLR_W-1:0] part;
+  logic part_valid;
+  logic [P-1:0][LLR_W-1:0] second_next;
+  logic [P-1:0][LLR_W-1:0] second;
   state_t result;
 
   assign in_ready = (phase == PHASE_IDLE);
   assign load = in_valid && in_ready;
-  assign finish = (phase == PHASE_DONE) && (!out_valid || out_ready);
+  assign finish = (phase == PHASE_SECOND) && (32'(step) == SECOND_CYCLES - 1)
+      && (!out_valid || out_ready);
 
-  // Step through rounds, fill and inversion
+  // Step through rounds, fill, inversion and the second-value pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase <= PHASE_IDLE;
@@ -223,9 +243,15 @@ module nbl_basis #(
         PHASE_FILL: phase <= PHASE_INVERT;
         PHASE_INVERT: begin
           step <= step + STEP_W'(1);
-          if (32'(step) == INVERT_CYCLES - 1) phase <= PHASE_DONE;
+          if (32'(step) == INVERT_CYCLES - 1) begin
+            phase <= PHASE_SECOND;
+            step  <= '0;
+          end
         end
-        PHASE_DONE: if (finish) phase <= PHASE_IDLE;
+        PHASE_SECOND: begin
+          if (finish) phase <= PHASE_IDLE;
+          else if (32'(step) < SECOND_CYCLES - 1) step <= step + STEP_W'(1);
+        end
         default: phase <= PHASE_IDLE;
       endcase
     end
@@ -294,7 +320,6 @@ module nbl_basis #(
       added_late  <= 1'b0;
       basis_delta <= '0;
       basis_min1  <= '0;
-      basis_min2  <= '0;
       basis_edge  <= '0;
     end else if (flush || load) begin
       span        <= Q'(1);
@@ -303,7 +328,6 @@ module nbl_basis #(
       added_late  <= 1'b0;
       basis_delta <= '0;
       basis_min1  <= '0;
-      basis_min2  <= '0;
       basis_edge  <= '0;
     end else begin
       added      <= (phase == PHASE_ADD) && (winner.key != SAT);
@@ -314,24 +338,19 @@ module nbl_basis #(
         basis_delta[count] <= winner.index;
         basis_min1[count]  <= winner.key;
       end
-      if (added_late) begin
-        basis_min2[count-RANK_W'(1)] <= winner_min2;
-        basis_edge[count-RANK_W'(1)] <= winner_edge;
-      end
+      if (added_late) basis_edge[count-RANK_W'(1)] <= winner_edge;
     end
   end
 
-  // Fetch min2 and edge of the winner in two steps, because one table read is as deep as a round
+  // Fetch the edge of the winner in two steps, because one table read is as deep as a round
   always_ff @(posedge clk) begin
     for (int unsigned group = 0; group < FETCH_GROUPS; group++) begin
       logic [P-1:0] index;
       index = P'(group << FETCH_SPLIT) | P'(winner.index[FETCH_SPLIT-1:0]);
-      group_min2[group] <= (index == '0) ? '0 : snap_min2[index];
       group_edge[group] <= (index == '0) ? '0 : snap_edge[index];
     end
   end
 
-  assign winner_min2 = group_min2[winner.index[P-1:FETCH_SPLIT]];
   assign winner_edge = group_edge[winner.index[P-1:FETCH_SPLIT]];
 
   // Mark the unit positions that lead a span element and place the others after the rank
@@ -410,6 +429,85 @@ module nbl_basis #(
     end
   end
 
+  // Read the table a second time once the coordinates are known, because every second value
+  // depends on the coordinates of every entry
+  assign read_step = (phase == PHASE_SECOND) && (32'(step) < FETCH_GROUPS);
+
+  // Sum the coordinates of the high delta bits, which the step number supplies
+  always_comb begin
+    high_coord = '0;
+    for (int unsigned i = FETCH_SPLIT; i < P; i++) begin
+      if (step[i-FETCH_SPLIT]) high_coord = high_coord ^ coord[i];
+    end
+  end
+
+  // Register each entry with its coordinates and the elements that its edge owns
+  always_ff @(posedge clk) begin
+    if (read_step) begin
+      for (int unsigned j = 0; j < ENTRY_N; j++) begin
+        logic [P-1:0] index;
+        logic [P-1:0] entry_coord;
+        index = P'(32'(step) << FETCH_SPLIT) | P'(j);
+        entry_coord = high_coord;
+        for (int unsigned i = 0; i < FETCH_SPLIT; i++) begin
+          if (((j >> i) & 1) == 1) entry_coord = entry_coord ^ coord[i];
+        end
+        entry_min1[j]   <= (index == '0) ? SAT : snap_min1[index];
+        entry_min2[j]   <= (index == '0) ? SAT : snap_min2[index];
+        entry_inside[j] <= (index == '0) ? '0 : entry_coord;
+        for (int unsigned k = 0; k < P; k++) begin
+          entry_own[j][k] <= (index != '0) && (snap_edge[index] == basis_edge[k]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= 1'b0;
+      part_valid  <= 1'b0;
+    end else if (flush) begin
+      entry_valid <= 1'b0;
+      part_valid  <= 1'b0;
+    end else begin
+      entry_valid <= read_step;
+      part_valid  <= entry_valid;
+    end
+  end
+
+  // Reduce each group of four entries to its smallest value for each element
+  always_ff @(posedge clk) begin
+    if (entry_valid) begin
+      for (int unsigned k = 0; k < P; k++) begin
+        for (int unsigned g = 0; g < PART_N; g++) begin
+          logic [3:0][LLR_W-1:0] values;
+          for (int unsigned s = 0; s < 4; s++) begin
+            values[s] = SAT;
+            if (4 * g + s < ENTRY_N && entry_inside[4*g+s][k]) begin
+              values[s] = entry_own[4*g+s][k] ? entry_min2[4*g+s] : entry_min1[4*g+s];
+            end
+          end
+          part[k][g] <= lower(lower(values[0], values[1]), lower(values[2], values[3]));
+        end
+      end
+    end
+  end
+
+  // Keep the running minimum of each element
+  always_comb begin
+    for (int unsigned k = 0; k < P; k++) begin
+      logic [LLR_W-1:0] step_least;
+      step_least = part[k][0];
+      for (int unsigned g = 1; g < PART_N; g++) step_least = lower(step_least, part[k][g]);
+      second_next[k] = part_valid ? lower(second[k], step_least) : second[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase != PHASE_SECOND) second <= {P{SAT}};
+    else second <= second_next;
+  end
+
   // Assemble the check state
   always_comb begin
     result          = '0;
@@ -417,7 +515,9 @@ module nbl_basis #(
     result.rank     = count;
     result.coord    = coord;
     result.min1     = basis_min1;
-    result.min2     = basis_min2;
+    for (int unsigned k = 0; k < P; k++) begin
+      result.min2[k] = (k < 32'(count)) ? second_next[k] : '0;
+    end
     result.edge_pos = basis_edge;
   end
 
@@ -504,8 +604,15 @@ module nbl_basis #(
       phase != PHASE_IDLE |-> 32'(count) <= 32'(field))
   else $error("nbl_basis: rank above p");
 
-  assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_DONE |-> pivoted == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_SECOND |-> pivoted == '1)
   else $error("nbl_basis: completed basis is singular");
+
+  // Second-value pass stays inside its phase and ends before the state leaves
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_valid || part_valid) |-> phase == PHASE_SECOND)
+  else $error("nbl_basis: second-value pass outside its phase");
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> !read_step && !entry_valid)
+  else $error("nbl_basis: state taken before the second-value pass ended");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready && !flush |=> out_valid && $stable(

@@ -38,7 +38,7 @@ def main(argv=None):
     schedule.add_argument("--lanes", type=int, default=8)
     schedule.add_argument("--p1", type=int, default=16)
     schedule.add_argument("--p2", type=int, default=20)
-    schedule.add_argument("--basis", type=int, default=40)
+    schedule.add_argument("--basis", type=int, default=44)
     schedule.add_argument("--iterations", type=int, default=10)
     schedule.add_argument("--orders", action="store_true", help="print the phase orders")
 

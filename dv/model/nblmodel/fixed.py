@@ -19,11 +19,11 @@ VARIANT_NO_NEG_SUB = 2
 VARIANT_UNSTORED_SAT = 4
 VARIANT_EDGE_BASIS = 16
 VARIANT_EXCHANGE = 32
-VARIANT_REPLACE = 64
 VARIANT_REPLACE_TOP = 128
 VARIANT_REPLACE_ANY_EDGE = 256
 VARIANT_BOUNDED = 512
-VARIANT_SECOND = VARIANT_REPLACE | VARIANT_REPLACE_TOP | VARIANT_REPLACE_ANY_EDGE | VARIANT_BOUNDED
+VARIANT_OWN_MIN2 = 1024
+VARIANT_SECOND = VARIANT_REPLACE_TOP | VARIANT_REPLACE_ANY_EDGE | VARIANT_BOUNDED | VARIANT_OWN_MIN2
 
 STATUS_OK = 0
 STATUS_MAX_ITER = 1
@@ -205,6 +205,28 @@ def basis_k(min1, p, q):
 
 
 @njit(cache=True)
+def second_k(rank, coord, e_edge, min1, min2, edge, p, q):
+    """Second value r_k of every basis element: the smallest value over the
+    table entries whose coordinates have bit k set, where an entry found on
+    edge_k gives its min2 and any other entry its min1."""
+    second = np.zeros(p, np.int64)
+    for k in range(rank):
+        second[k] = SAT
+    coord_of = np.zeros(q, np.int64)
+    for d in range(1, q):
+        low = 0
+        while not (d >> low) & 1:
+            low += 1
+        coord_of[d] = coord_of[d & (d - 1)] ^ coord[low]
+        for k in range(rank):
+            if (coord_of[d] >> k) & 1:
+                value = min2[d] if edge[d] == e_edge[k] else min1[d]
+                if value < second[k]:
+                    second[k] = value
+    return second
+
+
+@njit(cache=True)
 def check_node_k(ustored, uval, y, order, p, q, poly_of):
     min1, min2, edge = trellis_k(ustored, uval, y, order, p, q, poly_of)
     rank, basis, coord = basis_k(min1, p, q)
@@ -212,13 +234,12 @@ def check_node_k(ustored, uval, y, order, p, q, poly_of):
     for n in range(y.shape[0]):
         syndrome ^= poly_of[y[n]]
     e_min1 = np.zeros(p, np.int64)
-    e_min2 = np.zeros(p, np.int64)
     e_edge = np.zeros(p, np.int64)
     for k in range(rank):
         e_min1[k] = min1[basis[k]]
-        e_min2[k] = min2[basis[k]]
         e_edge[k] = edge[basis[k]]
-    return syndrome, rank, coord, e_min1, e_min2, e_edge, basis, min1, min2, edge
+    e_second = second_k(rank, coord, e_edge, min1, min2, edge, p, q)
+    return syndrome, rank, coord, e_min1, e_second, e_edge, basis, min1, min2, edge
 
 
 @njit(cache=True)
@@ -308,19 +329,25 @@ def exchange_k(rank, coord, edge, table_min1, table_min2, table_edge, p, q):
 
 
 @njit(cache=True)
-def second_value_k(variant, rank, basis, coord, min1, min2, edge, table_min1, table_min2,
+def second_value_k(variant, rank, basis, coord, min1, second_spec, edge, table_min1, table_min2,
                    table_edge, p, q):
-    """Experimental: the second value that the state keeps for every basis
-    element in place of min2. Recovery is unchanged and reads it when edge n
+    """Experimental: another second value for every basis element in place of
+    the one that second_k gives. Recovery is unchanged and reads it when edge n
     owns the element.
-    VARIANT_REPLACE: smallest value over the table entries whose coordinates
-    have bit k set, reading min2 for an entry whose edge is edge_k.
-    VARIANT_REPLACE_TOP: the same over entries whose highest coordinate bit
-    is k (the entries that element k brings into the span).
-    VARIANT_REPLACE_ANY_EDGE: the same as VARIANT_REPLACE, but only the
-    element's own delta reads min2 and every other entry reads min1.
-    VARIANT_BOUNDED: min(min2_k, largest min1 of the basis)."""
-    second = min2.copy()
+    VARIANT_OWN_MIN2: min2 of the element's own delta, the rule that the
+    specification first gave.
+    VARIANT_REPLACE_TOP: as second_k, over the entries whose highest
+    coordinate bit is k (the entries that element k brings into the span).
+    VARIANT_REPLACE_ANY_EDGE: as second_k, but only the element's own delta
+    reads min2 and every other entry reads min1.
+    VARIANT_BOUNDED: min(min2_k, largest min1 of the basis), with min2_k that
+    of the element's own delta."""
+    min2 = np.zeros(p, np.int64)
+    for k in range(rank):
+        min2[k] = table_min2[basis[k]]
+    second = second_spec.copy()
+    if variant & VARIANT_OWN_MIN2:
+        return min2
     if variant & VARIANT_BOUNDED:
         largest = 0
         for k in range(rank):

@@ -61,7 +61,7 @@ class Prediction:
     init: int
 
 
-def predict(code, lanes=8, p1=16, p2=20, basis=40, iterations=10, rule=True):
+def predict(code, lanes=8, p1=16, p2=20, basis=44, iterations=10, rule=True):
     """Cycle model of the decode core.
 
     Each lane takes one vector per slot in each stream. A phase-1 read of a
@@ -133,7 +133,7 @@ def predict(code, lanes=8, p1=16, p2=20, basis=40, iterations=10, rule=True):
     return Prediction(last_write, per_iteration, boundary_stalls, ideal, init)
 
 
-def report(name="g64_r56", lanes=8, p1=16, p2=20, basis=40, iterations=10, show_orders=False, log=print):
+def report(name="g64_r56", lanes=8, p1=16, p2=20, basis=44, iterations=10, show_orders=False, log=print):
     code = codes.by_name(name)
     log(f"code {name}: Z={code.z}, rows={code.rows}, dc={code.degrees()}, LANES={lanes}, "
         f"P1={p1}, P2={p2}, basis={basis}, {iterations} iterations")

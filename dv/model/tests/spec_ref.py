@@ -81,7 +81,19 @@ def check_node(gf, us):
             if value == 1 << i:
                 coord.append(c)
                 break
-    elements = [table[b] for b in basis]
+    elements = []
+    for k, b in enumerate(basis):
+        min1, edge, _ = table[b]
+        second = SAT
+        for delta in range(1, gf.q):
+            c = 0
+            for i in range(gf.p):
+                if (delta >> i) & 1:
+                    c ^= coord[i]
+            if (c >> k) & 1:
+                d_min1, d_edge, d_min2 = table.get(delta, (SAT, None, SAT))
+                second = min(second, d_min2 if d_edge == edge else d_min1)
+        elements.append((min1, edge, second))
     return {"syndrome": syndrome, "rank": len(basis), "coord": coord, "elements": elements}
 
 
@@ -102,8 +114,8 @@ def recover(gf, state, y_n, n):
         value = 0
         for k in range(state["rank"]):
             if (c >> k) & 1:
-                min1, edge, min2 = state["elements"][k]
-                value = max(value, min2 if edge == n else min1)
+                min1, edge, second = state["elements"][k]
+                value = max(value, second if edge == n else min1)
         out.append(value)
     return out
 

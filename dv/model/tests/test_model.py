@@ -154,13 +154,27 @@ def test_check_node_rank_below_p_and_own_edge():
     assert state.basis == [1, 2]
     assert state.coord == [1, 2, 4, 8]
     assert state.min1 == [5, 7, 0, 0]
-    assert state.min2 == [12, SAT, 0, 0]
+    # Delta 3 from edge 2 (9) reaches both elements without their own edges
+    assert state.min2 == [9, 9, 0, 0]
     assert state.edge == [0, 1, 0, 0]
     gf = field(4)
     by_delta = lambda out: {d: int(out[gf.index_of[d]]) for d in (0, 1, 2, 3, 4)}
-    assert by_delta(fixed.recover(state, 0, 0)) == {0: 0, 1: 12, 2: 7, 3: 12, 4: SAT}
-    assert by_delta(fixed.recover(state, 0, 1)) == {0: 0, 1: 5, 2: SAT, 3: SAT, 4: SAT}
+    assert by_delta(fixed.recover(state, 0, 0)) == {0: 0, 1: 9, 2: 7, 3: 9, 4: SAT}
+    assert by_delta(fixed.recover(state, 0, 1)) == {0: 0, 1: 5, 2: 9, 3: 9, 4: SAT}
     assert by_delta(fixed.recover(state, 0, 2)) == {0: 0, 1: 5, 2: 7, 3: 7, 4: SAT}
+
+
+def test_check_node_edge_owning_two_elements():
+    # Edge 0 owns deltas 1 and 2; edge 1 offers delta 3 at 20 and delta 1 at 30
+    us = [vector(4, {0: 0, 1: 4, 2: 6}), vector(4, {0: 0, 5: 20, 1: 30}), vector(4, {0: 0, 2: 25})]
+    state = fixed.check_node(us, 4)
+    assert state.basis == [1, 2, 3][:state.rank] and state.rank == 2
+    assert state.edge[:2] == [0, 0] and state.min1[:2] == [4, 6]
+    # Element 0: delta 1 gives min2 30, delta 3 gives 20; element 1: delta 2 gives 25, delta 3 20
+    assert state.min2[:2] == [20, 20]
+    gf = field(4)
+    out = fixed.recover(state, 0, 0)
+    assert [int(out[gf.index_of[d]]) for d in (1, 2, 3)] == [20, 20, 20]
 
 
 def test_check_node_coordinates():
@@ -353,7 +367,7 @@ def test_group_symbols_wrap():
 def test_second_value_options_hand_checked():
     # Edge 2 offers delta 3 at 9, which reaches delta 1 and delta 2 without edges 0 and 1
     us = [vector(4, {0: 0, 1: 5}), vector(4, {0: 0, 2: 7}), vector(4, {0: 0, 5: 9, 1: 12})]
-    expected = {fixed.VARIANT_REPLACE: [9, 9], fixed.VARIANT_REPLACE_TOP: [12, 9],
+    expected = {0: [9, 9], fixed.VARIANT_OWN_MIN2: [12, SAT], fixed.VARIANT_REPLACE_TOP: [12, 9],
                 fixed.VARIANT_REPLACE_ANY_EDGE: [9, 9], fixed.VARIANT_BOUNDED: [7, 7]}
     for variant, second in expected.items():
         state = fixed.check_node(us, 4, variant=variant)
@@ -361,10 +375,10 @@ def test_second_value_options_hand_checked():
         assert state.min2 == second + [0, 0]
         assert state.pack(6) < (1 << fixed.State.pack_width(6))
     gf = field(4)
-    state = fixed.check_node(us, 4, variant=fixed.VARIANT_REPLACE)
+    state = fixed.check_node(us, 4, variant=fixed.VARIANT_OWN_MIN2)
     by_delta = lambda out: {d: int(out[gf.index_of[d]]) for d in (0, 1, 2, 3, 4)}
-    assert by_delta(fixed.recover(state, 0, 0)) == {0: 0, 1: 9, 2: 7, 3: 9, 4: SAT}
-    assert by_delta(fixed.recover(state, 0, 1)) == {0: 0, 1: 5, 2: 9, 3: 9, 4: SAT}
+    assert by_delta(fixed.recover(state, 0, 0)) == {0: 0, 1: 12, 2: 7, 3: 12, 4: SAT}
+    assert by_delta(fixed.recover(state, 0, 1)) == {0: 0, 1: 5, 2: SAT, 3: SAT, 4: SAT}
 
 
 def _random_row(rng, p, dc):
@@ -384,8 +398,8 @@ def test_replace_matches_exchange_for_one_owned_element():
         gf = field(p)
         for _ in range(30):
             us = _random_row(rng, p, dc)
-            state = fixed.check_node(us, p, variant=fixed.VARIANT_REPLACE)
-            spec = fixed.check_node(us, p)
+            state = fixed.check_node(us, p)
+            spec = state
             t1, t2, te = (np.asarray(t, np.int64) for t in (spec.table_min1, spec.table_min2, spec.table_edge))
             coord = np.asarray(spec.coord, np.int64)
             edge = np.asarray(spec.edge, np.int64)
@@ -408,16 +422,16 @@ def test_second_value_bounds():
     for _ in range(40):
         us = _random_row(rng, 6, 10)
         spec = fixed.check_node(us, 6)
-        replace = fixed.check_node(us, 6, variant=fixed.VARIANT_REPLACE)
+        own = fixed.check_node(us, 6, variant=fixed.VARIANT_OWN_MIN2)
         top = fixed.check_node(us, 6, variant=fixed.VARIANT_REPLACE_TOP)
         bounded = fixed.check_node(us, 6, variant=fixed.VARIANT_BOUNDED)
         largest = max(spec.min1[: spec.rank], default=0)
         for k in range(spec.rank):
-            assert spec.min1[k] <= replace.min2[k] <= top.min2[k] <= spec.min2[k]
-            assert bounded.min2[k] == min(spec.min2[k], largest)
+            assert spec.min1[k] <= spec.min2[k] <= top.min2[k] <= own.min2[k]
+            assert bounded.min2[k] == min(own.min2[k], largest)
 
 
-@pytest.mark.parametrize("variant", [fixed.VARIANT_REPLACE, fixed.VARIANT_BOUNDED])
+@pytest.mark.parametrize("variant", [0, fixed.VARIANT_BOUNDED])
 def test_second_value_options_decode_clean_frames(variant):
     code = codes.by_name("g64_z21")
     for seed in range(2):
@@ -426,3 +440,38 @@ def test_second_value_options_decode_clean_frames(variant):
         assert result.status == fixed.STATUS_OK
         assert encoder.is_codeword(code, result.decisions[-1])
         assert np.array_equal(result.output, info)
+
+
+def _former_replace(state, p):
+    """Second values as the replacement option computed them before it became
+    the specification: a search over every delta with its coordinates rebuilt
+    bit by bit."""
+    q = 1 << p
+    second = list(state.min2)
+    for k in range(state.rank):
+        best = SAT
+        for d in range(1, q):
+            c = 0
+            for i in range(p):
+                if (d >> i) & 1:
+                    c ^= state.coord[i]
+            if not (c >> k) & 1:
+                continue
+            own = state.table_edge[d] == state.edge[k]
+            value = state.table_min2[d] if own else state.table_min1[d]
+            best = min(best, value)
+        second[k] = best
+    return second
+
+
+def test_default_equals_former_replacement_option():
+    rng = np.random.default_rng(23)
+    owners_of_two = 0
+    for p, dc in ((4, 4), (4, 8), (5, 6), (5, 12), (6, 4), (6, 12), (6, 24)):
+        for _ in range(40):
+            us = _random_row(rng, p, dc)
+            state = fixed.check_node(us, p)
+            assert state.min2 == _former_replace(state, p)
+            edges = [state.edge[k] for k in range(state.rank)]
+            owners_of_two += any(edges.count(n) >= 2 for n in set(edges))
+    assert owners_of_two > 10

@@ -28,8 +28,9 @@ def subspace(p, dim, rng):
     return span
 
 
-def edge_vector(gf, nm, kind, rng, space):
-    """One truncated check-domain vector of the given kind."""
+def edge_vector(gf, nm, kind, rng, space, owner=False):
+    """One truncated check-domain vector of the given kind. An owner vector of
+    kind "owner" holds the row's most reliable deviations."""
     q = gf.q
     keep = min(nm, q)
     y = rng.randrange(q)
@@ -61,6 +62,8 @@ def edge_vector(gf, nm, kind, rng, space):
             val[x] = 0
         elif kind == "sat":
             val[x] = SAT
+        elif kind == "owner":
+            val[x] = rng.randrange(12) if owner else rng.randrange(8, SAT + 1)
         else:
             raise ValueError(kind)
     return TVec.from_expanded(stored, val, y, nm)
@@ -146,13 +149,14 @@ def main():
     args = parser.parse_args()
     rng = random.Random(args.seed)
     writer = Writer(args.pmax, args.nm)
-    kinds = ["random", "ties", "lowrank", "zero", "sat"]
+    kinds = ["random", "ties", "lowrank", "zero", "sat", "owner"]
     tally = {}
 
     def add(p, dc, kind, mode, flush_at=NO_FLUSH, dim=None):
         gf = field(p)
         space = subspace(p, rng.randrange(p) if dim is None else dim, rng)
-        vectors = [edge_vector(gf, args.nm, kind, rng, space) for _ in range(dc)]
+        owners = set(rng.sample(range(dc), rng.randrange(1, 3))) if kind == "owner" else set()
+        vectors = [edge_vector(gf, args.nm, kind, rng, space, n in owners) for n in range(dc)]
         order = list(range(dc))
         rng.shuffle(order)
         state = writer.row(p, vectors, order, kind, mode, flush_at, rng)
@@ -160,6 +164,11 @@ def main():
         tally[key] = tally.get(key, 0) + 1
         if state is not None and state.rank < p:
             tally["rank below p"] = tally.get("rank below p", 0) + 1
+        if state is not None:
+            owned = [state.edge[k] for k in range(state.rank)]
+            if any(owned.count(n) >= 2 for n in owned):
+                tally["edge owning two or more elements"] = tally.get(
+                    "edge owning two or more elements", 0) + 1
 
     for p in range(4, args.pmax + 1):
         # Random rows of every kind and degree
@@ -170,6 +179,10 @@ def main():
         # Small rows back to back
         for _ in range(12):
             add(p, rng.randrange(2, 5), rng.choice(kinds), 0)
+
+        # Edges that own two or more basis elements
+        for _ in range(8):
+            add(p, rng.randrange(3, 33), "owner", rng.choice([0, MODE_GAPS]))
 
         # Rank below p on purpose, every dimension
         for dim in range(p):

@@ -38,7 +38,7 @@ module tb_cnu #(
   localparam int unsigned MODE_MEASURE = 4;
   localparam int unsigned NO_FLUSH = 63;
   localparam int unsigned WATCHDOG = 4000;
-  localparam int unsigned LATENCY_LIMIT = 40;
+  localparam int unsigned LATENCY_LIMIT = 44;
 
   // Vectors
   logic [EDGE_REC_W-1:0] edge_mem[MAX_EDGES];
