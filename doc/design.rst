@@ -94,8 +94,15 @@ most one in execute.
        order, so a finished encode waits for the decode ahead of it.
 
 Staging of job k+1 starts once the staging RAM is free and completes while
-job k decodes. The output of job k is read from the APP and overlaps the init
-of job k+1, which writes only rows that the output has already read.
+job k decodes. The output of job k is read from the APP between decodes and
+overlaps the init of job k+1. The init writes a row only after the output has
+read it, and it holds its last row until the output has read every row of job
+k. The decode of job k+1 therefore never starts while rows of job k wait in
+the APP. Without that hold, a job with a shorter code would finish its init
+early, and its decode could end before the output of job k had been read.
+The output writes of job k can still be in flight over AXI when the decode of
+job k+1 ends. The finished decode then waits in the job table until job k has
+left retirement, so either order of finishing is handled.
 
 A job that fails takes one abort path wherever it is. It issues no new
 transfers, its outstanding read data is absorbed, every write burst whose
@@ -158,6 +165,52 @@ of phase 2. The edge RAM holds y_n for every edge, one word per (layer, group,
 edge) with all lanes side by side. It is read in phase 1 and in phase 2 and
 written in phase 2. A lane keeps the old state of its row in registers until
 phase 2 has finished with it.
+
+Pipeline depths
+^^^^^^^^^^^^^^^
+
+Three depths of the decode core add to the stall at every layer boundary, so
+the specification limits each of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - depth
+     - from
+     - to
+     - limit
+   * - P1
+     - an APP read of phase 1
+     - the vector at the ``nbl_cnu`` input
+     - 16 cycles
+   * - P2
+     - an APP re-read of phase 2
+     - the APP write
+     - 20 cycles
+   * - basis latency
+     - the last vector of a row accepted by ``nbl_cnu``
+     - the row's check state valid at the ``nbl_cnu`` output
+     - 44 cycles
+
+The basis latency was first limited to 40 cycles. The own-edge rule that the
+specification first gave, in which an element found on edge n gives edge n
+the min2 of its own delta, made the fixed-point decoder fail almost every
+frame of the default code (reference model chapter, section Accuracy). The
+second value r_k that replaced it needs the coordinate matrix, so
+``nbl_basis`` forms it in a pass over the trellis table after the matrix is
+known, eight entries a cycle with one running minimum per basis element. The
+pass adds 9 cycles at GF_PMAX = 6, and the measured latency is 44 cycles
+(40 at GF_PMAX = 5). The basis constructor is then busy for 37 cycles per
+GF(64) row, within the 48 cycles that a row of degree 12 allows, so one check
+node per 4 x dc cycles is still sustained for every dc of 12 or more.
+
+With the depths measured on the default code (P1 = 13 and P2 = 18) and a
+basis latency of 44, the model's ``schedule`` predicts 29,441 decode cycles
+and 30,197 cycles per codeword with the APP init of 756 cycles, against
+30,083 at a latency of 40. The core test measures 29,786 decode cycles per
+codeword (2,978 per iteration) from the end of the init to the end of the
+decode, or about 30,540 with the init added. Both are within the 32,000
+cycles of the requirement.
 
 Schedule
 --------
@@ -246,6 +299,44 @@ check state 147 bits (6-bit syndrome, 3-bit rank, 36-bit coordinate matrix
 and six elements of min1, min2 and edge position). Code slots, trellis
 tables, the pending marks and FIFOs are flops.
 
+The DMA buffers are flops as well. Each client reserves buffer space for a
+whole burst before the burst is issued, so a read client holds the beats of
+its open bursts and a write client collects a burst before it claims the bus.
+The LLR and HARQ streams get two bursts of 8 beats each, so that one burst
+streams while the next is in flight. The output and codeword writes, which
+move fewer than 100 beats per job, get one burst. The descriptor fetch and
+the completion writes get 2 beats, which also limits their bursts to 2 beats.
+With the realignment registers and the channel queues this comes to about
+11,000 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - DMA client
+     - buffer
+     - bits
+   * - descriptor fetch (read)
+     - 2 beats
+     - 256
+   * - LLR and information stream (read)
+     - 16 beats
+     - 2,048
+   * - HARQ stream (read)
+     - 16 beats
+     - 2,048
+   * - completion records (write)
+     - 2 beats
+     - 256
+   * - HARQ write-back
+     - 16 beats
+     - 2,048
+   * - decoded output
+     - 8 beats
+     - 1,024
+   * - codeword
+     - 8 beats
+     - 1,024
+
 Throughput budget
 -----------------
 
@@ -268,3 +359,143 @@ has ended. An AXI burst cannot be abandoned by one side, so the reset of the
 block must also be the reset of its AXI4 and AXI4-Lite peers, as the AMBA
 protocol requires, and transfers outstanding at reset are discarded by both
 sides.
+
+Synthesis results
+-----------------
+
+You run synthesis and static timing with ``make synth``, which needs the
+OpenROAD flow with its ASAP7 platform in ``FLOW_HOME`` and OpenSTA (``sta``).
+The flow's own Yosys step reads the design with ``read_slang`` and maps it to
+the RVT cells of the slow-corner NLDM libraries (0.63 V, 100 C). OpenSTA then
+times the netlist at the 2.5 ns clock of ``syn/constraint.sdc`` with 100 ps of
+clock uncertainty. ``SYN_TOP`` selects the top (``nbl_top`` by default), and
+any unit can be synthesized alone. The target fails on a missing flow,
+library, tool, report or unparsed result, and on a path with negative slack.
+
+Every RAM wrapper is a black box. Each size is timed as a macro with the
+timing of the platform's fakeram7 macros: read data is valid 218 ps after the
+clock edge, and every input has 50 ps of setup and hold time. RAM area is not
+counted in the figures below. Reset recovery is not timed before placement,
+because the reset net is not yet buffered.
+
+The figures below were measured by ``make synth`` unit by unit, with each unit
+as the top. The whole ``nbl_top`` has not been synthesized to completion. Its
+generic synthesis alone takes more than 30 minutes, and a complete run has not
+been made. Unit ports carry 500 ps of input and output delay, so only
+register-to-register paths are listed, where a RAM counts as a register. *Logic* is the arrival time less the
+clock-to-output delay of the launching register, and the stage budget is
+about 1.6 ns of logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - flop bits
+     - worst path, logic (ns)
+     - slack (ns)
+   * - ``nbl_vnu`` (one lane)
+     - 111,969
+     - 12,990
+     - 4,219
+     - 1.754
+     - 0.534
+   * - ``nbl_cnu`` (one lane)
+     - 30,690
+     - 3,921
+     - 3,522
+     - 0.728
+     - 1.549
+   * - ``nbl_code``
+     - 63,371
+     - 7,234
+     - 5,535
+     - 0.921
+     - 1.368
+   * - ``nbl_ctrl``
+     - 21,169
+     - 2,748
+     - 2,579
+     - 0.699
+     - 1.591
+   * - ``nbl_perm``
+     - 87,708
+     - 9,898
+     - 5,236
+     - 0.870
+     - 1.422
+   * - ``nbl_app``
+     - 373
+     - 45
+     - 8
+     - none
+     -
+   * - ``nbl_host``
+     - 60,930
+     - 8,390
+     - 11,324
+     - 1.144
+     - 1.126
+   * - ``nbl_dma``
+     - 109,715
+     - 14,770
+     - 17,790
+     - 1.504
+     - 0.759
+   * - ``nbl_ratemat``
+     - 3,439
+     - 437
+     - 423
+     - 0.764
+     - 1.495
+   * - ``nbl_symllr``
+     - 63,180
+     - 7,992
+     - 5,533
+     - 1.754
+     - 0.533
+   * - ``nbl_enc``
+     - 21,772
+     - 2,027
+     - 555
+     - 0.874
+     - 1.405
+   * - ``nbl_out``
+     - 1,685
+     - 237
+     - 266
+     - 0.775
+     - 1.487
+   * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
+     - 1,574,614
+     - 189,061
+     - 111,177
+     -
+     -
+
+Every listed unit meets the 2.5 ns clock. Four stages of the variable-node
+unit exceed the 1.6 ns logic budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage of ``nbl_vnu``
+     - path
+     - logic (ns)
+     - slack (ns)
+   * - ``nbl_vec_pack`` (phase 1 and 2)
+     - ``out_mask`` of the select, gap prefix count, six compaction steps, ``out_vec``
+     - 1.699 and 1.754
+     - 0.590 and 0.534
+   * - ``nbl_vnu_front`` (phase 1 and 2)
+     - ``reduce_chunk``, running minimum, symbols at the minimum, rotated first, ``out_y``
+     - 1.651 and 1.661
+     - 0.641 and 0.632
+   * - ``nbl_rsel`` (phase 2)
+     - ``s2_field``, tie prefix counts, ``out_mask``
+     - 1.479
+     - 0.814
+
+``nbl_symllr`` uses the same ``nbl_vec_pack`` and shows the same 1.754 ns
+path.

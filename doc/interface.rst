@@ -88,14 +88,14 @@ with OKAY.
 AXI4 master
 ~~~~~~~~~~~
 
-The master issues INCR bursts of full-width beats (AxSIZE = 4, 16 bytes) that
-never cross a 4 KB boundary, with at most 8 read bursts outstanding. Buffers
-can start at any byte address. A write changes only the bytes of its buffer
-(WSTRB is clear for the other bytes of a beat). A read can cover bytes outside
-a buffer within the same 16-byte word, and those bytes are discarded. Each
-DMA client of the block has its own AXI ID, so the memory can reorder
-responses of different IDs. Responses with the same ID must come back in
-order, as AXI4 requires. SLVERR and DECERR responses are
+The master issues INCR bursts of at most 8 full-width beats (AxSIZE = 4, 16
+bytes) that never cross a 4 KB boundary, with at most 8 read bursts
+outstanding. Buffers can start at any byte address. A write changes only the
+bytes of its buffer (WSTRB is clear for the other bytes of a beat). A read
+can cover bytes outside a buffer within the same 16-byte word, and those
+bytes are discarded. Each DMA client of the block has its own AXI ID, so the
+memory can reorder responses of different IDs. Responses with the same ID
+must come back in order, as AXI4 requires. SLVERR and DECERR responses are
 handled as described in Errors. EXOKAY is treated as OKAY.
 
 Reset

@@ -6,11 +6,15 @@ module nbl_dma #(
     parameter type axi_rsp_t = nbl_pkg::axi_rsp_t,
     parameter int unsigned N_RD = 3,
     parameter int unsigned N_WR = 4,
-    parameter int unsigned MAX_BURST = 16,
+    parameter int unsigned MAX_BURST = 8,
     parameter int unsigned MAX_RD_OUT = 8,
     parameter int unsigned MAX_WR_OUT = 8,
-    parameter int unsigned RD_BUF_BEATS = 32,
-    parameter int unsigned WR_BUF_BEATS = 32,
+    // Two bursts per client, so one burst streams while the next is in flight
+    parameter int unsigned RD_BUF_BEATS = 16,
+    parameter int unsigned WR_BUF_BEATS = 16,
+    // Buffer of each client, smaller for clients that move little
+    parameter int unsigned RD_CLIENT_BEATS[N_RD] = '{default: RD_BUF_BEATS},
+    parameter int unsigned WR_CLIENT_BEATS[N_WR] = '{default: WR_BUF_BEATS},
     parameter int unsigned BYTES_W = 16,
     localparam int unsigned DATA_W = CFG.AXI_DATA_W,
     localparam int unsigned ADDR_W = CFG.AXI_ADDR_W
@@ -65,6 +69,7 @@ module nbl_dma #(
       .MAX_BURST(MAX_BURST),
       .MAX_OUT(MAX_RD_OUT),
       .BUF_BEATS(RD_BUF_BEATS),
+      .CLIENT_BEATS(RD_CLIENT_BEATS),
       .BYTES_W(BYTES_W)
   ) u_rd (
       .clk(clk),
@@ -93,6 +98,7 @@ module nbl_dma #(
       .MAX_BURST(MAX_BURST),
       .MAX_OUT(MAX_WR_OUT),
       .BUF_BEATS(WR_BUF_BEATS),
+      .CLIENT_BEATS(WR_CLIENT_BEATS),
       .BYTES_W(BYTES_W)
   ) u_wr (
       .clk(clk),
@@ -128,14 +134,25 @@ module nbl_dma #(
   logic request_valid;
   logic client_open;
 
+  // Accept a buffer of MAX_BURST beats or more, or a smaller power of two that sets the bursts
+  function automatic bit fits_burst(int unsigned beats);
+    return (beats >= MAX_BURST) || (beats >= 2 && (beats & (beats - 1)) == 0);
+  endfunction
+
   // Parameter checks
   initial begin
     assert (MAX_BURST >= 2 && MAX_BURST <= 256 && (MAX_BURST & (MAX_BURST - 1)) == 0)
     else $fatal(1, "nbl_dma: MAX_BURST must be a power of two from 2 to 256");
     assert (MAX_BURST * DATA_W / 8 <= 4096)
     else $fatal(1, "nbl_dma: bursts must fit in a 4 KB page");
-    assert (RD_BUF_BEATS >= MAX_BURST && WR_BUF_BEATS >= MAX_BURST)
-    else $fatal(1, "nbl_dma: buffers must hold one whole burst");
+    foreach (RD_CLIENT_BEATS[c]) begin
+      assert (fits_burst(RD_CLIENT_BEATS[c]))
+      else $fatal(1, "nbl_dma: read client %0d buffer holds no whole burst", c);
+    end
+    foreach (WR_CLIENT_BEATS[c]) begin
+      assert (fits_burst(WR_CLIENT_BEATS[c]))
+      else $fatal(1, "nbl_dma: write client %0d buffer holds no whole burst", c);
+    end
     assert (N_RD <= 2 ** $bits(axi_req.ar.id) && N_WR <= 2 ** $bits(axi_req.aw.id))
     else $fatal(1, "nbl_dma: too few AXI ID bits for the clients");
     assert ($bits(axi_req.w.data) == DATA_W)

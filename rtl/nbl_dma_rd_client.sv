@@ -4,13 +4,14 @@ module nbl_dma_rd_client #(
     parameter int unsigned DATA_W = 128,
     parameter int unsigned ADDR_W = 32,
     parameter int unsigned BYTES_W = 16,
-    parameter int unsigned MAX_BURST = 16,
-    parameter int unsigned BUF_BEATS = 32,
+    parameter int unsigned MAX_BURST = 8,
+    parameter int unsigned PAGE_BEATS = MAX_BURST,
+    parameter int unsigned BUF_BEATS = 16,
     localparam int unsigned BEAT_BYTES = DATA_W / 8,
     localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES),
     localparam int unsigned BEATS_W = BYTES_W - OFFSET_W + 1,
     localparam int unsigned BURST_W = $clog2(MAX_BURST + 1),
-    localparam int unsigned PAGE_W = $clog2(MAX_BURST),
+    localparam int unsigned PAGE_W = $clog2(PAGE_BEATS),
     localparam int unsigned CREDIT_W = $clog2(BUF_BEATS + 1)
 ) (
     input  logic               clk,
@@ -156,7 +157,7 @@ module nbl_dma_rd_client #(
   end
 
   // Size the next burst up to the burst boundary
-  assign to_boundary = BURST_W'(MAX_BURST) - BURST_W'(issue_beat_addr[PAGE_W-1:0]);
+  assign to_boundary = BURST_W'(PAGE_BEATS) - BURST_W'(issue_beat_addr[PAGE_W-1:0]);
   assign issue_beats = (issue_left < BEATS_W'(to_boundary)) ? BURST_W'(issue_left) : to_boundary;
   assign issue_valid = active && !stop && (issue_left != '0) && (CREDIT_W'(issue_beats) <= credit);
   assign issue_addr  = {issue_beat_addr, OFFSET_W'(0)};

@@ -5,9 +5,10 @@ module nbl_dma_wr #(
     parameter type axi_req_t = nbl_pkg::axi_req_t,
     parameter type axi_rsp_t = nbl_pkg::axi_rsp_t,
     parameter int unsigned N_WR = 4,
-    parameter int unsigned MAX_BURST = 16,
+    parameter int unsigned MAX_BURST = 8,
     parameter int unsigned MAX_OUT = 8,
-    parameter int unsigned BUF_BEATS = 32,
+    parameter int unsigned BUF_BEATS = 16,
+    parameter int unsigned CLIENT_BEATS[N_WR] = '{default: BUF_BEATS},
     parameter int unsigned BYTES_W = 16,
     localparam int unsigned DATA_W = CFG.AXI_DATA_W,
     localparam int unsigned ADDR_W = CFG.AXI_ADDR_W
@@ -249,12 +250,17 @@ module nbl_dma_wr #(
 
   // Clients
   for (genvar c = 0; c < N_WR; c++) begin : g_client
+    // Keep the bursts of a client with a small buffer within that buffer
+    localparam int unsigned PAGE_BEATS =
+        (CLIENT_BEATS[c] < MAX_BURST) ? CLIENT_BEATS[c] : MAX_BURST;
+
     nbl_dma_wr_client #(
         .DATA_W(DATA_W),
         .ADDR_W(ADDR_W),
         .BYTES_W(BYTES_W),
         .MAX_BURST(MAX_BURST),
-        .BUF_BEATS(BUF_BEATS),
+        .PAGE_BEATS(PAGE_BEATS),
+        .BUF_BEATS(CLIENT_BEATS[c]),
         .MAX_OPEN(MAX_OUT)
     ) u_client (
         .clk(clk),

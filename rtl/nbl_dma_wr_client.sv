@@ -4,8 +4,9 @@ module nbl_dma_wr_client #(
     parameter int unsigned DATA_W = 128,
     parameter int unsigned ADDR_W = 32,
     parameter int unsigned BYTES_W = 16,
-    parameter int unsigned MAX_BURST = 16,
-    parameter int unsigned BUF_BEATS = 32,
+    parameter int unsigned MAX_BURST = 8,
+    parameter int unsigned PAGE_BEATS = MAX_BURST,
+    parameter int unsigned BUF_BEATS = 16,
     parameter int unsigned MAX_OPEN = 8,
     localparam int unsigned BEAT_BYTES = DATA_W / 8,
     localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES),
@@ -36,7 +37,7 @@ module nbl_dma_wr_client #(
 );
 
   localparam int unsigned BEATS_W = BYTES_W - OFFSET_W + 1;
-  localparam int unsigned PAGE_W = $clog2(MAX_BURST);
+  localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
   localparam int unsigned CREDIT_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned OPEN_W = $clog2(MAX_OPEN + 1);
   localparam int unsigned BEAT_ADDR_W = ADDR_W - OFFSET_W;
@@ -203,7 +204,7 @@ module nbl_dma_wr_client #(
 
   // Claim a burst only once all of its beats are buffered. The W channel then never waits for a
   // client, and a burst whose address was issued always completes, also after an error.
-  assign to_boundary = BURST_W'(MAX_BURST) - BURST_W'(issue_beat_addr[PAGE_W-1:0]);
+  assign to_boundary = BURST_W'(PAGE_BEATS) - BURST_W'(issue_beat_addr[PAGE_W-1:0]);
   assign issue_beats = (issue_left < BEATS_W'(to_boundary)) ? BURST_W'(issue_left) : to_boundary;
   assign issue_valid = active && !stop && (issue_left != '0) && (CREDIT_W'(issue_beats) <= unclaimed);
   assign issue_addr = {issue_beat_addr, OFFSET_W'(0)};

@@ -96,8 +96,8 @@ module nbl_host_regs #(
   localparam int unsigned ERR_COMPLETION = 1;
 
   logic              lite_active;
-  logic              aw_held;
-  logic              w_held;
+  logic              write_take;
+  logic              write_held;
   logic              ar_held;
   logic [WORD_W-1:0] aw_word;
   logic [WORD_W-1:0] ar_word;
@@ -127,9 +127,11 @@ module nbl_host_regs #(
   logic [      31:0] status_word;
   logic              slot_word_hit;
 
-  // Accept AW, W and AR into holding registers, one transaction at a time
-  assign lite_rsp.aw_ready = lite_active && !aw_held && !b_valid;
-  assign lite_rsp.w_ready = lite_active && !w_held && !b_valid;
+  // Take AW and W together and AR alone, one transaction of each direction at a time
+  assign write_take = lite_active && !write_held && !b_valid && lite_req.aw_valid
+      && lite_req.w_valid;
+  assign lite_rsp.aw_ready = write_take;
+  assign lite_rsp.w_ready = write_take;
   assign lite_rsp.ar_ready = lite_active && !ar_held && !r_valid;
   assign lite_rsp.b_valid = b_valid;
   assign lite_rsp.b_resp = b_resp;
@@ -138,14 +140,13 @@ module nbl_host_regs #(
   assign lite_rsp.r.resp = r_resp;
 
   // Perform a waiting write before a waiting read
-  assign write_go = aw_held && w_held && !b_valid;
-  assign read_go = ar_held && !r_valid && !(aw_held && w_held);
+  assign write_go = write_held;
+  assign read_go = ar_held && !r_valid && !write_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lite_active <= 1'b0;
-      aw_held <= 1'b0;
-      w_held <= 1'b0;
+      write_held <= 1'b0;
       ar_held <= 1'b0;
       aw_word <= '0;
       ar_word <= '0;
@@ -160,12 +161,9 @@ module nbl_host_regs #(
       lite_active <= 1'b1;
 
       // Capture requests
-      if (lite_req.aw_valid && lite_rsp.aw_ready) begin
-        aw_held <= 1'b1;
+      if (write_take) begin
+        write_held <= 1'b1;
         aw_word <= lite_req.aw.addr[WORD_W+1:2];
-      end
-      if (lite_req.w_valid && lite_rsp.w_ready) begin
-        w_held <= 1'b1;
         w_data <= lite_req.w.data;
         w_strb <= lite_req.w.strb;
       end
@@ -176,10 +174,9 @@ module nbl_host_regs #(
 
       // Answer writes
       if (write_go) begin
-        aw_held <= 1'b0;
-        w_held  <= 1'b0;
+        write_held <= 1'b0;
         b_valid <= 1'b1;
-        b_resp  <= write_ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+        b_resp <= write_ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
       end else if (b_valid && lite_req.b_ready) begin
         b_valid <= 1'b0;
       end
@@ -365,8 +362,13 @@ module nbl_host_regs #(
   ))
   else $error("nbl_host_regs: AR dropped or changed while stalled");
 
+  // Take AW and W in one cycle
+  assert property (@(posedge clk) disable iff (!rst_n) (lite_req.aw_valid && lite_rsp.aw_ready)
+      == (lite_req.w_valid && lite_rsp.w_ready))
+  else $error("nbl_host_regs: AW and W taken in different cycles");
+
   // Serve one transaction of each direction at a time
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> !aw_held && !w_held);
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> !write_held);
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> !ar_held);
   assert property (@(posedge clk) disable iff (!rst_n) !lite_active |-> !b_valid && !r_valid);
 `endif

@@ -420,7 +420,10 @@ module nbl_symllr #(
   assign drop = in_order && !room;
   assign last_item = (arrive_sym + SYM_W'(SPC) == end_sym);
 
-  assign row_allowed = !out_hold || (row_index < out_frontier);
+  // Hold each row until the previous output has read it. Hold the last row until that output
+  // has read every row, because a shorter job would otherwise decode and finish while the core
+  // still owes the previous job rows, which it reads only between decodes.
+  assign row_allowed = !out_hold || ((row_index < out_frontier) && !init_last);
   assign init_valid = row_full && row_allowed;
   assign init_fire = init_valid && init_ready;
   assign init_row = row_index;
@@ -491,6 +494,10 @@ module nbl_symllr #(
   else $error("nbl_symllr: symbol counter out of range");
   assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> row_index <= last_row)
   else $error("nbl_symllr: row out of range");
+
+  // The last row waits for the previous output
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid && init_last |-> !out_hold)
+  else $error("nbl_symllr: last init row before the previous output was read");
 `endif
 
 endmodule

@@ -46,6 +46,16 @@ module nbl_top #(
   localparam int unsigned WR_OUTPUT = 2;
   localparam int unsigned WR_CODEWORD = 3;
 
+  // Size the DMA buffers in beats: two bursts for the streams, one burst for the output and
+  // codeword writes, and one descriptor or completion record for the ring clients
+  localparam int unsigned RD_CLIENT_BEATS[N_RD] = '{RD_FETCH: 2, RD_INPUT: 16, RD_HARQ: 16};
+  localparam int unsigned WR_CLIENT_BEATS[N_WR] = '{
+      WR_COMPLETION: 2,
+      WR_HARQ: 16,
+      WR_OUTPUT: 8,
+      WR_CODEWORD: 8
+  };
+
   logic                                             rst_n_sync;
 
   // DMA client arrays
@@ -223,11 +233,13 @@ module nbl_top #(
   );
 
   nbl_dma #(
-      .CFG      (CFG),
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t),
-      .N_RD     (N_RD),
-      .N_WR     (N_WR)
+      .CFG            (CFG),
+      .axi_req_t      (axi_req_t),
+      .axi_rsp_t      (axi_rsp_t),
+      .N_RD           (N_RD),
+      .N_WR           (N_WR),
+      .RD_CLIENT_BEATS(RD_CLIENT_BEATS),
+      .WR_CLIENT_BEATS(WR_CLIENT_BEATS)
   ) u_dma (
       .clk          (clk),
       .rst_n        (rst_n_sync),

@@ -7,6 +7,9 @@ TESTS += test_host
 HOST_BUILD = $(BUILD)/host
 HOST_SEED ?= 1
 
+# STOP_FIRST=1 ends the run at its first failing check
+HOST_PLUSARGS := +verilator+seed+$(HOST_SEED) $(if $(filter 1,$(STOP_FIRST)),+stop_first=1)
+
 # Builds as LANES-NM-GF_PMAX
 HOST_CONFIGS := 8-16-6 2-8-5
 HOST_RUNS := $(HOST_CONFIGS:%=test_host_%)
@@ -24,6 +27,6 @@ $(HOST_RUNS): test_host_%:
 	  > $(HOST_BUILD)/$*.build.log 2>&1 \
 	  || { tail -40 $(HOST_BUILD)/$*.build.log; echo "test_host: build failed"; echo "0 passed, 1 failed"; exit 1; }
 	@echo "test_host: LANES-NM-GF_PMAX $* run (seed $(HOST_SEED))"
-	@set -o pipefail; $(HOST_BUILD)/obj_$*/tb_host +verilator+seed+$(HOST_SEED) 2>&1 \
+	@set -o pipefail; $(HOST_BUILD)/obj_$*/tb_host $(HOST_PLUSARGS) 2>&1 \
 	  | sed -u "s/^/[$*] /" | tee $(HOST_BUILD)/$*.log
 	@grep -q " 0 failed" $(HOST_BUILD)/$*.log

@@ -3,9 +3,9 @@
 module tb_dma #(
     parameter int unsigned N_RD = 3,
     parameter int unsigned N_WR = 4,
-    parameter int unsigned MAX_BURST = 16,
-    parameter int unsigned RD_BUF_BEATS = 32,
-    parameter int unsigned WR_BUF_BEATS = 32,
+    parameter int unsigned MAX_BURST = 8,
+    parameter int unsigned RD_BUF_BEATS = 16,
+    parameter int unsigned WR_BUF_BEATS = 16,
     parameter int unsigned REQUESTS = 120
 );
 
@@ -15,6 +15,12 @@ module tb_dma #(
   localparam int unsigned BEAT_BYTES = DATA_W / 8;
   localparam int unsigned BYTES_W = 16;
   localparam int unsigned MAX_READS = 8;
+
+  // Give client 0 of each engine a 2-beat buffer, as the descriptor fetch and the completion
+  // writes have in the block, so that its bursts stay within 2 beats
+  localparam int unsigned SMALL_BEATS = 2;
+  localparam int unsigned RD_CLIENT_BEATS[N_RD] = '{0: SMALL_BEATS, default: RD_BUF_BEATS};
+  localparam int unsigned WR_CLIENT_BEATS[N_WR] = '{0: SMALL_BEATS, default: WR_BUF_BEATS};
   localparam int unsigned GUARD = 48;
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam longint unsigned STALL_CYCLES = 100_000;
@@ -66,7 +72,9 @@ module tb_dma #(
       .MAX_BURST(MAX_BURST),
       .MAX_RD_OUT(MAX_READS),
       .RD_BUF_BEATS(RD_BUF_BEATS),
-      .WR_BUF_BEATS(WR_BUF_BEATS)
+      .WR_BUF_BEATS(WR_BUF_BEATS),
+      .RD_CLIENT_BEATS(RD_CLIENT_BEATS),
+      .WR_CLIENT_BEATS(WR_CLIENT_BEATS)
   ) u_dma (
       .clk(clk),
       .rst_n(rst_n),
@@ -662,7 +670,8 @@ module tb_dma #(
     else passed++;
   endtask
 
-  // Measure the read and write channels together with every client busy
+  // Measure the read and write channels together with every client busy, each moving data in
+  // proportion to its buffer
   longint unsigned r_first = 0;
   longint unsigned r_last = 0;
   longint unsigned r_count = 0;
@@ -694,7 +703,8 @@ module tb_dma #(
       threads++;
       fork
         begin
-          read_request(client, rd_base(client) + 32'h0000_0100, 8192, 1'b0, CANCEL_NONE, 1'b1);
+          read_request(client, rd_base(client) + 32'h0000_0100,
+                       8192 * RD_CLIENT_BEATS[client] / RD_BUF_BEATS, 1'b0, CANCEL_NONE, 1'b1);
           threads--;
         end
       join_none
@@ -704,7 +714,8 @@ module tb_dma #(
       threads++;
       fork
         begin
-          write_request(client, wr_base(client) + 32'h0004_0000, 8192, 1'b0, CANCEL_NONE, 1'b1);
+          write_request(client, wr_base(client) + 32'h0004_0000,
+                        8192 * WR_CLIENT_BEATS[client] / WR_BUF_BEATS, 1'b0, CANCEL_NONE, 1'b1);
           threads--;
         end
       join_none
@@ -846,8 +857,9 @@ module tb_dma #(
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("tb_dma: N_RD %0d N_WR %0d MAX_BURST %0d buffers %0d/%0d requests %0d seed %0d", N_RD,
-             N_WR, MAX_BURST, RD_BUF_BEATS, WR_BUF_BEATS, REQUESTS, seed);
+    $display(
+        "tb_dma: N_RD %0d N_WR %0d MAX_BURST %0d buffers %0d/%0d (client 0: %0d) requests %0d seed %0d",
+        N_RD, N_WR, MAX_BURST, RD_BUF_BEATS, WR_BUF_BEATS, SMALL_BEATS, REQUESTS, seed);
     bus_random();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -899,7 +911,8 @@ module tb_dma #(
     client_valid_pct = 70;
     $display("tb_dma: phase throughput done, %0d passed, %0d failed", passed, failed);
 
-    // Reach the limit of reads outstanding with three short bursts per client on a slow bus
+    // Reach the limit of reads outstanding with three short bursts per client on a slow bus,
+    // and two single beats on each side of a 2-beat page for a client with a 2-beat buffer
     $display("tb_dma: phase outstanding");
     u_mem.ar_ready_pct = 100;
     u_mem.r_latency_min = 60;
@@ -910,8 +923,13 @@ module tb_dma #(
       threads++;
       fork
         begin
-          read_request(client, rd_base(client) + 32'h0000_50f0 + 32'(client), 16 * MAX_BURST + 32,
-                       1'b0, CANCEL_NONE, 1'b1);
+          if (RD_CLIENT_BEATS[client] < MAX_BURST) begin
+            read_request(client, rd_base(client) + 32'h0000_50f0, 2 * BEAT_BYTES, 1'b0, CANCEL_NONE,
+                         1'b1);
+          end else begin
+            read_request(client, rd_base(client) + 32'h0000_50f0 + 32'(client), 16 * MAX_BURST + 32,
+                         1'b0, CANCEL_NONE, 1'b1);
+          end
           threads--;
         end
       join_none

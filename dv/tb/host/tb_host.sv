@@ -225,11 +225,20 @@ module tb_host #(
     end
   end
 
+  // End the run at the first failure when +stop_first=1 is given
+  bit stop_first = 0;
+
+  initial void'($value$plusargs("stop_first=%d", stop_first));
+
   function automatic void check(bit condition, string what);
     if (condition) passed++;
     else begin
       failed++;
       $display("tb_host: FAIL %s (cycle %0d)", what, cycle);
+      if (stop_first) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "tb_host: stopped at the first failure");
+      end
     end
   endfunction
 
@@ -289,14 +298,26 @@ module tb_host #(
       if (op.write) begin
         bit aw_done;
         bit w_done;
-        aw_done = 0;
-        w_done  = 0;
-        aw_valid <= 1'b1;
-        aw_addr  <= op.address;
-        w_valid  <= 1'b1;
-        w_data   <= op.data;
-        w_strb   <= op.strb;
+        int unsigned aw_delay;
+        int unsigned w_delay;
+        aw_done  = 0;
+        w_done   = 0;
+
+        // Raise AW and W up to two cycles apart
+        aw_delay = $urandom_range(0, 2);
+        w_delay  = $urandom_range(0, 2);
+        aw_addr <= op.address;
+        w_data  <= op.data;
+        w_strb  <= op.strb;
         while (!(aw_done && w_done)) begin
+          if (!aw_done && !aw_valid) begin
+            if (aw_delay == 0) aw_valid <= 1'b1;
+            else aw_delay--;
+          end
+          if (!w_done && !w_valid) begin
+            if (w_delay == 0) w_valid <= 1'b1;
+            else w_delay--;
+          end
           @(posedge clk);
           if (aw_valid && lite_rsp.aw_ready) begin
             aw_done = 1;
@@ -327,6 +348,16 @@ module tb_host #(
         r_ready <= 1'b0;
       end
       bus_results[op.id] = result;
+    end
+  end
+
+  // Count write handshakes that take AW and W in different cycles
+  int unsigned split_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ((aw_valid && lite_rsp.aw_ready) != (w_valid && lite_rsp.w_ready))) begin
+      split_writes++;
+      $display("tb_host: AW and W taken in different cycles at cycle %0d", cycle);
     end
   end
 
@@ -852,6 +883,81 @@ module tb_host #(
     expect_reg(SQ_BASE, 0);
   endtask
 
+  // Hold one write channel valid alone and check that the slave waits for the other
+  task automatic lone_channel(input bit address_first, input logic [31:0] value);
+    bit taken_alone;
+    taken_alone = 0;
+    aw_addr <= INT_ENABLE;
+    w_data  <= value;
+    w_strb  <= 4'hF;
+    if (address_first) aw_valid <= 1'b1;
+    else w_valid <= 1'b1;
+    repeat (6) begin
+      @(posedge clk);
+      if (lite_rsp.aw_ready || lite_rsp.w_ready) taken_alone = 1;
+    end
+    check(!taken_alone, $sformatf("%s alone is not taken", address_first ? "AW" : "W"));
+
+    // Raise the other channel and expect both taken in one cycle, within a few cycles
+    aw_valid <= 1'b1;
+    w_valid  <= 1'b1;
+    b_ready  <= 1'b1;
+    for (int unsigned wait_cycles = 0; wait_cycles < 20; wait_cycles++) begin
+      @(posedge clk);
+      if (aw_valid && lite_rsp.aw_ready) aw_valid <= 1'b0;
+      if (w_valid && lite_rsp.w_ready) w_valid <= 1'b0;
+      if (lite_rsp.b_valid) break;
+    end
+    check(lite_rsp.b_valid && lite_rsp.b_resp == AXI_RESP_OKAY,
+          "write after a lone channel answered OKAY");
+    aw_valid <= 1'b0;
+    w_valid  <= 1'b0;
+    @(posedge clk);
+    b_ready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_write_channels();
+    logic [31:0] data;
+    bit read_taken;
+    $display("tb_host: AW and W taken together");
+    lone_channel(1'b1, 32'h5);
+    expect_reg(INT_ENABLE, 32'h5);
+    lone_channel(1'b0, 32'h2);
+    expect_reg(INT_ENABLE, 32'h2);
+
+    // Present a write and a read of one register in the same cycle
+    aw_addr  <= INT_ENABLE;
+    w_data   <= 32'h6;
+    w_strb   <= 4'hF;
+    ar_addr  <= INT_ENABLE;
+    aw_valid <= 1'b1;
+    w_valid  <= 1'b1;
+    ar_valid <= 1'b1;
+    b_ready  <= 1'b1;
+    r_ready  <= 1'b1;
+    read_taken = 0;
+    do begin
+      @(posedge clk);
+      if (lite_rsp.aw_ready) begin
+        aw_valid <= 1'b0;
+        w_valid  <= 1'b0;
+      end
+      if (ar_valid && lite_rsp.ar_ready) begin
+        ar_valid <= 1'b0;
+        read_taken = 1;
+      end
+    end while (!lite_rsp.r_valid);
+    data = lite_rsp.r.data;
+    @(posedge clk);
+    b_ready <= 1'b0;
+    r_ready <= 1'b0;
+    check(read_taken && data == 32'h6, $sformatf(
+          "read in the cycle of a write returns the written value (0x%08x)", data));
+    write_ok(INT_ENABLE, 32'h0);
+    check(split_writes == 0, $sformatf("%0d writes took AW and W apart", split_writes));
+  endtask
+
   typedef struct {
     logic [1:0]  slot;
     logic [2:0]  p;
@@ -892,6 +998,16 @@ module tb_host #(
     bad = good;
     bad[1] = entry(0, 2, 15, 5);
     cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 9, 1, -1});
+
+    // Refuse a row out of range with its column in range, and the reverse
+    bad = good;
+    bad.push_back(entry(1, 1, 2, 3));
+    cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 9, 4, -1});
+    bad = good;
+    bad[1] = entry(0, 4, 7, 5);
+    cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 9, 1, -1});
+
+    // Refuse order, duplicate, parity and diagonal faults
     bad = {entry(1, 0, 1, 1), entry(1, 3, 1, 0), entry(1, 4, 1, 0), entry(0, 2, 1, 1)};
     cases.push_back('{1, 4, 8, 2, 5, bad, LOAD_BAD, 10, 3, -1});
     bad = good;
@@ -1102,6 +1218,7 @@ module tb_host #(
     repeat (5) @(posedge clk);
     test_reset_values();
     test_refused_writes();
+    test_write_channels();
     test_code_loading();
     test_jobs();
     test_job_errors();
@@ -1110,6 +1227,8 @@ module tb_host #(
     test_order_logs();
     test_reset_again();
     repeat (20) @(posedge clk);
+    check(split_writes == 0, $sformatf("%0d writes took AW and W apart over the run", split_writes
+          ));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_host: failures");
     $finish;

@@ -101,6 +101,11 @@ STRESS_RUNS = [("core_g64_z21", 70), ("mixed_g64_z21", 70), ("comb_g16_z15", 70)
                ("tie_g32_z8_r2", 70)]
 MEASURE_RUNS = ["awgn_g64_r56_4p0", "enc_g64_r56", "core_g16_c32", "enc_small"]
 
+# Runs of cases back to back, each shorter code after a longer one, whose output it must not
+# overtake: folders, stall percent
+PAIR_RUNS = [(("core_g64_z21", "core_g64_z8_r1", "core_g64_z21", "core_g64_z8_r1"), 30),
+             (("core_g32_z31", "core_g32_z8_r2", "core_g32_z31", "core_g32_z8_r2"), 30)]
+
 
 def field_of(directory):
     """Field exponent p of a case folder, from its geometry word."""
@@ -132,6 +137,8 @@ def write_list(path, pmax, committed, generated, short):
     lines += [f"{usable[name]} {stall} {job} {kind}" for name, stall, job, kind in ERROR_RUNS
               if name in usable]
     lines += [f"{usable[name]} 0 -1 {ERR_NONE}" for name in MEASURE_RUNS if name in usable]
+    lines += [f"{'+'.join(usable[name] for name in names)} {stall} -1 {ERR_NONE}"
+              for names, stall in PAIR_RUNS if all(name in usable for name in names)]
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print(f"stage_cases: {path} lists {len(lines) - 1} runs for GF_PMAX={pmax}"

@@ -453,28 +453,63 @@ module tb_stage #(
     return 32'h0100_0000 * (kind + 1) + 32'h4000 * job + 32'((job * 7 + kind * 3) % 16);
   endfunction
 
-  // Load a case and lay out its buffers
-  task automatic load_case(input string dir, input int unsigned number);
-    int unsigned staged_pos = 0;
-    int unsigned llr_pos = 0;
-    int unsigned info_pos = 0;
-    int unsigned out_pos = 0;
-    int unsigned chdec_pos = 0;
+  // Read a hex file and append it to a record list
+  task automatic append_hex(input string path, ref word_t values[$], input bit required);
+    word_t part[$];
+    read_hex(path, part, required);
+    foreach (part[i]) values.push_back(part[i]);
+  endtask
+
+  // Load a case and lay out its buffers, after the jobs of the cases before it in a run
+  task automatic load_case(input string dir, input int unsigned number, input bit append);
+    int unsigned staged_pos;
+    int unsigned llr_pos;
+    int unsigned info_pos;
+    int unsigned out_pos;
+    int unsigned chdec_pos;
+    int unsigned app0_base;
+    int unsigned first_job;
     int unsigned decodes = 0;
+    int unsigned last_p;
+    int unsigned last_nm;
+    last_p = code_p;
+    last_nm = case_nm;
+    if (!append) begin
+      expect_words = {};
+      staged_bytes = {};
+      llr_bytes = {};
+      info_bytes = {};
+      out_bytes = {};
+      chdec_bytes = {};
+      app0_words = {};
+      job_count = 0;
+    end
+    staged_pos = staged_bytes.size();
+    llr_pos = llr_bytes.size();
+    info_pos = info_bytes.size();
+    out_pos = out_bytes.size();
+    chdec_pos = chdec_bytes.size();
+    app0_base = app0_words.size();
+    first_job = job_count;
     read_hex({dir, "/code.hex"}, code_words, 1);
     read_hex({dir, "/geom.hex"}, geom_words, 1);
     read_hex({dir, "/nm.hex"}, nm_words, 1);
     read_hex({dir, "/jobs.hex"}, job_words, 1);
     read_hex({dir, "/short.hex"}, short_words, 1);
-    read_hex({dir, "/expect.hex"}, expect_words, 1);
-    read_hex({dir, "/staged.hex"}, staged_bytes, 1);
-    read_hex({dir, "/llr.hex"}, llr_bytes, 1);
-    read_hex({dir, "/info.hex"}, info_bytes, 1);
-    read_hex({dir, "/out.hex"}, out_bytes, 1);
-    read_hex({dir, "/chdec.hex"}, chdec_bytes, 0);
-    read_hex({dir, "/app0.hex"}, app0_words, 0);
+    append_hex({dir, "/expect.hex"}, expect_words, 1);
+    append_hex({dir, "/staged.hex"}, staged_bytes, 1);
+    append_hex({dir, "/llr.hex"}, llr_bytes, 1);
+    append_hex({dir, "/info.hex"}, info_bytes, 1);
+    append_hex({dir, "/out.hex"}, out_bytes, 1);
+    append_hex({dir, "/chdec.hex"}, chdec_bytes, 0);
+    append_hex({dir, "/app0.hex"}, app0_words, 0);
     read_hex({dir, "/harq.hex"}, harq_bytes, 0);
-    harq_chain = (harq_bytes.size() != 0);
+    if (append) begin
+      check(harq_bytes.size() == 0, $sformatf("%s: a following case has no HARQ chain", dir));
+      harq_bytes = {};
+    end else begin
+      harq_chain = (harq_bytes.size() != 0);
+    end
 
     code_p = int'(geom_words[0][2:0]);
     code_z = int'(geom_words[0][13:8]);
@@ -484,11 +519,17 @@ module tb_stage #(
     code_k = (code_cols - code_rows) * code_z;
     case_nm = int'(nm_words[0]);
     case_slot = number % SLOTS;
+    if (append) begin
+      check(code_p == last_p && case_nm == last_nm, $sformatf(
+            "%s: a following case has the field and NM of the case before it", dir));
+    end
 
-    // Fill every slot, the case code into its own
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_geom[s] = '0;
-      for (int e = 0; e < nbl_pkg::CIRC_MAX; e++) slot_table[s][e] = nbl_pkg::entry_t'($urandom);
+    // Fill every slot on the first case, then the case code into its own
+    if (!append) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_geom[s] = '0;
+        for (int e = 0; e < nbl_pkg::CIRC_MAX; e++) slot_table[s][e] = nbl_pkg::entry_t'($urandom);
+      end
     end
     slot_geom[case_slot].valid = 1'b1;
     slot_geom[case_slot].p = 3'(code_p);
@@ -504,20 +545,21 @@ module tb_stage #(
     end
 
     // Plan the jobs and place their inputs in memory
-    job_count = job_words.size();
-    for (int unsigned j = 0; j < job_count; j++) begin
+    job_count = first_job + job_words.size();
+    check(job_count <= MAX_JOBS, $sformatf("%s: %0d jobs fit the plan", dir, job_count));
+    for (int unsigned j = first_job; j < job_count; j++) begin
       nbl_pkg::job_t job;
       int unsigned   short_syms;
       int unsigned   punct;
-      short_syms = int'(short_words[j]);
-      punct = int'(job_words[j][21:16]);
+      short_syms = int'(short_words[j-first_job]);
+      punct = int'(job_words[j-first_job][21:16]);
       job = '0;
       job.tag = 16'(j);
-      job.op = job_words[j][0] ? nbl_pkg::OP_ENCODE : nbl_pkg::OP_DECODE;
+      job.op = job_words[j-first_job][0] ? nbl_pkg::OP_ENCODE : nbl_pkg::OP_DECODE;
       job.slot = 2'(case_slot);
-      job.et = job_words[j][1];
-      job.combine = job_words[j][2];
-      job.max_iter = job_words[j][15:8];
+      job.et = job_words[j-first_job][1];
+      job.combine = job_words[j-first_job][2];
+      job.max_iter = job_words[j-first_job][15:8];
       job.punct_cols = 6'(punct);
       job.short_syms = SYM_W'(short_syms);
       job.p = 3'(code_p);
@@ -536,7 +578,8 @@ module tb_stage #(
         llr_at[j] = llr_pos;
         out_at[j] = out_pos;
         chdec_at[j] = chdec_pos;
-        app0_at[j] = (app0_words.size() >= (decodes + 1) * code_n) ? int'(decodes * code_n) : -1;
+        app0_at[j] = (app0_words.size() >= app0_base + (decodes + 1) * code_n)
+            ? int'(app0_base + decodes * code_n) : -1;
         for (int unsigned b = 0; b < tx_syms[j] * code_p; b++) begin
           u_dma.mem[job.in_addr+b] = {2'($urandom), llr_bytes[llr_pos+b][5:0]};
         end
@@ -566,6 +609,15 @@ module tb_stage #(
         $sformatf("%s: record counts match the job list", dir));
   endtask
 
+  // Length and information length of a job's code
+  function automatic int unsigned job_n(int unsigned j);
+    return int'(jobs[j].cols) * int'(jobs[j].z);
+  endfunction
+
+  function automatic int unsigned job_k(int unsigned j);
+    return (int'(jobs[j].cols) - int'(jobs[j].rows)) * int'(jobs[j].z);
+  endfunction
+
   // Core stand-in
   logic core_busy;
   logic core_init_done;
@@ -579,10 +631,18 @@ module tb_stage #(
   int unsigned retire_queue[$];
   int unsigned out_queue_row[$];
   int unsigned out_queue_due[$];
+  int unsigned out_last_row;
   int unsigned overwrites;
+  int unsigned early_inits;
+  int unsigned early_dones;
 
   assign core_job_ready  = rst_n && !core_busy;
   assign core_done_valid = core_busy && core_init_done && (core_done_timer == 0);
+
+  function automatic bit any_unread();
+    foreach (row_unread[r]) if (row_unread[r]) return 1;
+    return 0;
+  endfunction
 
   function automatic logic [5:0] power_of(logic [5:0] poly);
     return nbl_pkg::to_index(3'(code_p), poly);
@@ -590,7 +650,7 @@ module tb_stage #(
 
   // Decisions that the stand-in reports for a symbol of a job
   function automatic logic [5:0] final_poly(int unsigned j, int unsigned s);
-    if (s < code_k - int'(jobs[j].short_syms)) return out_bytes[out_at[j]+s][5:0];
+    if (s < job_k(j) - int'(jobs[j].short_syms)) return out_bytes[out_at[j]+s][5:0];
     return 6'd0;
   endfunction
 
@@ -602,6 +662,9 @@ module tb_stage #(
     core_out_ready = 1'b0;
     core_out_rsp_valid = 1'b0;
     overwrites = 0;
+    early_inits = 0;
+    early_dones = 0;
+    out_last_row = 0;
     forever begin
       bit job_fire;
       bit row_fire;
@@ -622,6 +685,15 @@ module tb_stage #(
       done_fire = core_done_valid && core_done_ready;
       read_fire = core_out_valid && core_out_ready;
       read_row = int'(core_out_row);
+      if (last_fire && any_unread()) begin
+        early_inits++;
+        $display("stage: job %0d took its last init row before the previous output was read",
+                 core_job_index);
+      end
+      if (done_fire && any_unread()) begin
+        early_dones++;
+        $display("stage: job %0d finished before the previous output was read", core_job_index);
+      end
       if (row_fire) begin
         if (row_unread[row]) overwrites++;
         for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -681,16 +753,20 @@ module tb_stage #(
           int unsigned out_rows;
           busy_next = 1'b0;
           init_done_next = 1'b0;
-          out_rows = (code_k - int'(jobs[core_job_index].short_syms) + LANES - 1) / LANES;
+          out_rows = (job_k(core_job_index) - int'(jobs[core_job_index].short_syms) + LANES - 1)
+              / LANES;
           for (int unsigned r = 0; r < out_rows; r++) row_unread[r] = 1'b1;
+          out_last_row = out_rows - 1;
           retire_queue.push_back(core_job_index);
         end
 
-        // Answer output reads in order after a random delay
+        // Answer output reads in order after a random delay, the last row of a job late, so
+        // that a shorter next job can reach its last init row while that row is unread
         if (read_fire) begin
           int unsigned delay;
           out_queue_row.push_back(read_row);
           delay = ($urandom_range(9) == 0) ? $urandom_range(60, 10) : $urandom_range(3);
+          if (read_row == out_last_row) delay = $urandom_range(60, 40);
           out_queue_due.push_back(cycle + delay);
         end
         if (out_queue_row.size() != 0 && out_queue_due[0] <= cycle) begin
@@ -709,7 +785,9 @@ module tb_stage #(
         core_init_done <= init_done_next;
         core_done_timer <= timer_next;
         init_ready <= busy_next && !init_done_next && ($urandom_range(99) >= stall);
-        core_out_ready <= ($urandom_range(99) >= stall);
+
+        // Read output rows only between decodes, as the core does
+        core_out_ready <= !(busy_next && init_done_next) && ($urandom_range(99) >= stall);
         core_out_rsp_valid <= rsp_valid_next;
         core_out_poly <= poly;
         core_out_changed <= changed;
@@ -723,7 +801,7 @@ module tb_stage #(
     int unsigned dec_errors = 0;
     int unsigned dec_w;
     dec_w = (case_nm > 1) ? $clog2(case_nm) : 1;
-    for (int unsigned s = 0; s < code_n; s++) begin
+    for (int unsigned s = 0; s < job_n(j); s++) begin
       if (got_chdec[s] != chdec_bytes[chdec_at[j]+s][5:0]) begin
         if (dec_errors < 4) begin
           $display("  job %0d symbol %0d: channel decision %0d, model %0d", j, s, got_chdec[s],
@@ -763,7 +841,7 @@ module tb_stage #(
   // Compare the staging RAM of a staged DECODE with the model
   task automatic check_staging(int unsigned j);
     int unsigned errors = 0;
-    for (int unsigned s = 0; s < code_n; s++) begin
+    for (int unsigned s = 0; s < job_n(j); s++) begin
       for (int unsigned b = 0; b < code_p; b++) begin
         logic [5:0] got;
         got = u_ratemat.u_stage_ram.mem[s/2][(s%2)*P*6+b*6+:6];
@@ -803,8 +881,8 @@ module tb_stage #(
     end
     case (err_kind)
       ERR_LLR: u_dma.rd_err_beat[0] = $urandom_range((tx_syms[j] * code_p - 1) / 16);
-      ERR_INFO: u_dma.rd_err_beat[0] = $urandom_range((code_k - jobs[j].short_syms - 1) / 16);
-      ERR_HARQ_RD: u_dma.rd_err_beat[1] = $urandom_range((code_n * code_p - 1) / 16);
+      ERR_INFO: u_dma.rd_err_beat[0] = $urandom_range((job_k(j) - jobs[j].short_syms - 1) / 16);
+      ERR_HARQ_RD: u_dma.rd_err_beat[1] = $urandom_range((job_n(j) * code_p - 1) / 16);
       ERR_HARQ_WR: u_dma.wr_err_req[0] = int'(u_dma.wr_requests[0]);
       ERR_CW: u_dma.wr_err_req[2] = int'(u_dma.wr_requests[2]);
       default: ;
@@ -897,7 +975,7 @@ module tb_stage #(
         check_staging(j);
         if (jobs[j].harq_addr != '0) begin
           check_bytes($sformatf("job %0d HARQ write-back", j), jobs[j].harq_addr, staged_bytes,
-                      staged_at[j], code_n * code_p, 1);
+                      staged_at[j], job_n(j) * code_p, 1);
         end
         exec_queue.push_back(j);
       end else begin
@@ -961,7 +1039,7 @@ module tb_stage #(
       // next init reaches rows not yet read
       if (stall != 0 && $urandom_range(2) == 0) begin
         repeat ($urandom_range(
-            2 * code_n * code_p
+            2 * job_n(j) * code_p
         )) begin
           @(posedge clk);
           if (epoch != my_epoch) return;
@@ -988,7 +1066,7 @@ module tb_stage #(
             "job %0d: %0d symbols changed, model %0d", j, got_changed, expect_words[j][31:16]));
       if (!expect_err) begin
         check_bytes($sformatf("job %0d output", j), jobs[j].out_addr, out_bytes, out_at[j],
-                    code_k - jobs[j].short_syms, 0);
+                    job_k(j) - jobs[j].short_syms, 0);
       end
       job_finished[j] = 1'b1;
     end
@@ -1010,6 +1088,19 @@ module tb_stage #(
     end
   end
 
+  // Load the cases of a run, given as folders joined by '+', one after the other
+  task automatic load_parts(input string dirs, input int unsigned number);
+    int unsigned start = 0;
+    int unsigned part = 0;
+    for (int unsigned i = 0; i <= dirs.len(); i++) begin
+      if (i == dirs.len() || dirs[i] == "+") begin
+        load_case(dirs.substr(start, i - 1), number + part, part != 0);
+        part++;
+        start = i + 1;
+      end
+    end
+  endtask
+
   // Run one case, optionally resetting in mid-traffic first
   task automatic run_case(input string dir, input int unsigned number);
     int unsigned start;
@@ -1019,7 +1110,7 @@ module tb_stage #(
     forever begin
       u_dma.clear();
       u_dma.stall_percent = stall;
-      load_case(dir, number);
+      load_parts(dir, number);
       if (code_p > PMAX) begin
         check(0, $sformatf("%s: field GF(2^%0d) is outside this build", dir, code_p));
         return;
@@ -1027,6 +1118,8 @@ module tb_stage #(
       retire_queue = {};
       exec_queue   = {};
       overwrites   = 0;
+      early_inits  = 0;
+      early_dones  = 0;
       rm_stage_valid <= 1'b0;
       enc_stage_valid <= 1'b0;
       exec_valid <= 1'b0;
@@ -1061,6 +1154,10 @@ module tb_stage #(
     check(all_finished(), $sformatf("%s: every job finished", dir));
     check(overwrites == 0, $sformatf(
           "%s: %0d init rows overwrote unread output rows", dir, overwrites));
+    check(early_inits == 0, $sformatf(
+          "%s: %0d last init rows taken before the previous output was read", dir, early_inits));
+    check(early_dones == 0, $sformatf(
+          "%s: %0d decodes finished before the previous output was read", dir, early_dones));
     check(u_dma.protocol_errors == 0, $sformatf("%s: DMA requests well formed", dir));
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -1115,16 +1212,16 @@ module tb_stage #(
       run_case(dir, number);
       for (int unsigned j = 0; j < job_count; j++) begin
         if (jobs[j].op == nbl_pkg::OP_DECODE && !job_failed[j]) begin
-          $display("stage: job %0d staging of %0d bit LLRs in %0d cycles", j, code_n * code_p,
+          $display("stage: job %0d staging of %0d bit LLRs in %0d cycles", j, job_n(j) * code_p,
                    rm_end[j] - rm_start[j]);
         end
         if (jobs[j].op == nbl_pkg::OP_DECODE && !job_failed[j] && init_end[j] > init_start[j]) begin
           $display("stage: job %0d init of %0d symbols in %0d cycles (%0d.%02d symbols per cycle)",
-                   j, code_n, init_end[j] - init_start[j], code_n / (init_end[j] - init_start[j]),
-                   (100 * code_n / (init_end[j] - init_start[j])) % 100);
+                   j, job_n(j), init_end[j] - init_start[j], job_n(j) / (init_end[j] - init_start[j]),
+                   (100 * job_n(j) / (init_end[j] - init_start[j])) % 100);
         end
         if (jobs[j].op == nbl_pkg::OP_ENCODE && !job_failed[j]) begin
-          $display("stage: job %0d encode of N=%0d in %0d cycles", j, code_n,
+          $display("stage: job %0d encode of N=%0d in %0d cycles", j, job_n(j),
                    enc_end[j] - enc_start[j]);
         end
       end
