@@ -7,7 +7,8 @@ doorbell over AXI4-Lite, and reads completion records back from the
 completion ring. Every expected value comes from the Python reference model
 in ``dv/model``: the testbench replays the model's case files and compares
 status, iteration count, symbols changed, output bytes, codewords and HARQ
-buffers with them. Nothing is compared against the design itself.
+buffers with them. Register values and the refusal reasons of code loads
+follow the interface chapter. Nothing is compared against the design itself.
 
 Testbench structure
 -------------------
@@ -41,6 +42,8 @@ Testbench structure
    * - ``dv/tb/top/top_cases.py``
      - extra job streams written by the model at test time (encoder
        loopback, HARQ pairs)
+   * - ``dv/tb/top/top_summary.py``
+     - summary of the runs: results, wall times, cycles and cover points
    * - ``dv/tb/top/tb_bfm.sv``
      - self-test of the bus models against each other
 
@@ -54,7 +57,10 @@ order.
 Buffers start at random byte offsets and are surrounded by 16 guard bytes
 that must not change. The high bits of every LLR and information byte that
 the block must ignore are set at random. The memory answers with random
-latency and backpressure in every test except ``throughput``.
+latency and backpressure in every test except ``throughput``. The AXI4-Lite
+master presents AW and W at different times only in ``regs``, which checks
+that the slave accepts them in the same cycle, and presents them together in
+the other tests.
 
 Running the tests
 -----------------
@@ -62,12 +68,25 @@ Running the tests
 Each test is selected with the plusarg ``TEST`` and ends with the line
 ``N passed, M failed``. You run them all with::
 
-   make test_top_wip
+   make -j8 test_top
 
 which builds ``tb_top`` once, writes the model streams with ``make
-top_cases``, and runs every test as its own simulation. The bus model
-self-test runs with ``make test_bfm``. You replay frames that the model makes
-with::
+top_cases``, and runs every test as its own simulation, as many at once as
+``make -j`` allows. Each run prints its wall time when it ends. The summary
+then lists every test with its result, wall time and simulated cycles, sums
+the cover points over the runs that passed, and ends with ``N passed, M
+failed``, where M counts failed tests and cover points never hit. The
+old name ``test_top_wip`` runs the same target.
+
+Tests named in ``TOPTB_KNOWN`` are known issues. They run and are reported
+with the line ``test_top: known issue <name> failed``, and their failure
+does not fail ``test_top``. A cover point that only a failed known issue
+would hit is reported the same way. The variable is empty once every test
+passes. A run that stops advancing simulated time is ended after
+``TOPTB_TIMEOUT`` seconds (1,200 by default) and counts as failed.
+
+The bus model self-test runs with ``make test_bfm``. You replay frames that
+the model makes with::
 
    make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
 
@@ -93,29 +112,39 @@ Tests
        auto-increment and read-back
      -
    * - ``awgn_decode``
-     - model frames on the default code at 3.0, 3.5 and 4.0 dB, bit-exact
-       status, iterations, symbols changed and output, the HARQ write-back of
-       every other frame, and the interrupt line with ``INT_ENABLE`` clear and
-       set. With ``CASE`` it replays the frames of ``make sim``
+     - one model frame on the default code at each of 3.0, 3.5 and 4.0 dB
+       (more with ``FRAMES``), bit-exact status, iterations, symbols changed
+       and output, the HARQ write-back of every other frame, and the
+       interrupt line with ``INT_ENABLE`` clear and set. With ``CASE`` it
+       replays the frames of ``make sim``
      - 6
    * - ``back_to_back``
-     - four jobs behind one doorbell. The last LLR read of job k+1 must
-       finish before the first output write of job k, so staging overlapped
-       the decode
-     -
+     - three jobs behind one doorbell, with a read latency of 100 to 300
+       cycles. The last LLR read of job k+1 must finish before the first
+       output write of job k, so staging overlapped the decode
+     - 8
    * - ``small_codes``
      - GF(16), GF(32) and GF(64) codes in all four slots at once, jobs
        interleaved across slots: one and two layers with Z = LANES, Z of 15,
        21 and 31, eight layers, 32 columns, ties from zero bit LLRs, early
-       termination, a punctured column and shortening
+       termination, a punctured column and shortening. The first and the
+       last job of each case run (all of them with ``FRAMES``), which
+       differ in ``max_iter``, puncturing or shortening
      - 2, 6, 7
+   * - ``short_after_long``
+     - a ten-iteration default-code decode followed at once by decodes of a
+       one-layer GF(16) code and a GF(64) code with Z = 21, then a
+       default-code frame that ends early and the one-layer code again.
+       Every record and output matches the model
+     -
    * - ``encode``
      - ENCODE jobs against the model, with and without ``punct_cols`` and
        ``short_syms``, then each codeword as written by the block turned into
        noise-free LLRs and decoded with the same fields
      - 9
    * - ``dec_enc_dec``
-     - DECODE, ENCODE, DECODE, ENCODE, DECODE behind one doorbell. Records
+     - DECODE, ENCODE, DECODE, ENCODE, DECODE behind one doorbell, the
+       first decode with ten iterations and the others ending early. Records
        keep job order, the first encode writes its codeword during the first
        decode, and the second decode stages during the first decode
      - 8
@@ -125,29 +154,44 @@ Tests
        leaves them in the buffer
      - 14
    * - ``commit_behind_full``
-     - four long jobs fill the job table and two jobs on slot 2 wait in the
-       ring. A commit into slot 2 reads BUSY, then BAD_CODE with SLOT_IN_USE,
-       the slot keeps its geometry and the two jobs decode with the old code.
+     - four default-code jobs fill the job table and two jobs on slot 2
+       wait in the ring. A commit of a GF(32) code into slot 2 reads BUSY,
+       then BAD_CODE with SLOT_IN_USE, the slot keeps its geometry and the
+       two jobs decode with the old code. The jobs end OK after two
+       iterations, which a decode with the GF(32) code could not match.
        The same commit then succeeds and a job decodes with the new code
      - 1
    * - ``axi_err_llr``
-     - SLVERR at beat 300 of an LLR fetch and DECERR at beat 2 of another,
-       with jobs queued. Both jobs end AXI_ERR without an output write, the
-       others complete as the model says
+     - SLVERR at beat 300 of the LLR fetch of job 1 while job 0 decodes
+       ten iterations, and DECERR at beat 2 of job 3, with jobs queued. The
+       error must arrive before job 0 writes its output. Both jobs end
+       AXI_ERR without an output write, the others complete as the model
+       says
      - 3
    * - ``axi_err_out``
      - SLVERR on an output write response and DECERR on a HARQ write-back
        response. The failed jobs end AXI_ERR and the next jobs complete
      - 3
    * - ``axi_err_aw``
-     - errors while several write bursts are open (slow W channel, late
-       responses): on the first HARQ burst, late in an LLR fetch with the HARQ
-       write-back running, and on the first output burst. The checker
-       verifies that every accepted AW receives all its W beats
+     - errors while write bursts are open, with every AW taken at once, W
+       beats taken slowly and late responses: on the first HARQ burst, late
+       in an LLR fetch with the HARQ write-back running, and on the first
+       output burst. At least one error must be answered while a write
+       burst waits for W beats, and the checker verifies that every
+       accepted AW receives all its W beats
      - 3
+   * - ``fetch_err``
+     - one-shot SLVERR on the fetch of descriptor 3 and DECERR on
+       descriptor 5. Each time ``ERR_STATUS.FETCH``,
+       ``ERR_POSITION.SQ_INDEX``, ``INT_STATUS.ERROR`` and ``STATUS.HALTED``
+       are set, ``SQ_HEAD`` stays on the descriptor and no later job
+       completes. After the clear the descriptor is fetched again, and all
+       six jobs complete in order
+     -
    * - ``reset_mid``
      - reset of the block and both bus models together while job 0 decodes
-       and job 1 stages. Open transfers are discarded, a read presented in
+       and job 1 stages, with reads and writes open where the traffic allows
+       (the log names the open transfers). Open transfers are discarded, a read presented in
        the first cycle after reset returns ``ID``, a write right after reset
        takes effect, every register reads its reset value, and a new job
        completes correctly
@@ -171,10 +215,10 @@ Tests
        DIAGONAL, with the reported index, and leave the slot unchanged
      -
    * - ``throughput``
-     - five default-code jobs, 10 iterations, no early termination and no
-       AXI stalls. The steady-state cycles per codeword are printed and
-       compared with the requirement of 32,000 and with the model's
-       prediction
+     - three default-code jobs, 10 iterations, no early termination and no
+       AXI stalls. The cycles between the second and the third completion
+       are the steady-state cycles per codeword, printed and compared with
+       the requirement of 32,000 and with the model's prediction
      - 10
 
 Checks in every test
@@ -210,7 +254,7 @@ Checks in every test
    * - at the end, ``STATUS`` is idle, no record follows the last job and no
        transfer is open
      - ``end_checks``
-   * - a cycle watchdog ends a run with no completion progress for 400,000
+   * - a cycle watchdog ends a run with no completion progress for 100,000
        cycles
      - ``tb_top``
 
@@ -219,31 +263,179 @@ The design's own assertions are compiled in, so a failing one ends the run.
 Cover points
 ------------
 
-Every run prints the peak of outstanding reads, the number of read beats
-that interleave IDs, write beats sent ahead of their address, error responses
-and write beats with WSTRB clear. The test plan expects these cover points:
+Every run prints its cover points as lines ``cover: <name> <count>``, and
+``make test_top`` sums them over the runs that passed. It fails when a cover
+point of the following table is never hit. The runs also print the peak
+number of outstanding reads, write beats sent ahead of their address and
+write beats with WSTRB clear, which no test is required to reach.
 
 .. list-table::
    :header-rows: 1
 
    * - cover point
+     - meaning
      - test
-   * - 8 read bursts outstanding
-     - ``throughput``, ``awgn_decode``
-   * - read beats of different IDs interleaved
+   * - ``multiple_reads_open``
+     - a read burst issued while another is outstanding (the limit is 8)
+     - ``back_to_back``, ``harq``
+   * - ``interleaved_read_beats``
+     - a read beat of one ID inside a burst of another
      - every test with stalls
-   * - SLVERR and DECERR on reads, on data writes and on completion writes
-     - ``axi_err_llr``, ``axi_err_out``, ``axi_err_aw``, ``cpl_err``
-   * - write bursts open when an error arrives
+   * - ``read_slverr``, ``read_decerr``
+     - SLVERR and DECERR on data reads
+     - ``axi_err_llr``, ``axi_err_aw``
+   * - ``write_slverr``, ``write_decerr``
+     - SLVERR and DECERR on data write responses
+     - ``axi_err_out``, ``axi_err_aw``
+   * - ``fetch_slverr``, ``fetch_decerr``
+     - SLVERR and DECERR on descriptor fetches
+     - ``fetch_err``
+   * - ``completion_slverr``, ``completion_decerr``
+     - SLVERR and DECERR on completion writes
+     - ``cpl_err``
+   * - ``error_with_writes_open``
+     - an error response while a write burst still waits for W beats
      - ``axi_err_aw``
-   * - ``LOAD_STATUS`` read BUSY while jobs are fetched
+   * - ``load_busy_reads``
+     - ``LOAD_STATUS`` read BUSY while jobs are fetched
      - ``commit_behind_full``, ``load_cpl_full``
-   * - completion ring full and wrapping
+   * - ``completion_ring_full``, ``completion_ring_wraps``
+     - the completion ring full, and wrapping to index 0
      - ``load_cpl_full``
-   * - job table full
+   * - ``job_table_full``
+     - ``STATUS.JOBS`` read as 4
      - ``commit_behind_full``, ``load_cpl_full``
-   * - all four slots in use
+   * - ``four_slots_in_flight``
+     - jobs on all four slots in the block at once
      - ``small_codes``
-   * - a punctured block column, shortening, ties among all q symbols,
-       Z = LANES, eight layers
+   * - ``punctured_decodes``, ``shortened_decodes``
+     - a decode with a punctured block column, and one with shortening,
+       that matched the model
+     - ``small_codes``, ``encode``
+   * - ``tied_decodes``
+     - a decode with a symbol whose bit LLRs are all 0, so all q symbols
+       tie, that matched the model
      - ``small_codes``
+   * - ``lanes_wide_decodes``, ``eight_layer_decodes``
+     - a decode with Z = LANES, and one with eight layers, that matched the
+       model
+     - ``small_codes``
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof of the block and then the random
+run of the host proof harness in Verilator. It prints one line for each proof
+task with its result, its kind, the engine, the depth and the wall time in
+seconds, and ends with ``N passed, M failed``. A task passes only when its own
+log ends in PASS and was written by this run, so a failed, undecided
+(UNKNOWN), timed-out or missing task fails the target. You run one proof with
+``make formal_basis``, ``make formal_dma`` or ``make formal_host``, and the
+harness run alone with ``make test_host_fv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 22 10 7 7
+
+   * - proof
+     - property
+     - size
+     - kind
+     - depth
+     - time (s)
+   * - ``basis``
+     - the minimum basis is linearly independent, and its coordinate matrix
+       expresses every basis element
+     - GF(8)
+     - unbounded (abc pdr)
+     -
+     - 55
+   * - ``dma`` ``bmc_read``
+     - every read request receives its byte count rounded up to beats, the
+       last flag on the last beat and its done report after every response,
+       with at most MAX_RD_OUT reads outstanding, bursts inside 4 KB pages and
+       requests held until taken
+     - two readers, MAX_BURST 2, MAX_RD_OUT 3, two-beat buffers, 13-bit
+       addresses
+     - bounded
+     - 20
+     - 892
+   * - ``dma`` ``bmc_write``
+     - every accepted write burst receives exactly len + 1 beats with WLAST on
+       the last, a done report follows every response, at most MAX_WR_OUT
+       bursts are open
+     - two writers, same sizes
+     - bounded
+     - 22
+     - 838
+   * - ``dma`` ``cover``
+     - the read limit and a multi-beat write burst are reachable
+     - same sizes
+     - cover
+     - 20
+     - 203
+   * - ``host`` ``order``
+     - the submission ring is read at ``SQ_HEAD``, which advances by one
+       entry for each job accepted after a fetch without error. Every
+       accepted job completes exactly once and in order, through stage,
+       execute and retire in order, with the status its work earned.
+       Completion records go to ``CQ_TAIL`` with its phase bit, never into
+       a full ring
+     - job table of 4 as built, rings of 2 to 7 entries
+     - unbounded (k-induction)
+     - 3
+     - 105
+   * - ``host`` ``progress``
+     - with every bus and unit answering within 2 stall cycles, the oldest
+       job completes within 32 cycles and a waiting descriptor is accepted
+       within 20 cycles, unless a full completion ring, an error bit, a
+       commit, a full job table or ``CTRL.ENABLE`` holds it
+     - same sizes
+     - unbounded (k-induction)
+     - 32
+     - 173
+
+The depth of a k-induction task is the induction length, and a bounded task
+holds for every trace of that many cycles from reset. The times come from one
+run of ``make -j3 formal`` on a shared machine, which took 894 seconds in all,
+with the proofs running side by side. The two bounded DMA tasks set that
+time. In an earlier run on the same machine under heavier load they took
+about 39 minutes, so the time depends strongly on the load.
+
+The host harness, ``formal/host/nbl_host_fv.sv``, connects the register file,
+the descriptor fetch and the job table as ``nbl_host`` connects them. The
+code-slot unit is left out. Its place is taken by a free hold input that can
+stop fetching only while no descriptor is in flight, and by slot geometries
+whose valid bits are free. A small AXI4-Lite master writes the ring, control
+and error registers with free values of up to three bits, and it frees only
+completion records that the block has written. Descriptor reads, completion
+writes and the stage, execute and retire units are models that answer at free
+times and return free errors and statuses.
+
+Order is checked with two marked jobs. The harness gives the first job that
+it chooses the tag 1 and a later one the tag 2, and every other job the tag
+0. Because the block never looks at a tag, a proof for every choice of the
+two marked jobs covers every pair of jobs. Reference counters of accepted and
+completed jobs, of the consumer index and of the producer index and phase are
+compared with the block.
+
+The order task proves the properties by k-induction of depth 3. The harness
+carries invariants (the assertions whose labels begin with ``inv_``) that tie
+the block's state to the harness models, so that the induction closes. The
+progress task takes every property of the order task as an assumption. This
+is sound because every behaviour with fair channels is also a behaviour of
+the order task's free channels.
+
+``make test_host_fv`` builds the same harness with every property, invariant
+and progress bound as a concurrent assertion and drives it with random
+stimulus for 200,000 cycles, once with fair and once with free channels. It
+fails when the run does not complete a marked pair, wrap the completion
+ring, fill the job table, or see a descriptor and a completion error.
+
+The reset input of the host harness is free after the first cycle, so the
+proof includes resets during traffic, with the harness models reset together
+with the block. The host proof leaves out the code-slot unit, register reads,
+the interrupt, ring sizes above 7 and ring bases above a few entries.
+``SQ_TAIL`` may be written with any value that the register accepts, but
+``CQ_HEAD`` only with a legal one, because a record overwritten by an illegal
+``CQ_HEAD`` is the firmware's fault.

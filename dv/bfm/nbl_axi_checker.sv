@@ -27,6 +27,7 @@ module nbl_axi_checker #(
 
   // Cover counters
   int unsigned reads_open_peak = 0;
+  longint unsigned multiple_reads_open = 0;
   longint unsigned read_bursts = 0;
   longint unsigned write_bursts = 0;
   longint unsigned early_write_beats = 0;
@@ -175,6 +176,7 @@ module nbl_axi_checker #(
         read_left[axi_req.ar.id].push_back(int'(axi_req.ar.len) + 1);
         reads_open++;
         if (reads_open > reads_open_peak) reads_open_peak = reads_open;
+        if (reads_open > 1) multiple_reads_open++;
       end
 
       // Match a read beat with its burst

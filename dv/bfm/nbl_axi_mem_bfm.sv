@@ -64,6 +64,7 @@ module nbl_axi_mem_bfm #(
   longint unsigned read_bursts = 0;
   longint unsigned write_bursts = 0;
   longint unsigned errors_sent = 0;
+  longint unsigned errors_with_writes_open = 0;
   longint unsigned strobe_free_beats = 0;
 
   // Protocol state
@@ -271,7 +272,11 @@ module nbl_axi_mem_bfm #(
         axi_rsp.r.last <= burst.beat == burst.len;
         resp = store.fault_for(addr, addr + BEAT_BYTES - 1, 1'b0);
         axi_rsp.r.resp <= resp;
-        if (resp != nbl_pkg::AXI_RESP_OKAY) errors_sent++;
+        if (resp != nbl_pkg::AXI_RESP_OKAY) begin
+          errors_sent++;
+          if (write_q.size() > 0) errors_with_writes_open++;
+          store.log_event(nbl_bfm_pkg::EVENT_R_ERROR, addr, addr + BEAT_BYTES - 1, id, resp);
+        end
         for (int unsigned b = 0; b < BEAT_BYTES; b++)
         axi_rsp.r.data[8*b+:8] <= store.read_byte(addr + b);
       end
@@ -283,7 +288,12 @@ module nbl_axi_mem_bfm #(
         b_id   = id;
         axi_rsp.b.id   <= 4'(id);
         axi_rsp.b.resp <= resp_q[id][0].resp;
-        if (resp_q[id][0].resp != nbl_pkg::AXI_RESP_OKAY) errors_sent++;
+        if (resp_q[id][0].resp != nbl_pkg::AXI_RESP_OKAY) begin
+          errors_sent++;
+          if (write_q.size() > 0) errors_with_writes_open++;
+          store.log_event(nbl_bfm_pkg::EVENT_B_ERROR, resp_q[id][0].addr, resp_q[id][0].addr, id,
+                          resp_q[id][0].resp);
+        end
       end
       axi_rsp.b_valid  <= b_busy;
 

@@ -7,6 +7,8 @@ package nbl_bfm_pkg;
   localparam int unsigned EVENT_R_LAST = 1;
   localparam int unsigned EVENT_AW = 2;
   localparam int unsigned EVENT_B = 3;
+  localparam int unsigned EVENT_R_ERROR = 4;
+  localparam int unsigned EVENT_B_ERROR = 5;
 
   typedef struct {
     logic [31:0] low;

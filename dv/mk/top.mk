@@ -1,6 +1,6 @@
 # Top-level testbench, bus models and model replay
 
-TESTS += test_bfm
+TESTS += test_bfm test_top
 
 TOPTB_BUILD := $(BUILD)/top
 TOPTB_SEED ?= 3
@@ -12,10 +12,20 @@ TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw
 TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb/top \
 	--x-assign unique --x-initial unique -CFLAGS -O1
 
-# Tests of the integrated design, each a separate run
-TOPTB_TESTS := regs awgn_decode back_to_back small_codes short_after_long encode dec_enc_dec harq commit_behind_full \
-	axi_err_llr axi_err_out axi_err_aw fetch_err reset_mid cpl_err load_cpl_full bad_code throughput
+# Line and branch coverage of the RTL, collected by every top-level run and merged by make coverage
+TOPTB_COV_FLAGS := --coverage-line
+
+# Tests of the integrated design, each a separate run, the longest first so that make -j finishes early
+TOPTB_TESTS := small_codes throughput awgn_decode back_to_back encode short_after_long dec_enc_dec axi_err_llr \
+	commit_behind_full reset_mid harq axi_err_out load_cpl_full fetch_err axi_err_aw cpl_err bad_code regs
 TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
+
+# Tests that fail on the design for a listed reason: they run and are reported, and their failure does not fail
+# test_top. Empty once they pass.
+TOPTB_KNOWN ?=
+
+# Wall-clock guard for a simulation that stops advancing time, where the cycle watchdog cannot fire
+TOPTB_TIMEOUT ?= 1200
 
 # Replay settings of make sim
 TEST ?= awgn_decode
@@ -25,7 +35,7 @@ FRAMES ?= 200
 SEED ?= 7
 SIM_DIR := $(BUILD)/sim/$(CODE)_$(EBN0)_$(FRAMES)_$(SEED)
 
-.PHONY: test_bfm test_top_wip top_build top_cases sim $(TOPTB_RUNS)
+.PHONY: test_bfm test_top test_top_wip top_build top_cases sim coverage $(TOPTB_RUNS)
 
 # Bus models against each other
 test_bfm:
@@ -39,7 +49,10 @@ test_bfm:
 	@grep -qE "^[0-9]+ passed, 0 failed$$" $(TOPTB_BUILD)/bfm.log
 
 # Streams that the model writes at test time: encoder loopback and HARQ pairs
-top_cases:
+top_cases: $(TOPTB_BUILD)/cases/streams.done
+
+$(TOPTB_BUILD)/cases/streams.done: dv/tb/top/top_cases.py $(wildcard dv/model/nblmodel/*.py) $(TOPTB_CASES)/manifest.txt
+	@rm -f $@
 	@mkdir -p $(TOPTB_BUILD)/cases
 	@echo "top_cases: loopback and HARQ streams from the model"
 	@set -e; for name in enc_g16_z8_r1 enc_small enc_g64_r56; do \
@@ -50,6 +63,7 @@ top_cases:
 	@$(PYTHON) -m nblmodel schedule --code g64_r56 \
 	  | sed -n 's/.*ordering rule:.* = \([0-9]*\) per codeword.*/\1/p' > $(TOPTB_BUILD)/predicted.txt
 	@echo "top_cases: model predicts $$(cat $(TOPTB_BUILD)/predicted.txt) cycles per codeword"
+	@touch $@
 
 # One build of the default configuration
 top_build: $(TOPTB_BUILD)/obj/tb_top
@@ -57,35 +71,37 @@ top_build: $(TOPTB_BUILD)/obj/tb_top
 $(TOPTB_BUILD)/obj/tb_top: dv/mk/top.mk $(TOPTB_SOURCES) $(TOPTB_BFM) $(shell cat $(RTL_F) 2>/dev/null) $(RTL_F)
 	@mkdir -p $(TOPTB_BUILD)
 	@echo "test_top: build"
-	@$(VERILATOR) $(TOPTB_VFLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top \
+	@$(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_COV_FLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top \
 	  -Mdir $(TOPTB_BUILD)/obj -o tb_top > $(TOPTB_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(TOPTB_BUILD)/build.log; echo "test_top: build failed"; rm -f $@; exit 1; }
 
-# Run one test and keep its log and exit status
+# Run one test and keep its log, exit status and start and end times in milliseconds
 $(TOPTB_RUNS): top_run_%: top_build top_cases
-	@rm -f $(TOPTB_BUILD)/$*.log $(TOPTB_BUILD)/$*.status
-	@echo "test_top: $* (seed $(TOPTB_SEED))"
-	@set -o pipefail; $(TOPTB_BUILD)/obj/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
+	@rm -f $(TOPTB_BUILD)/$*.log $(TOPTB_BUILD)/$*.status $(TOPTB_BUILD)/$*.time $(TOPTB_BUILD)/cov/$*.dat
+	@mkdir -p $(TOPTB_BUILD)/cov
+	@echo "test_top: $* started (seed $(TOPTB_SEED))"
+	@start=$$(date +%s%3N); \
+	timeout $(TOPTB_TIMEOUT) $(TOPTB_BUILD)/obj/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
 	  +WORK=$(TOPTB_BUILD)/cases +PREDICTED=$$(cat $(TOPTB_BUILD)/predicted.txt) \
-	  +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 > $(TOPTB_BUILD)/$*.log 2>&1; \
+	  +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TOPTB_BUILD)/cov/$*.dat \
+	  > $(TOPTB_BUILD)/$*.log 2>&1; \
 	echo $$? > $(TOPTB_BUILD)/$*.status; \
-	grep -E "FAIL|passed, .* failed|throughput:|watchdog|Assertion|%Error" $(TOPTB_BUILD)/$*.log | sed "s/^/[$*] /"
+	end=$$(date +%s%3N); \
+	echo "$$start $$end" > $(TOPTB_BUILD)/$*.time; \
+	grep -E "FAIL|throughput:|watchdog|Assertion|%Error" $(TOPTB_BUILD)/$*.log | head -20 | sed "s/^/[$*] /"; \
+	tally=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOPTB_BUILD)/$*.log | tail -n 1); \
+	echo "test_top: $* finished in $$(( (end - start) / 1000 )) s: $${tally:-no tally, exit status $$(cat $(TOPTB_BUILD)/$*.status)}"
 
-# Every top-level test; stays out of TESTS until it passes on the integrated design
-test_top_wip: $(TOPTB_RUNS)
-	@passed=0; failed=0; \
-	for name in $(TOPTB_TESTS); do \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOPTB_BUILD)/$$name.log 2>/dev/null | tail -n 1); \
-	  status=$$(cat $(TOPTB_BUILD)/$$name.status 2>/dev/null || echo missing); \
-	  if [ -n "$$line" ]; then set -- $$line; passed=$$((passed + $$1)); failed=$$((failed + $$3)); fi; \
-	  if [ -z "$$line" ] || { [ "$$status" != 0 ] && [ "$$3" = 0 ]; }; then \
-	    echo "test_top: $$name did not finish cleanly (status $$status), see $(TOPTB_BUILD)/$$name.log"; \
-	    failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "test_top: $(words $(TOPTB_TESTS)) tests"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+# Every top-level test from one build, run in parallel under make -j, then results, wall times and cover points
+test_top: $(TOPTB_RUNS)
+	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB_BUILD) --tests "$(TOPTB_TESTS)" --known "$(TOPTB_KNOWN)"
+
+test_top_wip: test_top
+
+# Merge the coverage of the top-level runs and compare it with the target
+coverage:
+	@echo "coverage: RTL lines and branches over the top-level runs in $(TOPTB_BUILD)/cov"
+	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB_BUILD)/cov --out $(BUILD)/coverage
 
 # Replay frames that the model makes, for example
 # make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7

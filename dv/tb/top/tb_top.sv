@@ -23,7 +23,7 @@ module tb_top;
 
   // Targets and limits
   localparam int unsigned CYCLES_TARGET = 32000;
-  localparam longint unsigned STALL_LIMIT = 400000;
+  localparam longint unsigned STALL_LIMIT = 100000;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -105,13 +105,13 @@ module tb_top;
     report.note(text);
   endfunction
 
-  `include "tb_top_fw.svh"
-  `include "tb_top_sb.svh"
-  `include "tb_top_tests.svh"
-
   // Interrupt monitor
   longint unsigned irq_high_cycles = 0;
   always @(posedge clk) if (irq) irq_high_cycles++;
+
+  `include "tb_top_fw.svh"
+  `include "tb_top_sb.svh"
+  `include "tb_top_tests.svh"
 
   // Irq stays low while the block is in reset
   logic [1:0] reset_age;
@@ -124,16 +124,67 @@ module tb_top;
   assert property (@(posedge clk) !reset_age[1] |-> !irq)
   else check(1'b0, "irq high while the block is in reset");
 
+  // Count error responses by direction, response and ring
+  function automatic int unsigned errors_sent(int unsigned kind, logic [1:0] resp, logic [31:0] low,
+                                              logic [31:0] high);
+    int unsigned count = 0;
+    foreach (mem.store.events[i]) begin
+      if (mem.store.events[i].kind == kind && mem.store.events[i].resp == resp &&
+          mem.store.events[i].low >= low && mem.store.events[i].low <= high)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void cover_point(string name, longint unsigned count);
+    $display("cover: %s %0d", name, count);
+  endfunction
+
+  // Print the cover points of the test plan
+  task automatic print_cover();
+    localparam logic [31:0] DATA_LOW = HEAP_BASE;
+    localparam logic [31:0] DATA_HIGH = MEM_BASE + MEM_SIZE - 1;
+    cover_point("reads_open_peak", protocol.reads_open_peak);
+    cover_point("multiple_reads_open", protocol.multiple_reads_open);
+    cover_point("interleaved_read_beats", protocol.interleaved_reads);
+    cover_point("early_write_beats", protocol.early_write_beats);
+    cover_point("zero_strobe_beats", protocol.zero_strobe_beats);
+    cover_point("read_slverr", errors_sent(
+                nbl_bfm_pkg::EVENT_R_ERROR, RESP_SLVERR, DATA_LOW, DATA_HIGH));
+    cover_point("read_decerr", errors_sent(
+                nbl_bfm_pkg::EVENT_R_ERROR, RESP_DECERR, DATA_LOW, DATA_HIGH));
+    cover_point("write_slverr", errors_sent(
+                nbl_bfm_pkg::EVENT_B_ERROR, RESP_SLVERR, DATA_LOW, DATA_HIGH));
+    cover_point("write_decerr", errors_sent(
+                nbl_bfm_pkg::EVENT_B_ERROR, RESP_DECERR, DATA_LOW, DATA_HIGH));
+    cover_point("fetch_slverr", errors_sent(
+                nbl_bfm_pkg::EVENT_R_ERROR, RESP_SLVERR, SQ_ADDR, CQ_ADDR - 1));
+    cover_point("fetch_decerr", errors_sent(
+                nbl_bfm_pkg::EVENT_R_ERROR, RESP_DECERR, SQ_ADDR, CQ_ADDR - 1));
+    cover_point("completion_slverr", errors_sent(
+                nbl_bfm_pkg::EVENT_B_ERROR, RESP_SLVERR, CQ_ADDR, HEAP_BASE - 1));
+    cover_point("completion_decerr", errors_sent(
+                nbl_bfm_pkg::EVENT_B_ERROR, RESP_DECERR, CQ_ADDR, HEAP_BASE - 1));
+    cover_point("error_with_writes_open", mem.errors_with_writes_open);
+    cover_point("load_busy_reads", load_busy_total);
+    cover_point("completion_ring_full", cq_full_seen);
+    cover_point("completion_ring_wraps", cq_wraps);
+    cover_point("job_table_full", table_full_reads);
+    cover_point("four_slots_in_flight", four_slots_in_flight);
+    cover_point("punctured_decodes", sb.punctured_decodes);
+    cover_point("shortened_decodes", sb.shortened_decodes);
+    cover_point("tied_decodes", sb.tied_decodes);
+    cover_point("lanes_wide_decodes", sb.lanes_wide_decodes);
+    cover_point("eight_layer_decodes", sb.eight_layer_decodes);
+  endtask
+
   // Finish with the tally
   task automatic finish_test();
     finishing = 1'b1;
     check(lite.errors == 0, $sformatf("AXI4-Lite protocol faults: %0d", lite.errors));
     check(protocol.errors == 0, $sformatf(
           "AXI4 protocol faults: %0d (first: %s)", protocol.errors, protocol.first_error));
-    $display(
-        "cover: reads open peak %0d, interleaved read beats %0d, early W beats %0d, error responses %0d",
-        protocol.reads_open_peak, protocol.interleaved_reads, protocol.early_write_beats,
-        protocol.error_responses);
+    print_cover();
     $display("%s: %0d cycles", test_name, cycle);
     $display("%0d passed, %0d failed", report.passed, report.failed);
     if (report.failed != 0) $fatal(1, "%s failed", test_name);
@@ -154,6 +205,7 @@ module tb_top;
               sb.expected.size()
               ));
         $display("watchdog: %s", protocol.open_summary());
+        print_cover();
         $display("%0d passed, %0d failed", report.passed, report.failed);
         $fatal(1, "watchdog");
       end
@@ -166,6 +218,7 @@ module tb_top;
     void'($value$plusargs("TEST=%s", test_name));
     report.test_name = test_name;
     sb = new(report, mem.store);
+    sb.lanes = LANES;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     $display("tb_top: TEST=%s SEED=%0d LANES=%0d NM=%0d GF_PMAX=%0d", test_name, seed, LANES, NM,
              PMAX);

@@ -40,6 +40,12 @@ int unsigned completion_errors_seen = 0;
 logic [31:0] last_err_position = 0;
 bit clear_errors = 1'b1;
 
+// Cover counters
+int unsigned load_busy_total = 0;
+int unsigned table_full_reads = 0;
+int unsigned cq_full_seen = 0;
+int unsigned cq_wraps = 0;
+
 // Register access with an expected response
 task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                          input logic [1:0] expect_resp = RESP_OKAY);
@@ -55,6 +61,7 @@ task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
   lite.read(addr, data, resp);
   if (resp != expect_resp)
     check(1'b0, $sformatf("read of %h answered %0d, expected %0d", addr, resp, expect_resp));
+  if (addr == REG_STATUS && resp == RESP_OKAY && data[10:8] == 3'd4) table_full_reads++;
 endtask
 
 // Wait a number of cycles, or less once the interrupt is high
@@ -172,19 +179,39 @@ task automatic nbl_poll(output bit got, output int unsigned tag, output int unsi
                         output int unsigned iterations, output int unsigned changed);
   logic [31:0] address;
   byte unsigned record[16];
+  int unsigned waiting;
+  int unsigned index;
+  bit phase;
   got = 1'b0;
   reg_write(REG_INT_STATUS, INT_COMPLETION);
   address = CQ_ADDR + 32'(16 * cq_head);
   foreach (record[b]) record[b] = mem.store.read_byte(address + b);
   if (record[8][0] != cq_phase) return;
   got = 1'b1;
+
+  // Count the new records to see whether the ring is full
+  waiting = 0;
+  index = cq_head;
+  phase = cq_phase;
+  while (waiting < cq_size && mem.store.read_byte(
+      CQ_ADDR + 32'(16 * index) + 8
+  ) == 8'(phase)) begin
+    waiting++;
+    index = (index + 1) % cq_size;
+    if (index == 0) phase = !phase;
+  end
+  if (waiting == cq_size - 1) cq_full_seen++;
+
   tag = {record[1], record[0]};
   status = record[2];
   iterations = record[3];
   changed = {record[5], record[4]};
   sb.record(record, cq_head);
   cq_head = (cq_head + 1) % cq_size;
-  if (cq_head == 0) cq_phase = !cq_phase;
+  if (cq_head == 0) begin
+    cq_phase = !cq_phase;
+    cq_wraps++;
+  end
   reg_write(REG_CQ_HEAD, cq_head);
   last_progress = cycle;
 endtask
@@ -224,6 +251,7 @@ task automatic nbl_load_table(input int unsigned slot, input logic [31:0] geom,
     reg_read(REG_LOAD_STATUS, load_status);
     if (load_status[1:0] != LOAD_BUSY) break;
     load_busy_reads++;
+    load_busy_total++;
     nbl_poll(got, tag, status, iterations, changed);
     if (!got) begin
       idle_wait(100);

@@ -106,11 +106,13 @@ package tb_top_pkg;
       end else begin
         failed++;
         $display("[%0d] FAIL: %s", cycle, text);
+        $fflush();
       end
     endfunction
 
     function void note(string text);
       $display("[%0d] %s: %s", cycle, test_name, text);
+      $fflush();
     endfunction
   endclass
 
@@ -118,12 +120,6 @@ package tb_top_pkg;
   class tb_scoreboard;
     tb_report report;
     nbl_bfm_pkg::nbl_host_memory host;
-
-    function new(tb_report report_handle, nbl_bfm_pkg::nbl_host_memory host_handle);
-      report = report_handle;
-      host = host_handle;
-      heap_next = HEAP_BASE;
-    endfunction
 
     case_t cases[$];
     logic [31:0] table_words[$];
@@ -144,6 +140,20 @@ package tb_top_pkg;
     expect_t finished[$];
     logic [31:0] heap_next;
     int unsigned records_seen = 0;
+
+    // Cover counters of decodes that matched the model
+    int unsigned lanes = 8;
+    int unsigned punctured_decodes = 0;
+    int unsigned shortened_decodes = 0;
+    int unsigned tied_decodes = 0;
+    int unsigned lanes_wide_decodes = 0;
+    int unsigned eight_layer_decodes = 0;
+
+    function new(tb_report report_handle, nbl_bfm_pkg::nbl_host_memory host_handle);
+      report = report_handle;
+      host = host_handle;
+      heap_next = HEAP_BASE;
+    endfunction
 
     function void append_bytes(ref byte unsigned pool[$], input logic [31:0] words[$]);
       foreach (words[i]) pool.push_back(words[i][7:0]);
@@ -381,6 +391,30 @@ package tb_top_pkg;
       endcase
     endfunction
 
+    // Count the corner cases that a matching decode went through
+    function void count_decode(expect_t entry);
+      case_t code;
+      int unsigned p;
+      code = cases[job_case[entry.job]];
+      p = code.p;
+      if (entry.punct_cols != 0) punctured_decodes++;
+      if (entry.short_syms != 0) shortened_decodes++;
+      if (code.z == lanes) lanes_wide_decodes++;
+      if (code.rows == 8) eight_layer_decodes++;
+
+      // Find a transmitted symbol whose bit LLRs are all zero, so all q symbols tie
+      for (int unsigned s = 0; s < entry.in_bytes / p; s++) begin
+        bit all_zero;
+        all_zero = 1'b1;
+        for (int unsigned b = 0; b < p; b++)
+        if (llr_pool[job_llr_at[entry.job]+s*p+b][5:0] != 0) all_zero = 1'b0;
+        if (all_zero) begin
+          tied_decodes++;
+          break;
+        end
+      end
+    endfunction
+
     // Check one completion record against the oldest job in flight
     function void record(byte unsigned record[16], int unsigned index);
       expect_t entry;
@@ -466,6 +500,8 @@ package tb_top_pkg;
                    entry.slot,
                    problems
                    ));
+      if (problems == "" && entry.job >= 0 && entry.op == DECODE && status <= MAX_ITER)
+        count_decode(entry);
       if (problems == "") begin
         report.note($sformatf(
                     "tag %h %s %s, %0d iterations, %0d changed, done at cycle %0d",

@@ -10,6 +10,7 @@ task automatic launch(input expect_t entry, input bit doorbell = 1'b1);
              .doorbell(doorbell));
   entry.tag = last_tag;
   sb.expected.push_back(entry);
+  count_slots_in_flight();
   if (entry.job >= 0)
     note($sformatf(
          "submit tag %h: job %0d of %s on slot %0d",
@@ -20,6 +21,16 @@ task automatic launch(input expect_t entry, input bit doorbell = 1'b1);
          ));
   last_progress = cycle;
 endtask
+
+// Cover: jobs in flight on all four slots
+int unsigned four_slots_in_flight = 0;
+
+function automatic void count_slots_in_flight();
+  bit [3:0] used;
+  used = '0;
+  foreach (sb.expected[i]) used[sb.expected[i].slot] = 1'b1;
+  if (used == 4'hF) four_slots_in_flight++;
+endfunction
 
 // Submit jobs, keeping at most a number in flight
 task automatic run_jobs(input int unsigned jobs[$], input int unsigned slots[$],

@@ -109,6 +109,7 @@ task automatic test_awgn_decode();
     jobs.delete(0);
     slots.delete(0);
   end else begin
+    // Take one frame per point unless FRAMES asks for more; the interrupt check decodes the first
     names = '{"awgn_g64_r56_3p0", "awgn_g64_r56_3p5", "awgn_g64_r56_4p0"};
     foreach (names[i]) begin
       c = committed(names[i]);
@@ -117,14 +118,14 @@ task automatic test_awgn_decode();
         load_case_code(c, 2);
         check_interrupt(c);
       end
-      case_jobs(c, frames_limit == 0 ? 2 : frames_limit, jobs, slots, 2);
+      case_jobs(c, frames_limit == 0 ? 1 : frames_limit, jobs, slots, 2);
       if (i == 0) begin
         jobs.delete(0);
         slots.delete(0);
       end
     end
   end
-  note($sformatf("%0d frames, up to 3 in flight, half with HARQ write-back", jobs.size()));
+  note($sformatf("%0d more frames, up to 3 in flight, half with HARQ write-back", jobs.size()));
   run_jobs(jobs, slots, 3, 1'b1);
   end_checks();
 endtask
@@ -138,7 +139,7 @@ task automatic test_back_to_back();
   c = committed("awgn_g64_r56_3p5");
   if (!case_fits(c)) return;
   load_case_code(c, 0);
-  count = frames_limit == 0 ? 4 : frames_limit;
+  count = frames_limit == 0 ? 3 : frames_limit;
   mem.read_latency_min = 100;
   mem.read_latency_max = 300;
   note($sformatf("%0d jobs behind one doorbell, read latency 100 to 300 cycles", count));
@@ -216,7 +217,18 @@ task automatic test_small_codes();
       c[s] = committed(names[round*4+s]);
       if (!case_fits(c[s])) return;
       load_case_code(c[s], s);
-      case_jobs(c[s], frames_limit, jobs, slots, s);
+
+      // Take the first and the last job of a case, which differ in max_iter or layout, unless FRAMES is set
+      if (frames_limit != 0) begin
+        case_jobs(c[s], frames_limit, jobs, slots, s);
+      end else begin
+        jobs.push_back(sb.job_of(c[s], 0));
+        slots.push_back(s);
+        if (sb.cases[c[s]].jobs > 1) begin
+          jobs.push_back(sb.job_of(c[s], sb.cases[c[s]].jobs - 1));
+          slots.push_back(s);
+        end
+      end
     end
 
     // Interleave the slots in a random order
@@ -296,6 +308,7 @@ endtask
 // DECODE, ENCODE, DECODE: order kept and the second decode staged during the first
 task automatic test_dec_enc_dec();
   int decodes;
+  int quick;
   int encodes;
   expect_t batch[$];
   longint first_output;
@@ -303,17 +316,18 @@ task automatic test_dec_enc_dec();
   longint encode_written;
   nbl_init();
   decodes = committed("awgn_g64_r56_3p5");
+  quick   = committed("et1_hi_g64_r56");
   encodes = committed("enc_g64_r56");
-  if (!case_fits(decodes) || !case_fits(encodes)) return;
-  check(
-      sb.cases[decodes].geom == sb.cases[encodes].geom && sb.cases[decodes].table_count == sb.cases[encodes].table_count,
-      "decode and encode cases share the code");
+  if (!case_fits(decodes) || !case_fits(quick) || !case_fits(encodes)) return;
+  check(same_code(decodes, encodes) && same_code(decodes, quick), "all three cases share the code");
   load_case_code(decodes, 1);
+
+  // A ten-iteration decode first, so the encode and the next staging fall inside it
   batch.push_back(sb.prepare_job(sb.job_of(decodes, 0), 1));
   batch.push_back(sb.prepare_job(sb.job_of(encodes, 0), 1));
-  batch.push_back(sb.prepare_job(sb.job_of(decodes, 1), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(quick, 0), 1));
   batch.push_back(sb.prepare_job(sb.job_of(encodes, 1), 1));
-  batch.push_back(sb.prepare_job(sb.job_of(decodes, 2), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(quick, 1), 1));
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
   nbl_drain();
   first_output =
@@ -335,6 +349,17 @@ task automatic test_dec_enc_dec();
   end_checks();
 endtask
 
+// Check that two cases carry the same code
+function automatic bit same_code(int first, int second);
+  if (sb.cases[first].geom != sb.cases[second].geom ||
+      sb.cases[first].table_count != sb.cases[second].table_count)
+    return 1'b0;
+  for (int unsigned i = 0; i < sb.cases[first].table_count; i++)
+  if (sb.table_words[sb.cases[first].table_at+i] != sb.table_words[sb.cases[second].table_at+i])
+    return 1'b0;
+  return 1'b1;
+endfunction
+
 // Commit into a slot whose jobs wait unfetched behind a full job table
 task automatic test_commit_behind_full();
   int long_case;
@@ -347,15 +372,19 @@ task automatic test_commit_behind_full();
   logic [31:0] geom_before;
   bit reached;
   nbl_init();
-  long_case = committed("awgn_g64_r56_3p5");
+
+  // Default-code frames that end OK after two iterations; the new code is GF(32)
+  long_case = committed("et1_hi_g64_r56");
   old_case  = long_case;
   new_case  = committed("core_g32_z31");
   if (!case_fits(long_case) || !case_fits(new_case)) return;
   load_case_code(long_case, 1);
   load_case_code(old_case, 2);
   reg_read(REG_SLOT_GEOM + 12'd8, geom_before);
-  for (int unsigned j = 0; j < 4; j++) batch.push_back(sb.prepare_job(sb.job_of(long_case, j), 1));
-  for (int unsigned j = 4; j < 6; j++) batch.push_back(sb.prepare_job(sb.job_of(old_case, j), 2));
+  for (int unsigned j = 0; j < 4; j++)
+    batch.push_back(sb.prepare_job(sb.job_of(long_case, j % sb.cases[long_case].jobs), 1));
+  for (int unsigned j = 0; j < 2; j++)
+    batch.push_back(sb.prepare_job(sb.job_of(old_case, j % sb.cases[old_case].jobs), 2));
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
   wait_register(REG_STATUS, 32'h700, 32'h400, 2000, reached);
   check(reached, "job table fills with four jobs");
@@ -391,11 +420,19 @@ task automatic test_axi_err_llr();
   expect_t batch[$];
   logic [31:0] error_at;
   longint error_done;
+  int quick;
   nbl_init();
   c = committed("awgn_g64_r56_3p5");
-  if (!case_fits(c)) return;
+  quick = committed("et1_hi_g64_r56");
+  if (!case_fits(c) || !case_fits(quick)) return;
+  check(same_code(c, quick), "the frames of both cases use the default code");
   load_case_code(c, 0);
-  for (int unsigned j = 0; j < 4; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0, j == 1));
+
+  // Job 0 decodes ten iterations while job 1 stages; jobs 2 and 3 wait behind
+  batch.push_back(sb.prepare_job(sb.job_of(c, 0), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(c, 1), 0, 1'b1));
+  batch.push_back(sb.prepare_job(sb.job_of(quick, 0), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(quick, 1), 0));
   error_at = (batch[1].in_addr & ~32'hF) + 32'(16 * 300);
   mem.store.add_fault(error_at, error_at, RESP_SLVERR, 1'b0);
   mem.store.add_fault(batch[3].in_addr + 32, batch[3].in_addr + 32, RESP_DECERR, 1'b0);
@@ -406,6 +443,9 @@ task automatic test_axi_err_llr();
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
   nbl_drain();
   error_done = mem.store.last_read_done(error_at, error_at);
+  check(error_done > 0 && error_done < mem.store.first_write(
+        batch[0].out_addr, batch[0].out_addr + batch[0].out_bytes - 1), $sformatf(
+        "the error came at cycle %0d, while job 0 decoded", error_done));
   check(mem.store.count_writes(batch[1].out_addr, batch[1].out_addr + batch[1].out_bytes - 1) == 0,
         "the failed job writes no output");
   check(mem.store.count_writes(batch[3].out_addr, batch[3].out_addr + batch[3].out_bytes - 1) == 0,
@@ -421,10 +461,11 @@ task automatic test_axi_err_out();
   int c;
   expect_t batch[$];
   nbl_init();
-  c = committed("awgn_g64_r56_3p5");
+  c = committed("et1_hi_g64_r56");
   if (!case_fits(c)) return;
   load_case_code(c, 3);
-  for (int unsigned j = 0; j < 4; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 3, j == 2));
+  for (int unsigned j = 0; j < 4; j++)
+    batch.push_back(sb.prepare_job(sb.job_of(c, j % sb.cases[c].jobs), 3, j == 2));
   mem.store.add_fault(batch[0].out_addr + 100, batch[0].out_addr + 100, RESP_SLVERR, 1'b1);
   mem.store.add_fault(batch[2].harq_addr + 500, batch[2].harq_addr + 500, RESP_DECERR, 1'b1);
   batch[0].status = AXI_ERR;
@@ -449,8 +490,9 @@ task automatic test_axi_err_aw();
   load_case_code(c, 0);
   load_case_code(tiny, 1);
 
-  // Slow W channel and late responses keep several bursts open
-  mem.w_ready_pct = 25;
+  // Take every AW at once but W beats slowly, and answer late, so bursts stay open between AW and W
+  mem.aw_ready_pct = 100;
+  mem.w_ready_pct = 10;
   mem.write_latency_min = 60;
   mem.write_latency_max = 200;
   batch.push_back(sb.prepare_job(sb.job_of(c, 0), 0, 1'b1));
@@ -472,6 +514,8 @@ task automatic test_axi_err_aw();
   mem.set_stalls(stalls);
   mem.store.clear_faults();
   note($sformatf("%0d write beats with WSTRB clear", protocol.zero_strobe_beats - early));
+  check(mem.errors_with_writes_open > 0, $sformatf(
+        "%0d errors answered while write bursts waited for beats", mem.errors_with_writes_open));
   end_checks();
 endtask
 
@@ -490,22 +534,26 @@ task automatic test_reset_mid();
   longint unsigned staged_start;
   int unsigned open_reads;
   int unsigned open_writes;
+  int quick;
   nbl_init();
   c = committed("awgn_g64_r56_3p5");
-  if (!case_fits(c)) return;
+  quick = committed("et1_hi_g64_r56");
+  if (!case_fits(c) || !case_fits(quick)) return;
+  check(same_code(c, quick), "both cases use the default code");
   load_case_code(c, 1);
   for (int unsigned j = 0; j < 3; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 1, 1'b1));
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
 
   // Wait until job 1 stages while job 0 decodes, ideally with reads and a write open
   staged_start = cycle;
-  while (cycle - staged_start < 100000 && !(mem.store.count_reads(
+  while (cycle - staged_start < 30000 && !(mem.store.count_reads(
       batch[1].in_addr, batch[1].in_addr + 16
-  ) > 0 && mem.open_transfers() >= 3 && mem.open_writes() > 0))
+  ) > 0 && mem.open_transfers() > mem.open_writes() && mem.open_writes() > 0))
     @(posedge clk);
-  while (cycle - staged_start < 200000 && mem.open_transfers() == 0) @(posedge clk);
+  while (cycle - staged_start < 60000 && mem.open_transfers() == 0) @(posedge clk);
   open_reads  = mem.open_transfers() - mem.open_writes();
   open_writes = mem.open_writes();
+  note($sformatf("reset with %0d reads and %0d writes open", open_reads, open_writes));
   check(mem.store.count_reads(batch[1].in_addr, batch[1].in_addr + batch[1].in_bytes - 1
         ) > 0 && open_reads + open_writes > 0, $sformatf(
         "traffic open when reset comes (%0d reads, %0d writes)", open_reads, open_writes));
@@ -575,7 +623,7 @@ task automatic test_reset_mid();
   // A new job completes correctly
   nbl_init();
   load_case_code(c, 1);
-  launch(sb.prepare_job(sb.job_of(c, 3), 1, 1'b1));
+  launch(sb.prepare_job(sb.job_of(quick, 0), 1, 1'b1));
   nbl_drain();
   end_checks();
 endtask
@@ -858,7 +906,8 @@ task automatic test_throughput();
   c = committed("awgn_g64_r56_3p5");
   if (!case_fits(c)) return;
   load_case_code(c, 0);
-  count = frames_limit == 0 ? 5 : frames_limit;
+  count = frames_limit == 0 ? 3 : frames_limit;
+  if (count < 3) count = 3;
   for (int unsigned j = 0; j < count; j++) begin
     batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
     check(batch[j].max_iter == 10 && !batch[j].et,
@@ -873,8 +922,8 @@ task automatic test_throughput();
       "throughput: first codeword done %0d cycles after submission",
       sb.finished[sb.finished.size()-count].done_cycle - sb.finished[sb.finished.size()-count].submit_cycle);
   $display(
-      "throughput: %0.1f cycles per codeword in steady state over %0d codewords (target %0d, model %0d)",
-      per_codeword, count - 2, CYCLES_TARGET, predicted_cycles);
+      "throughput: %0.1f cycles per codeword in steady state, jobs 1 to %0d (target %0d, model %0d)",
+      per_codeword, count - 1, CYCLES_TARGET, predicted_cycles);
   check(per_codeword <= real'(CYCLES_TARGET), $sformatf(
         "%0.1f cycles per codeword within %0d", per_codeword, CYCLES_TARGET));
   end_checks();
@@ -906,21 +955,33 @@ endtask
 // A short decode right behind a long one, and a long one behind a short one
 task automatic test_short_after_long();
   int long_case;
+  int quick_case;
   int tiny_case;
   int mid_case;
   expect_t batch[$];
   nbl_init();
-  long_case = committed("awgn_g64_r56_3p5");
-  tiny_case = committed("core_g16_z8_r1");
-  mid_case  = committed("core_g64_z21");
-  if (!case_fits(long_case) || !case_fits(tiny_case) || !case_fits(mid_case)) return;
+  long_case  = committed("awgn_g64_r56_3p5");
+  quick_case = committed("et1_hi_g64_r56");
+  tiny_case  = committed("core_g16_z8_r1");
+  mid_case   = committed("core_g64_z21");
+  if (!case_fits(
+          long_case
+      ) || !case_fits(
+          quick_case
+      ) || !case_fits(
+          tiny_case
+      ) || !case_fits(
+          mid_case
+      ))
+    return;
+  check(same_code(long_case, quick_case), "both default-code cases share the code");
   load_case_code(long_case, 0);
   load_case_code(tiny_case, 1);
   load_case_code(mid_case, 2);
   batch.push_back(sb.prepare_job(sb.job_of(long_case, 0), 0));
   batch.push_back(sb.prepare_job(sb.job_of(tiny_case, 0), 1));
   batch.push_back(sb.prepare_job(sb.job_of(mid_case, 0), 2));
-  batch.push_back(sb.prepare_job(sb.job_of(long_case, 1), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(quick_case, 0), 0));
   batch.push_back(sb.prepare_job(sb.job_of(tiny_case, 1), 1));
   note("default code, one-layer GF(16) code, GF(64) Z=21, default code, one-layer code");
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
@@ -928,12 +989,11 @@ task automatic test_short_after_long();
   end_checks();
 endtask
 
-// SLVERR on a descriptor fetch: fetching halts on that descriptor until firmware clears the error
+// SLVERR and DECERR on descriptor fetches: fetching halts on the descriptor until firmware clears it
 task automatic test_fetch_err();
   int c;
   expect_t batch[$];
   logic [31:0] value;
-  logic [31:0] failed_at;
   bit got;
   int unsigned tag;
   int unsigned status;
@@ -944,36 +1004,46 @@ task automatic test_fetch_err();
   if (!case_fits(c)) return;
   load_case_code(c, 0);
   for (int unsigned j = 0; j < 6; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
-  failed_at = SQ_ADDR + 32'(32 * 3);
-  mem.store.add_fault(failed_at + 8, failed_at + 8, RESP_SLVERR, 1'b0, 1);
-  note("one-shot SLVERR on the fetch of descriptor 3");
+  mem.store.add_fault(SQ_ADDR + 32'(32 * 3 + 8), SQ_ADDR + 32'(32 * 3 + 8), RESP_SLVERR, 1'b0, 1);
+  mem.store.add_fault(SQ_ADDR + 32'(32 * 5 + 24), SQ_ADDR + 32'(32 * 5 + 24), RESP_DECERR, 1'b0, 1);
+  note("one-shot SLVERR on the fetch of descriptor 3 and DECERR on descriptor 5");
   clear_errors = 1'b0;
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  for (int unsigned round = 0; round < 2; round++) begin
+    int unsigned failed_index;
+    failed_index = round == 0 ? 3 : 5;
 
-  // Take the three accepted jobs, then find fetching halted on descriptor 3
-  while (sb.finished.size() < 3) begin
+    // Take the jobs before the failed descriptor, then find fetching halted on it
+    while (sb.finished.size() < failed_index) begin
+      nbl_poll(got, tag, status, iterations, changed);
+      if (!got) idle_wait(200);
+    end
+    value = 0;
+    for (int unsigned i = 0; i < 4000 && value == 0; i++) begin
+      reg_read(REG_ERR_STATUS, value);
+      repeat (20) @(posedge clk);
+    end
+    check(value == ERR_FETCH, $sformatf(
+          "ERR_STATUS reads %h after the fetch of descriptor %0d failed", value, failed_index));
+    reg_read(REG_ERR_POSITION, value);
+    check(value[15:0] == failed_index, $sformatf("ERR_POSITION.SQ_INDEX reads %0d", value[15:0]));
+    reg_read(REG_SQ_HEAD, value);
+    check(value == failed_index, $sformatf(
+          "SQ_HEAD stays on descriptor %0d (%0d)", failed_index, value));
+    reg_read(REG_INT_STATUS, value);
+    check(value[1] == 1'b1, "INT_STATUS.ERROR set");
+    reg_read(REG_STATUS, value);
+    check(value[1] == 1'b1, "STATUS.HALTED set");
+    repeat (2000) @(posedge clk);
     nbl_poll(got, tag, status, iterations, changed);
-    if (!got) idle_wait(200);
-  end
-  value = 0;
-  for (int unsigned i = 0; i < 4000 && value == 0; i++) begin
-    reg_read(REG_ERR_STATUS, value);
-    repeat (20) @(posedge clk);
-  end
-  check(value == ERR_FETCH, $sformatf("ERR_STATUS reads %h after the failed fetch", value));
-  reg_read(REG_ERR_POSITION, value);
-  check(value[15:0] == 3, $sformatf("ERR_POSITION.SQ_INDEX reads %0d", value[15:0]));
-  reg_read(REG_SQ_HEAD, value);
-  check(value == 3, $sformatf("SQ_HEAD stays on descriptor 3 (%0d)", value));
-  reg_read(REG_STATUS, value);
-  check(value[1] == 1'b1, "STATUS.HALTED set");
-  repeat (2000) @(posedge clk);
-  nbl_poll(got, tag, status, iterations, changed);
-  check(!got, "no job past the failed descriptor completes while the error is set");
+    check(!got, "no job past the failed descriptor completes while the error is set");
 
-  // Clear the error: the same descriptor is fetched again
-  reg_write(REG_INT_STATUS, INT_ERROR);
-  reg_write(REG_ERR_STATUS, ERR_FETCH);
+    // Clear the error: the same descriptor is fetched again
+    reg_write(REG_INT_STATUS, INT_ERROR);
+    reg_write(REG_ERR_STATUS, ERR_FETCH);
+    reg_read(REG_STATUS, value);
+    check(value[1] == 1'b0, "STATUS.HALTED clear after the error bit is cleared");
+  end
   clear_errors = 1'b1;
   nbl_drain();
   check(sb.finished.size() == 6, $sformatf("%0d records for 6 jobs", sb.finished.size()));

@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+"""Summary of the top-level test runs: results, wall times, cycles and cover points."""
+
+import argparse
+import os
+import re
+import sys
+
+# Cover points that the test plan expects, with the tests that hit them
+EXPECTED_COVER = {
+    "multiple_reads_open": ["back_to_back", "harq"],
+    "interleaved_read_beats": ["awgn_decode", "harq", "small_codes"],
+    "read_slverr": ["axi_err_llr", "axi_err_aw"],
+    "read_decerr": ["axi_err_llr"],
+    "write_slverr": ["axi_err_out", "axi_err_aw"],
+    "write_decerr": ["axi_err_out"],
+    "fetch_slverr": ["fetch_err"],
+    "fetch_decerr": ["fetch_err"],
+    "completion_slverr": ["cpl_err"],
+    "completion_decerr": ["cpl_err"],
+    "error_with_writes_open": ["axi_err_aw"],
+    "load_busy_reads": ["commit_behind_full", "load_cpl_full"],
+    "completion_ring_full": ["load_cpl_full"],
+    "completion_ring_wraps": ["load_cpl_full"],
+    "job_table_full": ["commit_behind_full", "load_cpl_full"],
+    "four_slots_in_flight": ["small_codes"],
+    "punctured_decodes": ["small_codes", "encode"],
+    "shortened_decodes": ["small_codes", "encode"],
+    "tied_decodes": ["small_codes"],
+    "lanes_wide_decodes": ["small_codes"],
+    "eight_layer_decodes": ["small_codes"],
+}
+
+TALLY = re.compile(r"^(\d+) passed, (\d+) failed$")
+COVER = re.compile(r"^cover: (\w+) (\d+)$")
+FIGURE = re.compile(r"^throughput: ([0-9.]+) cycles per codeword")
+
+
+def log(text):
+    print(f"test_top: {text}", flush=True)
+
+
+def read_text(path):
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        return None
+
+
+def summarize(directory, name):
+    """Result of one run: passed, checks text, wall seconds, cycles, figure and cover counts."""
+    result = {"name": name, "passed": False, "tally": "no tally", "wall": None, "start": None,
+              "end": None, "cycles": "-", "figure": "", "cover": {}, "reason": ""}
+    text = read_text(os.path.join(directory, f"{name}.log"))
+    status = read_text(os.path.join(directory, f"{name}.status"))
+    times = read_text(os.path.join(directory, f"{name}.time"))
+    if times is not None and len(times.split()) == 2:
+        start, end = (int(value) for value in times.split())
+        result.update(start=start, end=end, wall=(end - start) / 1000.0)
+    if text is None or status is None:
+        result["reason"] = "log or exit status missing"
+        return result
+    tally = None
+    for line in text.splitlines():
+        line = line.strip()
+        match = TALLY.match(line)
+        if match:
+            tally = (int(match.group(1)), int(match.group(2)))
+        match = COVER.match(line)
+        if match:
+            result["cover"][match.group(1)] = int(match.group(2))
+        match = FIGURE.match(line)
+        if match:
+            result["figure"] = f"{match.group(1)} cycles per codeword"
+        if line.startswith(f"{name}: ") and line.endswith(" cycles"):
+            result["cycles"] = line.split()[1]
+    code = status.strip()
+    if tally is None:
+        result["reason"] = f"no tally line, exit status {code}"
+    else:
+        result["tally"] = f"{tally[0]} passed, {tally[1]} failed"
+        if tally[1] != 0:
+            result["reason"] = f"{tally[1]} checks failed"
+        elif code != "0":
+            result["reason"] = f"exit status {code}"
+        else:
+            result["passed"] = True
+    if not result["passed"] and code == "124":
+        result["reason"] += ", wall-clock limit reached"
+    return result
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--tests", required=True)
+    parser.add_argument("--known", default="")
+    args = parser.parse_args(argv)
+    tests = args.tests.split()
+    known = set(args.known.split())
+    results = [summarize(args.dir, name) for name in tests]
+
+    # One line per test
+    log(f"{'test':<20} {'result':<8} {'wall s':>7} {'cycles':>8}  checks")
+    for result in results:
+        wall = f"{result['wall']:.1f}" if result["wall"] is not None else "-"
+        verdict = "pass" if result["passed"] else "FAIL"
+        extra = f", {result['figure']}" if result["figure"] else ""
+        log(f"{result['name']:<20} {verdict:<8} {wall:>7} {result['cycles']:>8}  {result['tally']}{extra}")
+
+    # Results, known issues apart
+    passed = 0
+    failed = 0
+    failed_known = set()
+    for result in results:
+        if result["passed"]:
+            passed += 1
+            if result["name"] in known:
+                log(f"known issue {result['name']} passed, so it can leave TOPTB_KNOWN")
+        elif result["name"] in known:
+            failed_known.add(result["name"])
+            log(f"known issue {result['name']} failed ({result['reason']})")
+        else:
+            failed += 1
+            log(f"{result['name']} failed ({result['reason']}), see {args.dir}/{result['name']}.log")
+    for name in known - set(tests):
+        log(f"TOPTB_KNOWN names {name}, which is not a test")
+        failed += 1
+
+    # Cover points summed over the runs that passed
+    totals = {}
+    for result in results:
+        if result["passed"]:
+            for point, count in result["cover"].items():
+                totals[point] = totals.get(point, 0) + count
+    peak = max((result["cover"].get("reads_open_peak", 0) for result in results if result["passed"]),
+               default=0)
+    log(f"cover: reads_open_peak {peak} (highest over the runs)")
+    for point, hitters in EXPECTED_COVER.items():
+        total = totals.get(point, 0)
+        if total > 0:
+            log(f"cover: {point} {total}")
+        elif set(hitters) <= failed_known:
+            log(f"known issue: cover point {point} not hit, because {' '.join(hitters)} failed")
+        else:
+            log(f"cover point {point} never hit (expected from {', '.join(hitters)})")
+            failed += 1
+
+    # Wall time
+    walls = [result["wall"] for result in results if result["wall"] is not None]
+    starts = [result["start"] for result in results if result["start"] is not None]
+    ends = [result["end"] for result in results if result["end"] is not None]
+    if walls:
+        log(f"{len(walls)} runs took {sum(walls):.1f} s together, {(max(ends) - min(starts)) / 1000.0:.1f} s "
+            f"from the first start to the last end")
+    log(f"{len(tests)} tests, {len(failed_known)} known issues failed")
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
