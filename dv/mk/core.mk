@@ -7,8 +7,11 @@ ELAB_TOPS += nbl_core
 CORE_BUILD := $(BUILD)/core
 CORE_CASES_IN := dv/tests/cases
 CORE_TB := dv/tb/core/tb_core.sv
-CORE_VFLAGS := --binary --timing --assert -j 0 --threads 2 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1
+CORE_VFLAGS := --binary --timing --assert -j 0 --threads 2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1
 CORE_PARALLEL ?= 4
+
+# STOP_FIRST=1 starts no further case once one has failed
+STOP_FIRST ?= 0
 
 # Builds as LANES-NM-GF_PMAX, each with the cases it replays as case:jobs (0 for all jobs)
 CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5
@@ -78,7 +81,9 @@ $(CORE_RUNS): test_core_%: test_core_cases
 	  line=$$(grep -E "^\[[-0-9]+\] [0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
 	  [ -n "$$line" ] || line="[$(*)] 0 passed, 1 failed"; \
 	  grep -E "FAIL|Error|throughput|depths" $$log | head -n 8; \
-	  echo "$$line ($$case)"' | tee $(CORE_BUILD)/$$cfg.log
+	  echo "$$line ($$case)"; \
+	  case "$$line" in *" 0 failed") ;; *) [ "$(STOP_FIRST)" != 1 ] || exit 255 ;; esac' \
+	  | tee $(CORE_BUILD)/$$cfg.log
 
 # Sum the results of every configuration
 test_core: $(CORE_RUNS)

@@ -55,11 +55,15 @@ candidates() {
 
 if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is a one-line fault that dv/mutants/run.sh plants in a copy of the RTL" > "$table"
-  printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' >> "$table"
+  printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\twaiver\n' >> "$table"
 fi
-next_id=$(($(grep -vc '^#' "$table") - 1))
 
-# Shuffle with a fixed seed, then let the operator list pick the faults
+# Number new rows after the highest id, counting rows that left the table, so no id is reused
+next_id=$(sed -E 's/^# removed (M[0-9]+).*/\1/' "$table" | grep -E '^M[0-9]+' |
+  awk -F'\t' '{ n = substr($1, 2) + 0; if (n >= top) top = n + 1 } END { print top + 0 }')
+
+# Record the draw, shuffle with a fixed seed, then let the operator list pick the faults
+echo "# draw: seed $seed, $count rows, units $*" >> "$table"
 candidates "$@" \
   | shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null) \
   | python3 dv/mutants/mutate.py draw "$count" "$next_id" \

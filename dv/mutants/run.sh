@@ -1,51 +1,87 @@
 #!/usr/bin/env bash
 # Run the mutant table against the unit tests
 #
-# Usage: dv/mutants/run.sh UNIT... runs every row of those units. Exits non-zero
+# Usage: dv/mutants/run.sh UNIT... runs every row of those units, and
+# MUTANT_IDS="M10 M12" dv/mutants/run.sh runs the chosen rows. Exits non-zero
 # when a mutant survives or a row cannot be run.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-work=build/mutants
+work="${MUTANT_WORK:-build/mutants}"
 jobs="${MUTANT_JOBS:-4}"
+limit="${MUTANT_TIMEOUT:-2400}"
+ids=" ${MUTANT_IDS:-} "
+units=" $* "
 mkdir -p "$work"
+work=$(cd "$work" && pwd)
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
+command -v slang >/dev/null || { echo "mutants: slang not found"; exit 1; }
+if [ -z "${*}" ] && [ -z "${MUTANT_IDS:-}" ]; then
+  echo "mutants: name units or set MUTANT_IDS"
+  exit 1
+fi
 
 # Run one row in its own copy of the tree
 run_row() {
   local id="$1" unit="$2" file="$3" line="$4" kind="$5" old="$6" new="$7" test="$8"
   local copy="$work/$id"
-  rm -rf "$copy"
-  if ! python3 dv/mutants/mutate.py apply . "$copy" "$file" "$line" "$old" "$new" >"$work/$id.log" 2>&1; then
+  local log="$work/$id.log"
+  local started=$SECONDS
+  rm -rf "$copy" "$work/$id.logs"
+  echo "mutants: $id ($unit, $file:$line) started" >&2
+  if ! python3 dv/mutants/mutate.py apply . "$copy" "$file" "$line" "$old" "$new" >"$log" 2>&1; then
     echo "$id	$unit	gone"
+    rm -rf "$copy"
     return
   fi
-  # A compile error in any log means the mutant did not build
-  local rc=0
-  eval "timeout 2400 make -C \"$copy\" --no-print-directory $test BUILD=build" >>"$work/$id.log" 2>&1 || rc=$?
-  if [ "$rc" -eq 0 ]; then
-    echo "$id	$unit	survived"
-  elif [ "$rc" -eq 124 ]; then
-    echo "$id	$unit	timeout"
-  elif grep -rqs --include='*.log' '%Error: Exiting due to' "$copy/build" "$work/$id.log"; then
+
+  # Elaborate the whole design first, since a mutant that slang refuses cannot be synthesized
+  if ! (cd "$copy" && slang -q -Irtl -f rtl/nbl.f --top nbl_top) >>"$log" 2>&1; then
+    echo "mutants: $id no-build (slang) after $((SECONDS - started)) s" >&2
     echo "$id	$unit	no-build"
-  else
-    echo "$id	$unit	killed"
+    rm -rf "$copy"
+    return
   fi
+
+  # Stop the test at its first failing case
+  local rc=0
+  eval "timeout $limit make -C \"$copy\" --no-print-directory $test BUILD=build STOP_FIRST=1" >>"$log" 2>&1 || rc=$?
+
+  # Keep the build and run logs of the copy
+  mkdir -p "$work/$id.logs"
+  (cd "$copy/build" 2>/dev/null && find . -name '*.log' -exec cp --parents {} "$work/$id.logs/" \;)
+
+  # A compile error means the mutant did not build; a kill needs a failing check
+  local result
+  if [ "$rc" -eq 0 ]; then
+    result=survived
+  elif [ "$rc" -eq 124 ]; then
+    result=timeout
+  elif grep -rqs --include='*.log' '%Error: Exiting due to' "$work/$id.logs" "$log"; then
+    result=no-build
+  elif grep -rqsE --include='*.log' '(FAIL|[ ][1-9][0-9]* failed)' "$work/$id.logs" "$log"; then
+    result=killed
+  else
+    result=error
+  fi
+  echo "mutants: $id $result after $((SECONDS - started)) s" >&2
+  echo "$id	$unit	$result"
   rm -rf "$copy"
 }
 export -f run_row
-export work
+export work limit
 
-units=" $* "
+# Pick the rows by unit and id, skipping waived rows
 grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line kind old new test waiver; do
+  [ -z "${*}" ] || case "$units" in *" $unit "*) ;; *) continue ;; esac
+  [ -z "${MUTANT_IDS:-}" ] || case "$ids" in *" $id "*) ;; *) continue ;; esac
   if [ -n "${waiver:-}" ]; then
-    echo "$id	$unit	waived" >&2
+    echo "mutants: $id waived" >&2
     continue
   fi
-  case "$units" in *" $unit "*) printf '%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test" ;; esac
-done | xargs -0 -n 8 -P "$jobs" bash -c 'run_row "$@"' _ | sort > "$work/results.tsv"
+  printf '%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test"
+done | xargs -0 -r -n 8 -P "$jobs" bash -c 'run_row "$@"' _ | sort >"$work/results.tsv"
 
 waived=$(grep -v '^#' "$table" | tail -n +2 | awk -F'\t' '$9 != ""' | wc -l)
 if [ "$waived" -gt 2 ]; then

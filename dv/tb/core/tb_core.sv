@@ -28,6 +28,7 @@ module tb_core;
   localparam int unsigned VEC_W = $bits(vec_t);
   localparam int unsigned THROUGHPUT_TARGET = 32000;
   localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned COMMIT_WATCHDOG = 10000;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -211,18 +212,16 @@ module tb_core;
     end
   end
 
-  // Stop a hung core
-  longint unsigned watchdog_start = 0;
-  logic watchdog_armed = 1'b0;
-
-  always @(posedge clk) begin
-    if (watchdog_armed && (cycle - watchdog_start > WATCHDOG)) begin
-      $display("[%s] FAIL: watchdog, no done within %0d cycles", case_name, WATCHDOG);
+  // End the test when a wait outlasts its limit, so a hung core fails in bounded time
+  function automatic void watchdog_check(longint unsigned start, string what,
+                                         int unsigned limit = WATCHDOG);
+    if (cycle - start > limit) begin
+      $display("[%s] FAIL: watchdog, no %s within %0d cycles", case_name, what, limit);
       failed++;
       $display("%0d passed, %0d failed", passed, failed);
       $fatal(1, "tb_core: watchdog");
     end
-  end
+  endfunction
 
   // Read one value per line, skipping comments
   task automatic read_hex(input string path, output logic [255:0] words[$], input bit required = 1);
@@ -303,6 +302,7 @@ module tb_core;
 
   // Commit the code into a slot and wait for its orders
   task automatic commit_code(int target);
+    longint unsigned start;
     slot_geom[target] = '0;
     slot_table[target] = '0;
     slot_geom[target].valid = 1'b1;
@@ -317,7 +317,11 @@ module tb_core;
     commit_slot  = 2'(target);
     @(negedge clk);
     commit_valid = 1'b0;
-    while (commit_busy) @(negedge clk);
+    start = cycle;
+    while (commit_busy) begin
+      watchdog_check(start, "end of commit", COMMIT_WATCHDOG);
+      @(negedge clk);
+    end
     $display("[%s] code committed to slot %0d at cycle %0d", case_name, target, cycle);
     check_orders(target);
   endtask
@@ -377,14 +381,17 @@ module tb_core;
     int changed = 0;
     int errors = 0;
     int decisions[$];
+    longint unsigned start;
     rsp_poly = {};
     rsp_changed = {};
     rows_read = 0;
     for (int r = 0; r < rows; r++) begin
       out_valid = 1'b1;
-      out_row   = SYM_W'(r);
+      out_row = SYM_W'(r);
+      start = cycle;
       #1;
       while (!out_ready) begin
+        watchdog_check(start, "out_ready");
         @(negedge clk);
         #1;
       end
@@ -392,7 +399,11 @@ module tb_core;
       rows_read = r + 1;
     end
     out_valid = 1'b0;
-    while (rsp_poly.size() < rows) @(negedge clk);
+    start = cycle;
+    while (rsp_poly.size() < rows) begin
+      watchdog_check(start, "output response");
+      @(negedge clk);
+    end
 
     // Compare the information symbols and the changed count
     for (int s = 0; s < code_n; s++) begin
@@ -479,12 +490,17 @@ module tb_core;
   task automatic write_init(int app_at, int chdec_at, ref int rows_read, input bit wait_reads,
                             output longint unsigned first_cycle);
     int rows = (code_n + LANES - 1) / LANES;
+    longint unsigned start;
     for (int r = 0; r < rows; r++) begin
       vec_t [LANES-1:0] vectors;
       logic [LANES-1:0][5:0] decisions;
       if (wait_reads && rows_read <= r) begin
         init_valid = 1'b0;
-        while (rows_read <= r) @(negedge clk);
+        start = cycle;
+        while (rows_read <= r) begin
+          watchdog_check(start, "output read of the row");
+          @(negedge clk);
+        end
       end
       for (int lane = 0; lane < LANES; lane++) begin
         int s = r * LANES + lane;
@@ -493,12 +509,14 @@ module tb_core;
         decisions[lane] = 6'(chdec_words[chdec_at+pick]);
       end
       init_valid = 1'b1;
-      init_row   = SYM_W'(r);
-      init_vec   = vectors;
+      init_row = SYM_W'(r);
+      init_vec = vectors;
       init_chdec = decisions;
-      init_last  = (r == rows - 1);
+      init_last = (r == rows - 1);
+      start = cycle;
       #1;
       while (!init_ready) begin
+        watchdog_check(start, "init_ready");
         @(negedge clk);
         #1;
       end
@@ -522,6 +540,7 @@ module tb_core;
     int total_iterations = 0;
     int decodes = 0;
     int decodes_started = 0;
+    longint unsigned start;
 
     for (int j = 0; j < jobs_words.size() && decodes_started < job_limit; j++) begin
       int word = int'(jobs_words[j]);
@@ -566,8 +585,10 @@ module tb_core;
       request.cols = 6'(code_cols);
       job = request;
       job_valid = 1'b1;
+      start = cycle;
       #1;
       while (!job_ready) begin
+        watchdog_check(start, "job_ready");
         @(negedge clk);
         #1;
       end
@@ -600,15 +621,14 @@ module tb_core;
       end
 
       // Wait for the verdict
-      watchdog_start = cycle;
-      watchdog_armed = 1'b1;
+      start = cycle;
       #1;
       while (!done_valid) begin
+        watchdog_check(start, "done");
         @(negedge clk);
         #1;
       end
       t_done = cycle;
-      watchdog_armed = 1'b0;
 
       if ((int'(done_status) == current.status) && (int'(done_iterations) == current.iterations)) begin
         passed++;
@@ -684,6 +704,7 @@ module tb_core;
     int rows_read = 0;
     longint unsigned t_init;
     int word = int'(jobs_words[0]);
+    longint unsigned start;
     request = '0;
     request.op = nbl_pkg::OP_DECODE;
     request.slot = 2'(slot);
@@ -694,8 +715,10 @@ module tb_core;
     request.cols = 6'(code_cols);
     job = request;
     job_valid = 1'b1;
+    start = cycle;
     #1;
     while (!job_ready) begin
+      watchdog_check(start, "job_ready");
       @(negedge clk);
       #1;
     end
@@ -711,7 +734,11 @@ module tb_core;
     commit_slot = 2'(slot);
     @(negedge clk);
     commit_valid = 1'b0;
-    while (commit_busy) @(negedge clk);
+    start = cycle;
+    while (commit_busy) begin
+      watchdog_check(start, "end of commit", COMMIT_WATCHDOG);
+      @(negedge clk);
+    end
     if (done_valid || !job_ready || init_ready) begin
       $display("[%s] FAIL: core not idle after reset", case_name);
       failed++;
@@ -728,6 +755,7 @@ module tb_core;
     expect_t expected;
     int rows_read = 0;
     longint unsigned t_init;
+    longint unsigned start;
     request = '0;
     request.op = nbl_pkg::OP_DECODE;
     request.slot = 2'(slot);
@@ -738,16 +766,20 @@ module tb_core;
     request.cols = 6'(code_cols);
     job = request;
     job_valid = 1'b1;
+    start = cycle;
     #1;
     while (!job_ready) begin
+      watchdog_check(start, "job_ready");
       @(negedge clk);
       #1;
     end
     @(negedge clk);
     job_valid = 1'b0;
     write_init(0, 0, rows_read, 0, t_init);
+    start = cycle;
     #1;
     while (!done_valid) begin
+      watchdog_check(start, "done");
       @(negedge clk);
       #1;
     end
@@ -808,7 +840,7 @@ module tb_core;
     end
 
     $display(
-        "[%s] depths: P1 %0d cycles (limit 16), P2 %0d cycles (limit 20), CNU last vector to state %0d to %0d cycles (limit 40)",
+        "[%s] depths: P1 %0d cycles (limit 16), P2 %0d cycles (limit 20), CNU last vector to state %0d to %0d cycles (limit 44)",
         case_name, depth_p1, depth_p2, depth_basis_min, depth_basis);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_core: %0d checks failed", failed);
