@@ -1,0 +1,103 @@
+# Formal proofs and the random run of the host proof harness
+
+HOST_FV_BUILD := $(BUILD)/host_fv
+HOST_FV_TASKS := order progress
+HOST_FV_TIMEOUT ?= 1500
+HOST_FV_SRC := rtl/nbl_pkg.sv rtl/nbl_host_regs.sv rtl/nbl_host_fetch.sv rtl/nbl_host_jobs.sv \
+	formal/host/nbl_host_fv.sv formal/host/tb_host_fv.sv
+HOST_FV_SEED ?= 1
+FORMAL_TARGETS ?= formal_basis formal_dma formal_host test_host_fv
+
+# Run directories of every proof, as proof:task:directory
+FORMAL_RUNS := basis:prove:$(BUILD)/cnu/formal_basis \
+	dma:bmc_read:$(BUILD)/dma/formal/dma_bmc_read \
+	dma:bmc_write:$(BUILD)/dma/formal/dma_bmc_write \
+	dma:cover:$(BUILD)/dma/formal/dma_cover \
+	host:order:$(HOST_FV_BUILD)/host_order \
+	host:progress:$(HOST_FV_BUILD)/host_progress
+
+.PHONY: formal formal_host test_host_fv
+
+# Prove job ordering in the host, then check its properties by simulation
+formal_host:
+	@command -v sby > /dev/null || { echo "formal_host: sby not found"; echo "formal_host: 0 passed, 1 failed"; exit 1; }
+	@mkdir -p $(HOST_FV_BUILD)
+	@echo "formal_host: sby tasks $(HOST_FV_TASKS) in parallel, time-out $(HOST_FV_TIMEOUT) s"
+	@set -o pipefail; \
+	(cd formal/host && timeout $(HOST_FV_TIMEOUT) sby -f -j 3 --prefix $(abspath $(HOST_FV_BUILD))/host host.sby \
+	  $(HOST_FV_TASKS)) 2>&1 | tee $(HOST_FV_BUILD)/sby.log | \
+	  sed -n -u '/Status\|reached cover\|DONE/p' || true
+	@passed=0; failed=0; \
+	for task in $(HOST_FV_TASKS); do \
+	  if grep -q 'DONE (PASS' $(HOST_FV_BUILD)/host_$$task/logfile.txt 2> /dev/null; then \
+	    echo "formal_host: $$task PASS"; passed=$$((passed + 1)); \
+	  else \
+	    echo "formal_host: $$task FAILED or undecided"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "formal_host: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Run every property of the host harness in Verilator with random stimulus
+test_host_fv:
+	@mkdir -p $(HOST_FV_BUILD)
+	@set -e; for fair in 1 0; do \
+	  echo "test_host_fv: build FAIR=$$fair"; \
+	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 -Irtl $(HOST_FV_SRC) \
+	    --top-module tb_host_fv -GFAIR=$$fair -Mdir $(HOST_FV_BUILD)/obj_$$fair -o sim \
+	    > $(HOST_FV_BUILD)/build_$$fair.log 2>&1 \
+	    || { tail -20 $(HOST_FV_BUILD)/build_$$fair.log; echo "test_host_fv: build failed"; echo "0 passed, 1 failed"; exit 1; }; \
+	done
+	@passed=0; failed=0; \
+	for fair in 1 0; do \
+	  echo "test_host_fv: run FAIR=$$fair, seed $(HOST_FV_SEED)"; \
+	  set -o pipefail; \
+	  $(HOST_FV_BUILD)/obj_$$fair/sim +verilator+seed+$(HOST_FV_SEED) 2>&1 | tee $(HOST_FV_BUILD)/run_$$fair.log; \
+	  status=$$?; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(HOST_FV_BUILD)/run_$$fair.log | tail -n 1); \
+	  if [ $$status -ne 0 ] || [ -z "$$summary" ]; then \
+	    echo "test_host_fv: run FAIR=$$fair FAILED (exit $$status)"; failed=$$((failed + 1)); \
+	  else \
+	    passed=$$((passed + 1)); \
+	  fi; \
+	done; \
+	echo "test_host_fv: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Run every proof, then report each task from its own log
+formal:
+	@mkdir -p $(BUILD)
+	@touch $(BUILD)/formal.stamp
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(FORMAL_TARGETS); \
+	make_status=$$?; \
+	passed=0; failed=0; \
+	echo "formal: summary"; \
+	printf '  %-6s %-9s %-8s %-10s %-16s %-6s %s\n' proof task result kind engine depth seconds; \
+	for run in $(FORMAL_RUNS); do \
+	  proof=$${run%%:*}; rest=$${run#*:}; task=$${rest%%:*}; dir=$${rest#*:}; \
+	  log=$$dir/logfile.txt; config=$$dir/config.sby; \
+	  result=MISSING; kind=-; engine=-; depth=-; seconds=-; \
+	  if [ -f $$log ] && [ -f $$config ] && [ $$log -nt $(BUILD)/formal.stamp ]; then \
+	    result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -n 1); \
+	    [ -n "$$result" ] || result=UNFINISHED; \
+	    seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$log | tail -n 1); \
+	    mode=$$(awk '/^\[/ {s=$$0; next} s=="[options]" && $$1=="mode" {print $$2}' $$config | tail -n 1); \
+	    depth=$$(awk '/^\[/ {s=$$0; next} s=="[options]" && $$1=="depth" {print $$2}' $$config | tail -n 1); \
+	    engine=$$(awk '/^\[/ {s=$$0; next} s=="[engines]" && NF {print $$1 "-" $$2}' $$config | head -n 1); \
+	    case "$$mode:$$engine" in \
+	      prove:abc-pdr) kind=unbounded; depth=-;; \
+	      prove:smtbmc-*) kind=unbounded; depth="k=$${depth:-20}";; \
+	      bmc:*) kind=bounded;; \
+	      cover:*) kind=cover;; \
+	      *) kind=unknown; result=UNPARSED;; \
+	    esac; \
+	    if [ "$$kind" != unbounded ] && [ -z "$$depth" ]; then result=UNPARSED; fi; \
+	  fi; \
+	  printf '  %-6s %-9s %-8s %-10s %-16s %-6s %s\n' $$proof $$task $$result $$kind $$engine "$${depth:--}" "$${seconds:--}"; \
+	  if [ "$$result" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	if [ $$make_status -ne 0 ]; then echo "formal: a proof target or the harness run failed"; failed=$$((failed + 1)); fi; \
+	echo "formal: wall time $$(( $$(date +%s) - start )) s"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
