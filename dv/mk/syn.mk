@@ -1,0 +1,60 @@
+# Synthesis and static timing at the ASAP7 slow corner, outside CI
+
+SYN_TOP ?= nbl_top
+SYN_WORK := $(abspath $(BUILD))/syn/$(SYN_TOP)
+SYN_RESULTS := $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+SYN_OBJECTS := $(SYN_WORK)/objects/asap7/$(SYN_TOP)/base
+SYN_REPORTS := $(SYN_WORK)/timing
+SYN_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
+
+# Unit instances reported on their own, all lanes of a unit together
+SYN_UNITS_nbl_top := u_host u_dma u_ratemat u_enc u_symllr u_out u_core/u_code u_core/u_ctrl \
+	u_core/u_app u_core/u_perm u_core/gen_lane[*].u_vnu u_core/gen_lane[*].u_cnu
+SYN_UNITS_nbl_core := u_code u_ctrl u_app u_perm gen_lane[*].u_vnu gen_lane[*].u_cnu
+SYN_UNITS_nbl_vnu := u_front1 u_select1 u_pack1 u_front2 u_select2 u_pack2
+SYN_UNITS ?= $(SYN_UNITS_$(SYN_TOP))
+
+SYN_FLOW_ARGS = --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_TOP) SYN_ROOT=$(CURDIR) \
+	SYN_SOURCES="$(addprefix $(CURDIR)/,$(shell cat $(RTL_F)))" \
+	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/rams.tcl
+
+.PHONY: synth synth_check
+
+# Fail at once on a missing flow, library or tool
+synth_check:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -f $(FLOW_HOME)/platforms/asap7/config.mk \
+	  || { echo "synth: no asap7 platform under FLOW_HOME"; exit 1; }
+	@command -v yosys > /dev/null || { echo "synth: yosys not found"; exit 1; }
+	@command -v sta > /dev/null || { echo "synth: sta not found"; exit 1; }
+	@libs="$$($(MAKE) $(SYN_FLOW_ARGS) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')"; \
+	[ -n "$$libs" ] || { echo "synth: the flow names no libraries"; exit 1; }; \
+	for lib in $$libs; do \
+	  case $$lib in *_SS_*) ;; *) echo "synth: $$lib is not a slow-corner library"; exit 1;; esac; \
+	  test -f $$lib || { echo "synth: library $$lib missing"; exit 1; }; \
+	done; \
+	echo "synth: $$(echo $$libs | wc -w) slow-corner libraries found"
+
+# Synthesize with the flow's own Yosys step, then time with OpenSTA
+synth: synth_check
+	@mkdir -p $(SYN_REPORTS)
+	@echo "synth: yosys on $(SYN_TOP), log in $(SYN_WORK)/logs"
+	@rm -f $(SYN_REPORTS)/*
+	@start=$$(date +%s); \
+	$(MAKE) $(SYN_FLOW_ARGS) $(SYN_NETLIST) > $(SYN_WORK)/flow.log 2>&1 \
+	  || { tail -n 20 $(SYN_WORK)/flow.log; echo "synth: yosys failed"; exit 1; }; \
+	echo "synth: netlist ready after $$(( $$(date +%s) - start )) s"
+	@test -f $(SYN_OBJECTS)/rams.json || { echo "synth: RAM port list missing"; exit 1; }
+	@$(PYTHON) syn/ram_lib.py $(SYN_OBJECTS)/rams.json $(SYN_REPORTS)/rams.lib | tail -n 1
+	@echo "synth: cell statistics"
+	@SYN_NETLIST=$(SYN_NETLIST) SYN_TOP=$(SYN_TOP) SYN_REPORTS=$(SYN_REPORTS) \
+	  SYN_LIBS="$$($(MAKE) $(SYN_FLOW_ARGS) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')" \
+	  TMPDIR=/tmp yosys -q -l $(SYN_REPORTS)/stat.log -c syn/stat.tcl
+	@echo "synth: OpenSTA at the slow corner"
+	@SYN_NETLIST=$(SYN_NETLIST) SYN_TOP=$(SYN_TOP) SYN_REPORTS=$(SYN_REPORTS) \
+	  SYN_UNITS="$(SYN_UNITS)" SYN_SDC=$(CURDIR)/syn/constraint.sdc \
+	  SYN_LIBS="$$($(MAKE) $(SYN_FLOW_ARGS) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')" \
+	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/sta.log 2>&1 \
+	  || { tail -n 20 $(SYN_REPORTS)/sta.log; echo "synth: sta failed"; exit 1; }
+	@$(PYTHON) syn/report.py --top $(SYN_TOP) --reports $(SYN_REPORTS)
