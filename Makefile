@@ -6,6 +6,13 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 export PYTHONPATH := $(CURDIR)/dv/model:$(PYTHONPATH)
 
+# Cache Verilator's C++ compiles when ccache is installed; mutant builds of a copy reuse the objects of the test step
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 RTL_F := rtl/nbl.f
 TOP ?= nbl_top
 
@@ -17,15 +24,31 @@ TESTS :=
 .PHONY: all ci lint test elab mutants accuracy cases test_model clean
 all: lint test elab
 
-CI_STEPS ?= lint test elab mutants
+CI_STEPS ?= lint test coverage elab mutants
+CI_BACKGROUND ?= formal
 CI_JOBS ?= -j4
 
-# Run every CI step, report each, fail if any failed
+# Run every CI step and report each, the proofs alongside the others because they are single-threaded, fail if any
+# step failed
 ci:
-	@passed=0; failed=0; \
+	@mkdir -p $(BUILD); \
+	for step in $(CI_BACKGROUND); do \
+	  echo "ci: step $$step started alongside the others, log in $(BUILD)/ci_$$step.log"; \
+	  rm -f $(BUILD)/ci_$$step.status; \
+	  ( $(MAKE) --no-print-directory $(CI_JOBS) $$step > $(BUILD)/ci_$$step.log 2>&1; \
+	    echo $$? > $(BUILD)/ci_$$step.status ) & \
+	done; \
+	passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
 	  echo "ci: step $$step"; \
 	  if $(MAKE) --no-print-directory $(CI_JOBS) $$step; then passed=$$((passed + 1)); \
+	  else echo "ci: step $$step FAILED"; failed=$$((failed + 1)); fi; \
+	done; \
+	wait; \
+	for step in $(CI_BACKGROUND); do \
+	  echo "ci: step $$step"; \
+	  cat $(BUILD)/ci_$$step.log; \
+	  if [ "$$(cat $(BUILD)/ci_$$step.status 2>/dev/null)" = 0 ]; then passed=$$((passed + 1)); \
 	  else echo "ci: step $$step FAILED"; failed=$$((failed + 1)); fi; \
 	done; \
 	echo "ci: $$passed passed, $$failed failed"; \
@@ -40,6 +63,9 @@ ELAB_TOPS := nbl_top
 # Units whose own tests pass, so their mutants run in CI
 MUTANT_UNITS ?= cnu vnu app dma core stage host
 
+# Verilation is mostly single-threaded, so several mutant builds share the machine well
+MUTANT_JOBS ?= 6
+
 # Tests of the reference model itself
 TESTS += test_model
 test_model:
@@ -47,18 +73,33 @@ test_model:
 	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 
 
-lint:
-	@echo "lint: verilator -Wall on $(LINT_TOPS)"
-	@set -e; for top in $(LINT_TOPS); do \
-	  echo "  verilator $$top"; \
-	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -Irtl -f $(RTL_F) --top-module $$top; \
-	done
-	@echo "lint: slang on $(LINT_TOPS)"
-	@set -e; for top in $(LINT_TOPS); do \
-	  echo "  slang $$top"; \
-	  slang -q -Irtl -f $(RTL_F) --top $$top; \
-	done
-	@echo "lint: done"
+# Supported builds other than the default, as LANES-NM-GF_PMAX, linted through a wrapper of the top
+LINT_BUILDS := 4-16-5 2-8-6 8-12-5
+LINT_WRAPPER := dv/lint/nbl_lint_build.sv
+
+LINT_VL := $(LINT_TOPS:%=lint_verilator_%)
+LINT_SLANG := $(LINT_TOPS:%=lint_slang_%)
+LINT_BUILD_RUNS := $(LINT_BUILDS:%=lint_build_%)
+.PHONY: $(LINT_VL) $(LINT_SLANG) $(LINT_BUILD_RUNS)
+
+# Lint every top and build with both tools, in parallel under make -j
+lint: $(LINT_VL) $(LINT_SLANG) $(LINT_BUILD_RUNS)
+	@echo "lint: $(words $(LINT_TOPS)) tops and $(words $(LINT_BUILDS)) other builds clean under Verilator -Wall and slang"
+
+$(LINT_BUILD_RUNS): lint_build_%:
+	@echo "lint: build $*"
+	@set -- $$(echo $* | tr - ' '); \
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -Irtl -f $(RTL_F) $(LINT_WRAPPER) --top-module nbl_lint_build \
+	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 && \
+	slang -q -Irtl -f $(RTL_F) $(LINT_WRAPPER) --top nbl_lint_build -G LANES=$$1 -G NM=$$2 -G PMAX=$$3
+
+$(LINT_VL): lint_verilator_%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -Irtl -f $(RTL_F) --top-module $*
+
+$(LINT_SLANG): lint_slang_%:
+	@echo "lint: slang $*"
+	@slang -q -Irtl -f $(RTL_F) --top $*
 
 test: $(TESTS)
 	@echo "test: $(words $(TESTS)) test targets ran: $(TESTS)"
@@ -74,7 +115,7 @@ elab:
 
 mutants:
 	@echo "mutants: units $(MUTANT_UNITS)"
-	@dv/mutants/run.sh $(MUTANT_UNITS)
+	@MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
 
 cases:
 	$(PYTHON) -m nblmodel cases --out dv/tests/cases

@@ -157,7 +157,7 @@ module nbl_enc #(
   logic [SYM_W-1:0] place_sym;
   logic [1:0][P-1:0] assembly;
   logic place_valid;
-  logic [5:0] place_index;
+  logic [P-1:0] place_index;
   logic place_flush;
   logic write_now;
   logic [STAGE_ADDR_W-1:0] write_addr;
@@ -598,11 +598,12 @@ module nbl_enc #(
     place_flush = 1'b0;
     if (state == LOAD) begin
       place_valid = load_step;
-      place_index = info_need ? nbl_pkg::to_index(field_p, info_data[8*info_byte+:6] & order) : '0;
+      place_index = info_need ? P'(nbl_pkg::to_index(field_p, info_data[8*info_byte+:6] & order)) :
+          '0;
       place_flush = (place_sym == k_syms - 1'b1);
     end else begin
       place_valid = par_valid;
-      place_index = nbl_pkg::gf_scale(field_p, par_index, diag_inverse);
+      place_index = P'(nbl_pkg::gf_scale(field_p, par_index, diag_inverse));
       place_flush = (parity_count == job_z - 1'b1);
     end
   end
@@ -628,7 +629,7 @@ module nbl_enc #(
   end
 
   always_ff @(posedge clk) begin
-    if (place_valid) assembly[place_sym[0]] <= P'(place_index);
+    if (place_valid) assembly[place_sym[0]] <= place_index;
   end
 
   assign pipe_empty = !front_active && !ent_valid && !adr_valid && !rdv_valid && !term_valid

@@ -383,7 +383,7 @@ module nbl_rsel #(
       out_field
   )) == '0)
   else $error("nbl_rsel: mask bit above the field");
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mask[out_dec])
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mask[P'(out_dec)])
   else $error("nbl_rsel: decision not in the mask");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_value[out_dec] == '0)
   else $error("nbl_rsel: decision LLR not 0");

@@ -154,7 +154,7 @@ module nbl_vec_pack #(
   else $error("nbl_vec_pack: wrong number of stored symbols");
 
   // Decision stored with LLR 0
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_mask[in_dec])
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_mask[P'(in_dec)])
   else $error("nbl_vec_pack: decision not in the mask");
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_value[in_dec] == '0)
   else $error("nbl_vec_pack: decision LLR not 0");

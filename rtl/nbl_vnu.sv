@@ -381,7 +381,7 @@ module nbl_vnu #(
       p2_out_valid |-> (p2_app_new.mask & ~field_symbols) == '0)
   else $error("nbl_vnu: phase 2 mask bit above the field");
   assert property (@(posedge clk) disable iff (!rst_n)
-      p1_out_valid |-> p1_u.mask[p1_y] && 32'(p1_u.dec) == $countones(
+      p1_out_valid |-> p1_u.mask[P'(p1_y)] && 32'(p1_u.dec) == $countones(
       p1_u.mask & ((Q'(1) << p1_y) - 1'b1)
   ))
   else $error("nbl_vnu: phase 1 decision position does not match p1_y");

@@ -52,7 +52,7 @@ module nbl_vnu_first #(
 `ifndef SYNTHESIS
   // Found index is a candidate
   always_comb begin
-    assert (!found || candidates[index])
+    assert (!found || candidates[P'(index)])
     else $error("nbl_vnu_first: index is not a candidate");
   end
 `endif
