@@ -254,7 +254,8 @@ Phase 2 (APP update)
    1. Recompute u(x) as in phase 1 from the same APP vector and old state.
    2. w(x) = u(x) + c2v_new(x), where c2v_new is recovered from the row's new
       check state and the new y_n.
-   3. Renormalize and saturate: app(x) = min(SAT, w(x) - m2) with
+   3. Renormalize and saturate: app(x) = SAT when w(x) >= SAT and
+      w(x) > m2, and app(x) = min(SAT, w(x) - m2) otherwise, with
       m2 = min over all x of w(x).
    4. Select NM entries and the decision with variable-domain priority,
       rotate back to the variable domain and write the APP.
@@ -266,6 +267,14 @@ Saturated and unstored entries pass through the subtraction unchanged
 because their true value is unknown beyond the stored one. Plain subtraction
 would turn a saturated 63 minus an old message of 60 into a reliability of 3,
 which the check node would treat as its best alternative.
+
+A sum that reaches SAT stays at SAT through the phase-2 renormalization for
+the same reason. Renormalizing it would store a saturated competitor as, for
+example, 58, which no longer passes the subtraction unchanged. Once the
+decoder has converged, the old messages of competitors are at SAT, so the
+next iteration would turn 58 into -5, below the decision, and the decoder
+would leave the codeword within a few iterations when early termination is
+off.
 
 Schedule as seen by the algorithm
 ---------------------------------

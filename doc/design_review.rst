@@ -119,16 +119,19 @@ the test or run that covers it. The README lists which tests fail today.
      - high
      - Saturation-aware subtraction. The fixed-point format is frozen only
        after the model shows the 0.3 dB target.
-     - ``make accuracy`` (outside CI). Run with at most 2,000 frames per
-       point: the fixed point as specified misses the target for another
-       reason, the own-edge rule of basis recovery (see the model chapter).
+     - ``make accuracy`` (outside CI). The first own-edge rule of basis
+       recovery missed the target for another reason, and the second values
+       r_k replaced it (see the model chapter for the figures and the frames
+       run per point).
    * - 12
      - Two adds per stage leave nothing for flop overhead and clock
        uncertainty at the slow corner.
      - medium
      - At most about 1.6 ns of logic per stage, within the depth limits.
-     - ``make synth`` at 400 MHz at the slow corner. Not run yet: only unit
-       estimates for parts of ``nbl_perm`` and ``nbl_cnu`` exist.
+     - ``make synth`` at 400 MHz at the slow corner, unit by unit. Every
+       unit meets the clock, but two stages of ``nbl_vec_pack`` (in
+       ``nbl_vnu`` and ``nbl_symllr``) have 1.75 ns of logic, and the whole
+       block has not been synthesized.
    * - 13
      - A punctured GF(64) symbol keeps indices 0 to 15 at 0 and reads the
        other 48 as saturated. If the true symbol is one of the 48, phase 2
@@ -160,3 +163,25 @@ the test or run that covers it. The README lists which tests fail today.
        the load status reads busy, and the firmware task does so.
      - ``load_cpl_full`` in the top-level testbench, whose load task keeps
        consuming completions.
+   * - 16
+     - A short decode queued behind a long one finishes while output rows of
+       the long job are still unread in the APP, and the output path holds
+       one job only.
+     - high
+     - The APP init of the next job holds its last row until the previous
+       output has read every row, so a decode never starts before the
+       previous output has left the APP.
+     - ``small_codes`` and ``short_after_long`` in the top-level testbench,
+       and the chained long and short cases of ``make test_stage``.
+   * - 17
+     - A converged decoder without early termination stores saturated
+       competitors as, for example, 58 after the phase-2 renormalization. The
+       next subtraction of an old message of SAT takes them below the
+       decision, and the decoder leaves the codeword.
+     - high
+     - A sum that reaches SAT stays at SAT through the phase-2
+       renormalization unless it is the minimum.
+     - Model tests of the phase-2 saturation and of ten iterations without
+       early termination on converging frames, and the default-code cases
+       with early termination off in ``make test_core`` and the top-level
+       tests.

@@ -364,10 +364,20 @@ scale and seed 21:
 
 Other options that keep the stored 6-bit LLR were tried on 32 frames at
 4.0 dB, at a demapper scale of 1.0 and with the own-edge rule first
-specified: keeping entries at SAT through the phase-2 renormalization (``fixed:1``),
+specified: keeping entries at SAT through the phase-2 renormalization,
 skipping the subtraction where the APP entry is below the old message
 (``fixed:2``) and reading unstored symbols as SAT (``fixed:4``). Every one of
 the 32 frames failed with each of them and with their combinations.
+
+Keeping entries at SAT through the phase-2 renormalization later became the
+specification, because without it the decoder leaves the codeword when early
+termination is off. With the second values r_k and the phase-2 renormalization
+of saturated sums (the option ``fixed:1``), 40 of 40 default-code frames at
+4.0 dB reached the codeword within 3 iterations and ended wrong after 10
+iterations without early termination, and 0 of 40 ended wrong with early
+termination. With the specification, 0 of 40 ended wrong either way. On the
+same 600 frames at 3.75 dB with early termination, the specification had 12
+frame errors and ``fixed:1`` had 14.
 
 Own-edge rule options
 ~~~~~~~~~~~~~~~~~~~~~
@@ -414,6 +424,20 @@ replacement of ``fixed:32``, which the tests check on random rows at GF(16),
 GF(32) and GF(64). The two differ only for an edge that owns two or more
 elements.
 
+The curve of ``fixed:1`` was measured before saturated sums were kept at SAT
+through the phase-2 renormalization, and the second value was then the only
+difference from the specification. The specification (``fixed``) was run
+again afterwards with the same frames, 50 frame errors or 2,000 frames per
+point::
+
+   PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 3.875 4.0 \
+       --frames 2000 --max-errors 50 --models fixed
+
+It reaches FER 1e-2 at 3.792 dB, 0.051 dB from the floating-point decoder,
+against the target of 0.3 dB. Every other option of this subsection and of
+the section above was also measured before that change, so to repeat one of
+its runs you add 1 to the option number (``fixed:513`` for ``fixed:512``).
+
 Each option was first run on 200 frames at 3.75 and 4.0 dB. An option with an
 FER above 0.1 at 4.0 dB was dropped. ``fixed`` and ``fixed:512`` then ran
 the curve at the points of the table above, with the same frames as the
@@ -435,6 +459,14 @@ those two options comes from the curve. In the screening run they had 3 and 0
      - gap to float
      - frames run per point
    * - ``fixed``
+     - 147
+     - no change
+     - 0.026
+     - 0 (no error)
+     - 3.792 dB
+     - 0.051 dB
+     - 300, 1,900, 2,000, 2,000
+   * - ``fixed:1``
      - 147
      - no change
      - 0.031
@@ -489,7 +521,7 @@ The curve points were:
    :header-rows: 1
 
    * - Eb/N0 (dB)
-     - ``fixed`` errors / frames
+     - ``fixed:1`` errors / frames
      - ``fixed:512`` errors / frames
    * - 3.625
      - 56 / 300
@@ -507,27 +539,27 @@ The curve points were:
 The float run gave 56 frame errors of 700 at 3.625 dB and 17 of 2,000 at
 3.75 dB, so the floating-point decoder again reaches FER 1e-2 at 3.741 dB. It
 was not run again at 3.875 and 4.0 dB, which had no error in 2,000 frames in
-the earlier run and do not bear on its crossing. ``fixed`` matches
+the earlier run and do not bear on its crossing. ``fixed:1`` matches
 ``fixed:32`` within the frames run (0.078 dB against 0.077 dB) with 36 fewer
 bits per check state.
 
 The commands were::
 
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.75 4.0 --frames 200 \
-       --models fixed fixed:512 fixed:128 fixed:256 --processes 4
+       --models fixed:1 fixed:512 fixed:128 fixed:256 --processes 4
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 3.875 4.0 \
-       --frames 2000 --max-errors 50 --models fixed fixed:512 --processes 3
+       --frames 2000 --max-errors 50 --models fixed:1 fixed:512 --processes 3
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 3.625 3.75 \
        --frames 2000 --max-errors 50 --models float --processes 4
    PYTHONPATH=dv/model python3 -m nblmodel accuracy --ebn0 4.25 --punct 1 \
-       --frames 200 --models fixed --processes 1
+       --frames 200 --models fixed:1 --processes 1
 
 The frame seeds depend on the seed, the position of a point in the
 ``--ebn0`` list and the chunk, so the float run with the first two points
 decodes the same frames as the first two points of the curve. The number of
 processes only changes where a point that reaches ``--max-errors`` stops.
 
-At the punctured point (``--punct 1``, 4.25 dB, 200 frames) ``fixed``
+At the punctured point (``--punct 1``, 4.25 dB, 200 frames) ``fixed:1``
 failed 137 frames (FER 0.685), the same count as ``fixed:32``, and
 ``fixed:512`` failed all 200. The punctured point therefore still misses the
 target with every option.
@@ -535,7 +567,7 @@ target with every option.
 ``fixed:512`` costs almost nothing in hardware. It needs the largest of up to
 p min1 values and one minimum per element, a few hundred cells per lane, and
 fits in the stage that writes the state. It has not reached FER 1e-2
-at 4.0 dB, at least 0.18 dB later than ``fixed``, and it fails every
+at 4.0 dB, at least 0.18 dB later than ``fixed:1``, and it fails every
 punctured frame, because an edge that owns the largest element reads its own
 min1 back.
 

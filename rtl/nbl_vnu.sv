@@ -266,10 +266,13 @@ module nbl_vnu #(
       .minimum(sum_minimum)
   );
 
+  // Keep a saturated sum at SAT unless it is the minimum, so that the next subtraction passes it unchanged
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
-      sum_difference[x]   = sum[x] - sum_minimum;
-      sum_renormalized[x] = (sum_difference[x] > RAW_W'(SAT)) ? SAT : LLR_W'(sum_difference[x]);
+      sum_difference[x] = sum[x] - sum_minimum;
+      sum_renormalized[x] = ((sum_difference[x] > RAW_W'(SAT)) ||
+                             ((sum[x] >= RAW_W'(SAT)) && (sum_difference[x] != '0))) ?
+          SAT : LLR_W'(sum_difference[x]);
     end
   end
 

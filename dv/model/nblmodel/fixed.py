@@ -14,7 +14,7 @@ DC_MAX = 32
 EDGE_W = 5
 
 # Experimental departures from the specification, off (0) by default
-VARIANT_KEEP_SAT = 1
+VARIANT_RENORM_SAT = 1
 VARIANT_NO_NEG_SUB = 2
 VARIANT_UNSTORED_SAT = 4
 VARIANT_EDGE_BASIS = 16
@@ -276,7 +276,7 @@ def vnu_app_k(u, c2v_new, rot_e, q, variant=0):
     m = w.min()
     app = np.empty(q, np.int64)
     for i in range(q):
-        if (variant & VARIANT_KEEP_SAT) and w[i] >= SAT and w[i] > m:
+        if not (variant & VARIANT_RENORM_SAT) and w[i] >= SAT and w[i] > m:
             app[i] = SAT
         else:
             app[i] = min(SAT, w[i] - m)

@@ -178,7 +178,7 @@ def decode(code, staged, max_iter, et, punct_cols=0, short_syms=0, nm=16):
                     c2v_new = recover(gf, state, y_new, n)
                     w = [u[x] + c2v_new[x] for x in range(q)]
                     m2 = min(w)
-                    vector = select([min(SAT, v - m2) for v in w], priority, nm)
+                    vector = select([SAT if (v >= SAT and v > m2) else min(SAT, v - m2) for v in w], priority, nm)
                     vector = rotate(vector, gf, -entry.exp)
                     if vector[1] != app[s][1]:
                         clean = False

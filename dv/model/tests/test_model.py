@@ -252,6 +252,15 @@ def test_vnu_phase2_adds_new_message():
     assert not flip
 
 
+def test_vnu_phase2_keeps_saturated_sums():
+    u = np.array([0, 5, SAT, SAT] + [SAT] * 12)
+    c2v = np.array([5, 0, 0, 3] + [0] * 12)
+    app = fixed.vnu_app_k(u, c2v, np.arange(16), 16)
+    assert list(app[:4]) == [0, 0, SAT, SAT]
+    renormalized = fixed.vnu_app_k(u, c2v, np.arange(16), 16, fixed.VARIANT_RENORM_SAT)
+    assert list(renormalized[:4]) == [0, 0, SAT - 5, SAT - 2]
+
+
 # Decoder
 
 def _frame(code, ebn0, seed, punct=0, short=0, zero_fraction=0.0):
@@ -291,6 +300,14 @@ def test_decoder_ok_passes_galois():
                 assert encoder.is_codeword(code, result.decisions[-1])
                 checked += 1
     assert checked > 0
+
+
+def test_decoder_stays_on_codeword_without_early_termination():
+    code = codes.by_name("g16_z15")
+    for seed in range(4):
+        _, word, staged = _frame(code, 4.0, seed)
+        result = fixed.decode(code, staged, 10, False)
+        assert np.array_equal(result.decisions[-1], word)
 
 
 def test_all_zero_llrs_decode_to_a_codeword():
