@@ -57,8 +57,8 @@ formal_basis:
 	@echo "formal_basis: sby on formal/basis/basis.sby"
 	@cd formal/basis && sby -f -d $(abspath $(CNU_BUILD))/formal_basis basis.sby \
 	  > $(abspath $(CNU_BUILD))/formal_basis.log 2>&1; \
-	status=$$?; tail -n 3 $(CNU_BUILD)/formal_basis.log; \
-	if [ $$status -eq 0 ] && grep -q "DONE (PASS" $(CNU_BUILD)/formal_basis.log; then \
+	status=$$?; tail -n 3 $(abspath $(CNU_BUILD))/formal_basis.log; \
+	if [ $$status -eq 0 ] && grep -q "DONE (PASS" $(abspath $(CNU_BUILD))/formal_basis.log; then \
 	  echo "1 passed, 0 failed"; \
 	else \
 	  echo "0 passed, 1 failed"; exit 1; \
