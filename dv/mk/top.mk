@@ -8,9 +8,10 @@ TOPTB_CASES := dv/tests/cases
 TOPTB_BFM := dv/bfm/nbl_bfm_pkg.sv dv/bfm/nbl_axil_master_bfm.sv dv/bfm/nbl_axi_mem_bfm.sv dv/bfm/nbl_axi_checker.sv
 TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_sb.svh dv/tb/top/tb_top_tests.svh
 
-# Testbench warnings are not fatal here because make lint checks the RTL with -Wall.
+# Testbench warnings are not fatal here because make lint checks the RTL with -Wall. The C++ is compiled without
+# optimization because single files of the coverage build took over 15 minutes at -O1, far longer than the runs save.
 TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb/top \
-	--x-assign unique --x-initial unique -CFLAGS -O1
+	--x-assign unique --x-initial unique -CFLAGS -O0
 
 # Line and branch coverage of the RTL, collected by every top-level run and merged by make coverage
 TOPTB_COV_FLAGS := --coverage-line
