@@ -321,6 +321,18 @@ write beats with WSTRB clear, which no test is required to reach.
        model
      - ``small_codes``
 
+Code coverage
+-------------
+
+The top-level testbench is built with Verilator's line coverage, and every
+top-level run writes its own coverage file. ``make coverage`` merges them and
+reports, for the files under ``rtl/``, the share of lines and of branches
+(each arm of an ``if`` or ``case``) that the runs executed, against the
+requirement of 90% for each. The per-file table goes to
+``build/coverage/report.txt``. Nothing is excluded. The unit testbenches are
+not merged into the figure, so logic that only a unit test reaches counts as
+not covered, and the figure holds for the default build only.
+
 Formal proofs
 -------------
 

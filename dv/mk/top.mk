@@ -25,8 +25,9 @@ TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 # test_top. Empty once they pass.
 TOPTB_KNOWN ?=
 
-# Wall-clock guard for a simulation that stops advancing time, where the cycle watchdog cannot fire
-TOPTB_TIMEOUT ?= 1200
+# Wall-clock guard for a simulation that stops advancing time, where the cycle watchdog cannot fire. The longest
+# run, small_codes, takes about 900 s of the unoptimized coverage build on one core.
+TOPTB_TIMEOUT ?= 3600
 
 # Replay settings of make sim
 TEST ?= awgn_decode

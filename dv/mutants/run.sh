@@ -52,7 +52,7 @@ run_row() {
   mkdir -p "$work/$id.logs"
   (cd "$copy/build" 2>/dev/null && find . -name '*.log' -exec cp --parents {} "$work/$id.logs/" \;)
 
-  # A compile error means the mutant did not build; a kill needs a failing check
+  # A compile error means the mutant did not build; a kill needs a failing check or a failed assertion
   local result
   if [ "$rc" -eq 0 ]; then
     result=survived
@@ -60,7 +60,7 @@ run_row() {
     result=timeout
   elif grep -rqs --include='*.log' '%Error: Exiting due to' "$work/$id.logs" "$log"; then
     result=no-build
-  elif grep -rqsE --include='*.log' '(FAIL|[ ][1-9][0-9]* failed)' "$work/$id.logs" "$log"; then
+  elif grep -rqsE --include='*.log' '(FAIL|[ ][1-9][0-9]* failed|Assertion failed)' "$work/$id.logs" "$log"; then
     result=killed
   else
     result=error
