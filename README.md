@@ -131,9 +131,10 @@ registers (11,036 bits).
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
-- The punctured point (punct_cols = 1, 4.25 dB) misses the accuracy target
-  with every option measured (FER 0.685 with the replacement rule against
-  0.065 for floating point).
+- The punctured point (punct_cols = 1, 4.25 dB) missed the accuracy target
+  with every option measured (FER 0.685 with the second values r_k, before
+  saturated sums were kept at SAT, against 0.065 for floating point). The
+  specification as it stands has not been run there.
 - The accuracy figures come from runs of at most 2,000 frames per point with a
   stop at 50 frame errors, not the required 5,000 frames per point.
 - Two stages of `nbl_vec_pack` (in `nbl_vnu` and `nbl_symllr`) have 1.75 ns of
