@@ -20,11 +20,12 @@ Block diagram
    AXI4 <------> nbl_dma --- read engine (8 bursts outstanding), write engine
                    |  ^ LLR and HARQ streams        ^ output, HARQ write-back,
                    v  |                             | codewords, completions
-               nbl_ratemat --> staging RAM --+--> nbl_symllr --> APP init
+               nbl_ratemat --> staging RAM --+--> nbl_symllr --> channel vectors
                                              +--> nbl_enc --> codeword stream
    decode core (nbl_core):
      nbl_code --> nbl_ctrl --> nbl_app (LANES banks) <--> nbl_perm
                                   <--> nbl_vnu x LANES <--> nbl_cnu x LANES
+     channel vectors --> nbl_vnu x LANES --> APP init rows
                   check-state RAM, edge RAM, channel-decision RAM
 
 Units
@@ -46,7 +47,7 @@ Units
      - staging of a DECODE: depuncturing, deshortening, HARQ combining and
        write-back into the staging RAM
    * - ``nbl_symllr``
-     - staged bit LLRs to channel vectors and the APP init
+     - staged bit LLRs to full channel vectors for the APP init
    * - ``nbl_enc``
      - systematic encoder with forward substitution
    * - ``nbl_out``
@@ -60,7 +61,8 @@ Units
    * - ``nbl_perm``
      - circulant rotator and coefficient multiply
    * - ``nbl_vnu``
-     - variable-node unit, one per lane
+     - variable-node unit, one per lane, which also selects and packs the
+       channel vectors of the APP init
    * - ``nbl_cnu``
      - check-node unit with trellis, minimum basis and check state, one per
        lane
@@ -86,8 +88,9 @@ most one in execute.
        information symbols, encodes and writes the codeword, and the job then
        waits in the job table for retirement, which frees the stage.
    * - execute
-     - DECODE only: ``nbl_symllr`` turns the staged LLRs into APP vectors,
-       which releases the staging RAM, and the core decodes.
+     - DECODE only: ``nbl_symllr`` turns the staged LLRs into channel
+       vectors, which releases the staging RAM, the variable-node lanes
+       truncate them into the APP, and the core decodes.
    * - retire
      - DECODE: ``nbl_out`` writes the information symbols. Then ``nbl_host``
        writes the completion record. Records are written strictly in job
@@ -97,8 +100,10 @@ Staging of job k+1 starts once the staging RAM is free and completes while
 job k decodes. The output of job k is read from the APP between decodes and
 overlaps the init of job k+1. The init writes a row only after the output has
 read it, and it holds its last row until the output has read every row of job
-k. The decode of job k+1 therefore never starts while rows of job k wait in
-the APP. Without that hold, a job with a shorter code would finish its init
+k. Because the lanes that truncate the init vectors cannot stall, the rule is
+applied where ``nbl_symllr`` issues the staging reads of a row (section
+"APP init through the lanes"). The decode of job k+1 therefore never starts
+while rows of job k wait in the APP. Without that hold, a job with a shorter code would finish its init
 early, and its decode could end before the output of job k had been read.
 The output writes of job k can still be in flight over AXI when the decode of
 job k+1 ends. The finished decode then waits in the job table until job k has
@@ -135,6 +140,130 @@ own re-read.
 
 Phase 1 and phase 2 are independent streams. A phase-1 stall on a hazard
 never stops phase 2, because phase 2 is what clears the hazard.
+
+Variable-node datapath
+^^^^^^^^^^^^^^^^^^^^^^
+
+Each lane has one variable-node datapath (``nbl_vnu``) that serves both
+streams. Phase 1 is phase 2 with no new message: with c2v_new = 0 the sum w is
+u itself, its minimum is 0 because u is renormalized, and the phase-2
+renormalization keeps every entry (an entry at SAT stays at SAT, every other
+entry is w - 0). The select then finds the same NM entries and the same
+decision y_n that phase 1 needs. Both phases therefore take the same stages
+with the same latency, and a flag that travels with the vector tells the
+outputs apart and forces c2v_new to 0 for phase 1.
+
+A phase-1 vector enters the lane in cycle 0 of the slot and a phase-2 vector
+in cycle 2, four cycles after their issue in cycles 0 and 2. Every stage is
+therefore entered at most once every two cycles, and each stage has two
+cycles for a vector. The front end uses them to work on half a vector per
+cycle (32 symbols at GF_PMAX = 6, 16 at GF_PMAX = 5), which is the same
+arithmetic width as the two 16-symbol front ends that it replaces. The
+remaining stages take a whole vector in one cycle and hold their result for
+the second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles after entry
+     - stage
+     - work
+   * - 0 and 1
+     - front end
+     - unpack the APP vector, recover c2v_old from the old state and y_n,
+       saturation-aware subtraction, one half per cycle
+   * - 1 and 2
+     - front-end minimum
+     - minimum of each half, then of the vector
+   * - 3
+     - renormalize u
+     - u = min(SAT, u_raw - m), and the decision of u with the rotated
+       variable-domain priority
+   * - 4
+     - update
+     - c2v_new recovered from the new state and the decision of u (0 for
+       phase 1 and the init), w = u + c2v_new
+   * - 5 and 6
+     - phase-2 renormalization
+     - minimum m2 of w, then the renormalization that keeps saturated sums
+       at SAT
+   * - 7 to 9
+     - select
+     - radix select of the NM entries and the decision
+   * - 10 and 11
+     - pack
+     - truncated vector with the decision dropped from the list
+
+The output is registered after the pack, so both phases have a latency of 12
+cycles at every field size. P1 is 4 + 12 = 16 cycles and P2 is
+4 + 12 + 3 = 19 cycles, within the limits of 16 and 20. The old state and
+y_n of a vector are read from the RAMs in its entry cycle and held for the
+second half. The new state of a phase-2 vector is held from its entry until
+the update stage, because the phase-1 vector that enters two cycles later
+reuses the input registers. Each register of the datapath is loaded by
+exactly one vector and read within the two cycles before the next vector
+loads it. The first half of u_raw is read three cycles after it was formed,
+so it is copied to a second register once, which is the only extra register
+that the shared datapath needs.
+
+The datapath has no stall and no back pressure. A phase-1 stall on a hazard,
+or a slot without phase-2 work, leaves the entry cycle of that phase empty,
+and the other phase is unaffected because it enters in its own cycle. Note
+that the outputs of both phases appear in fixed cycles of the slot (cycle 0
+for phase 1, cycle 2 for phase 2), so the phase-1 output and the phase-2
+output never meet at the check node or at the APP write port.
+
+When decoding stops early, ``nbl_ctrl`` waits in its drain state until every
+vector in flight has left the lanes. Phase-1 outputs of the abandoned
+iteration are not passed to the check nodes, and phase-2 outputs are not
+written because the verdict withholds their writes. The lanes are therefore
+empty when the next job starts its init, and init vectors never share a lane
+with decode vectors.
+
+A GF(64) build decodes GF(16) and GF(32) codes with the same timing. The
+field size is set from the job before its init and changes only while the
+lanes are empty. Symbols at or above q are outside the field: the front end
+still spends its cycle on the second half, but those symbols take no part in
+any minimum, decision or selection, the recovery gives them 0, and the pack
+leaves their mask bits clear. When q is at most NM (GF(16) at NM = 16) the
+select keeps every field symbol.
+
+APP init through the lanes
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``nbl_symllr`` forms the channel vector c(x) of every symbol from the staged
+bit LLRs (bit-to-symbol sums, saturation at SAT, reordering into power
+indices, and the fixed vectors of punctured and shortened symbols) and hands
+full vectors of q values to the core, S symbols per cycle with S = 2 at
+LANES = 8 and S = 1 at LANES = 4 and 2, which is LANES/4 or more. Symbol s
+goes to lane s mod LANES. Because the symbols arrive in order and in aligned
+groups of S, lane l always takes vector l mod S of a group, so the channel
+vectors need no switching network.
+
+A channel vector enters the lane at the update stage in place of u, with
+c2v_new = 0, and takes the phase-2 renormalization, the select with
+variable-domain priority (rotation 0), and the pack. c(x) has a zero at the
+symbol whose bits equal the hard decisions, so the renormalization leaves it
+unchanged, and the select keeps exactly the NM entries and the decision that
+the stand-alone converter kept. The decision of the select is the channel
+decision of the symbol. The lanes are idle during the init, and a lane takes
+a channel vector at most once every two cycles, so the rate is limited by
+``nbl_symllr`` only.
+
+The core writes an APP row, and the channel decisions of its LANES symbols,
+in the cycle in which lane LANES - 1 delivers its vector. A row enters the
+lanes over LANES/S consecutive cycles, so the other lanes of the row
+delivered at most LANES/S - 1 cycles earlier, and a lane gets its next vector
+no earlier than LANES/S cycles after the previous one. Their output registers
+therefore still hold the row. A row is never held at the lane
+outputs. ``nbl_symllr`` instead issues the staging reads of a row only when
+the row may be written: row r of job k+1 only when the output of job k has
+read row r or has finished, and the last row only when it has finished. Both
+conditions, once true, stay true until the init ends, and ``nbl_ctrl`` is in
+its init state from the job hand-over to the last row, so a row that was
+issued is written when it leaves the lanes. This keeps the hold of a short
+job after a long one that the job pipeline describes. The staging RAM is
+released once the last staging read has returned its data.
 
 APP memory and rotation
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -204,13 +333,11 @@ pass adds 9 cycles at GF_PMAX = 6, and the measured latency is 44 cycles
 GF(64) row, within the 48 cycles that a row of degree 12 allows, so one check
 node per 4 x dc cycles is still sustained for every dc of 12 or more.
 
-With the depths measured on the default code (P1 = 13 and P2 = 18) and a
-basis latency of 44, the model's ``schedule`` predicts 29,441 decode cycles
-and 30,197 cycles per codeword with the APP init of 756 cycles, against
-30,083 at a latency of 40. The core test measures 29,786 decode cycles per
-codeword (2,978 per iteration) from the end of the init to the end of the
-decode, or about 30,540 with the init added. Both are within the 32,000
-cycles of the requirement.
+With one variable-node datapath per lane the depths are P1 = 16 and P2 = 19
+(section "Variable-node datapath"), against 13 and 18 with the separate
+phase-1 and phase-2 datapaths that it replaced. ``make test_core`` measures
+the depths and the decode cycles per codeword, and the top-level
+``throughput`` test the cycles per codeword with the init.
 
 Schedule
 --------
