@@ -98,13 +98,19 @@ most one in execute.
 
 Staging of job k+1 starts once the staging RAM is free and completes while
 job k decodes. The output of job k is read from the APP between decodes and
-overlaps the init of job k+1. The init writes a row only after the output has
-read it, and it holds its last row until the output has read every row of job
-k. Because the lanes that truncate the init vectors cannot stall, the rule is
+overlaps the init of job k+1. The APP belongs to the last decode that
+finished until ``nbl_out`` has read all its rows. ``nbl_out`` marks it as
+pending at the decode's done handshake and clears the mark after the last
+row. A job that fails before execute, and an encode, never decode, so they
+neither take nor clear the mark, and the next decode still waits for the
+output of the last one. The init writes a row only after that output has
+read it, and it holds its last row until the output has read every row.
+Because the lanes that truncate the init vectors cannot stall, the rule is
 applied where ``nbl_symllr`` issues the staging reads of a row (section
 "APP init through the lanes"). The decode of job k+1 therefore never starts
-while rows of job k wait in the APP. Without that hold, a job with a shorter code would finish its init
-early, and its decode could end before the output of job k had been read.
+while rows of job k wait in the APP. Without that hold, a job with a shorter
+code would finish its init early, and its decode could end before the output
+of job k had been read.
 The output writes of job k can still be in flight over AXI when the decode of
 job k+1 ends. The finished decode then waits in the job table until job k has
 left retirement, so either order of finishing is handled.
@@ -196,15 +202,21 @@ the second.
 
 The output is registered after the pack, so both phases have a latency of 12
 cycles at every field size. P1 is 4 + 12 = 16 cycles and P2 is
-4 + 12 + 3 = 19 cycles, within the limits of 16 and 20. The old state and
-y_n of a vector are read from the RAMs in its entry cycle and held for the
-second half. The new state of a phase-2 vector is held from its entry until
-the update stage, because the phase-1 vector that enters two cycles later
-reuses the input registers. Each register of the datapath is loaded by
-exactly one vector and read within the two cycles before the next vector
-loads it. The first half of u_raw is read three cycles after it was formed,
-so it is copied to a second register once, which is the only extra register
-that the shared datapath needs.
+4 + 12 + 3 = 19 cycles, within the limits of 16 and 20.
+
+The old state and y_n of every vector, phase 1 or phase 2, are read from the
+check-state and edge RAMs one cycle before the vector enters the lane, and
+the front end holds them for the second half. The new state of a phase-2
+vector comes from the check node (on the first vector of a group) or from the
+core's hold register (on the others), and the lane keeps it in a register of
+its own from the entry until the update stage, because the phase-1 vector
+that enters two cycles later reuses the input registers. Each other register
+of the datapath is loaded by exactly one vector and read within the two
+cycles before the next vector loads it. The first half of u_raw is read three
+cycles after it was formed, so it is copied to a second register. The shared
+datapath therefore adds two registers to a single-phase pipeline: the copy
+of the first half (7 bits a symbol) and the new state with its edge position
+(153 bits at GF_PMAX = 6).
 
 The datapath has no stall and no back pressure. A phase-1 stall on a hazard,
 or a slot without phase-2 work, leaves the entry cycle of that phase empty,
@@ -213,12 +225,15 @@ that the outputs of both phases appear in fixed cycles of the slot (cycle 0
 for phase 1, cycle 2 for phase 2), so the phase-1 output and the phase-2
 output never meet at the check node or at the APP write port.
 
-When decoding stops early, ``nbl_ctrl`` waits in its drain state until every
-vector in flight has left the lanes. Phase-1 outputs of the abandoned
-iteration are not passed to the check nodes, and phase-2 outputs are not
-written because the verdict withholds their writes. The lanes are therefore
-empty when the next job starts its init, and init vectors never share a lane
-with decode vectors.
+Phase-2 vectors leave the lanes in issue order, so the verdict on iteration
+i is taken as its last phase-2 vector leaves a lane, before the first
+phase-2 vector of iteration i+1 reaches the write path. When decoding stops
+early, ``nbl_ctrl`` waits in its drain state until every vector in flight has
+left the lanes and the write path has finished its last APP write. Phase-1
+outputs of the abandoned iteration are not passed to the check nodes, and
+phase-2 outputs of the abandoned iteration are not written. The lanes are
+therefore empty when the next job starts its init, and init vectors never
+share a lane with decode vectors.
 
 A GF(64) build decodes GF(16) and GF(32) codes with the same timing. The
 field size is set from the job before its init and changes only while the
@@ -250,8 +265,11 @@ decision of the symbol. The lanes are idle during the init, and a lane takes
 a channel vector at most once every two cycles, so the rate is limited by
 ``nbl_symllr`` only.
 
-The core writes an APP row, and the channel decisions of its LANES symbols,
-in the cycle in which lane LANES - 1 delivers its vector. A row enters the
+The init always covers whole rows. ``nbl_symllr`` rounds N up to a multiple
+of LANES and sends an erased vector (every value 0) for each symbol past N,
+so every row has a vector in every lane. The core writes an APP row, and the
+channel decisions of its LANES symbols, in the cycle in which lane LANES - 1
+delivers its vector. A row enters the
 lanes over LANES/S consecutive cycles, so the other lanes of the row
 delivered at most LANES/S - 1 cycles earlier, and a lane gets its next vector
 no earlier than LANES/S cycles after the previous one. Their output registers
@@ -289,11 +307,18 @@ Check state and edge memories
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The check-state RAM holds one word per (layer, group) with the states of all
-lanes side by side. It is read at the start of phase 1 and written at the end
-of phase 2. The edge RAM holds y_n for every edge, one word per (layer, group,
-edge) with all lanes side by side. It is read in phase 1 and in phase 2 and
-written in phase 2. A lane keeps the old state of its row in registers until
-phase 2 has finished with it.
+lanes side by side. It is read for every phase-1 and phase-2 vector, one
+cycle before the vector enters the lanes, and written with the last phase-2
+vector of the group. The edge RAM holds y_n for every edge, one word per
+(layer, group, edge) with all lanes side by side. It is read in phase 1 and
+in phase 2 and written in phase 2.
+
+A check node holds its new state at its output until the first phase-2
+vector of its group takes it. The core then keeps it in a hold register for
+the other phase-2 vectors of the group, so the next group's state waits in
+the check node. A group starts phase 1 only while the check nodes hold fewer
+than two rows, which bounds the lead of phase 1 over phase 2, with or
+without early termination.
 
 Pipeline depths
 ^^^^^^^^^^^^^^^

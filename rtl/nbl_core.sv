@@ -13,12 +13,10 @@ module nbl_core #(
     job_valid,
     job_ready,
     job,
-    init_valid,
-    init_ready,
-    init_row,
-    init_vec,
-    init_chdec,
-    init_last,
+    chan_valid,
+    chan_sym,
+    chan_value,
+    chan_last,
     done_valid,
     done_ready,
     done_status,
@@ -55,7 +53,9 @@ module nbl_core #(
   // with the permutation output, and nbl_ctrl asserts that they do.
   localparam int unsigned PERM_RD_LAT = 2;
   localparam int unsigned PERM_SIDE_W = 2 + 2 * (SYM_W + COUNT_W);
-  localparam int unsigned VNU_SIDE_W = 1;
+  localparam int unsigned CHAN_SYMS = (LANES >= 8) ? 2 : 1;
+  localparam int unsigned CHAN_SHIFT = (CHAN_SYMS == 2) ? 1 : 0;
+  localparam int unsigned VNU_SIDE_W = SYM_W + 1;
 
   input logic clk;
   input logic rst_n;
@@ -67,12 +67,10 @@ module nbl_core #(
   input logic job_valid;
   output logic job_ready;
   input nbl_pkg::job_t job;
-  input logic init_valid;
-  output logic init_ready;
-  input logic [SYM_W-1:0] init_row;
-  input vec_t [LANES-1:0] init_vec;
-  input logic [LANES-1:0][5:0] init_chdec;
-  input logic init_last;
+  input logic chan_valid;
+  input logic [SYM_W-1:0] chan_sym;
+  input full_t [CHAN_SYMS-1:0] chan_value;
+  input logic chan_last;
   output logic done_valid;
   input logic done_ready;
   output nbl_pkg::status_e done_status;
@@ -180,16 +178,17 @@ module nbl_core #(
   logic [EDGE_W-1:0] vnu_edge;
   logic vnu_first;
   logic vnu_new_direct;
+  logic [LANES-1:0] vnu_init_valid;
+  logic [LANES-1:0][VNU_SIDE_W-1:0] vnu_init_side;
   logic [LANES-1:0] vnu_p1_out_valid;
-  vec_t [LANES-1:0] vnu_p1_u;
-  logic [LANES-1:0][5:0] vnu_p1_y;
-  logic [LANES-1:0][5:0] vnu_p1_app_dec;
-  logic [LANES-1:0][VNU_SIDE_W-1:0] vnu_p1_out_side;
   logic [LANES-1:0] vnu_p2_out_valid;
-  vec_t [LANES-1:0] vnu_p2_app_new;
-  logic [LANES-1:0][5:0] vnu_p2_y_new;
-  logic [LANES-1:0] vnu_p2_flip;
-  logic [LANES-1:0][VNU_SIDE_W-1:0] vnu_p2_out_side;
+  logic [LANES-1:0] vnu_init_out_valid;
+  vec_t [LANES-1:0] vnu_out_vec;
+  logic [LANES-1:0][5:0] vnu_out_y;
+  logic [LANES-1:0][5:0] vnu_out_dec;
+  logic [LANES-1:0][5:0] vnu_out_app_dec;
+  logic [LANES-1:0] vnu_out_flip;
+  logic [LANES-1:0][VNU_SIDE_W-1:0] vnu_out_side;
   logic cnu_flush;
   logic [LANES-1:0] cnu_in_valid;
   logic [LANES-1:0] cnu_in_ready;
@@ -207,6 +206,12 @@ module nbl_core #(
   logic [LANES-1:0][5:0] edge_rdata;
 
   // Init and output paths
+  logic init_valid;
+  logic init_ready;
+  logic [SYM_W-1:0] init_row;
+  vec_t [LANES-1:0] init_vec;
+  logic [LANES-1:0][5:0] init_chdec;
+  logic init_last;
   logic init_fire;
   logic out_fire;
   logic out_read;
@@ -215,8 +220,21 @@ module nbl_core #(
   logic [LANES-1:0][5:0] chdec_rdata;
   logic [2:0] out_field_p;
 
+  assign out_fire = out_valid && out_ready;
+
+  // Send each channel vector to the lane of its symbol, tagged with its row
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_chan
+    assign vnu_init_valid[lane] = chan_valid &&
+        ((chan_sym[LANE_W-1:0] >> CHAN_SHIFT) == LANE_W'(lane >> CHAN_SHIFT));
+    assign vnu_init_side[lane] = {chan_sym >> LANE_W, chan_last};
+  end
+
+  // Write a row as its last lane delivers, when the other lanes still hold theirs
+  assign init_valid = vnu_init_out_valid[LANES-1];
+  assign {init_row, init_last} = vnu_out_side[LANES-1];
+  assign init_vec = vnu_out_vec;
+  assign init_chdec = vnu_out_dec;
   assign init_fire = init_valid && init_ready;
-  assign out_fire  = out_valid && out_ready;
 
   nbl_code #(
       .CFG(CFG)
@@ -346,10 +364,10 @@ module nbl_core #(
       .vnu_first        (vnu_first),
       .vnu_new_direct   (vnu_new_direct),
       .vnu_p1_out_valid (vnu_p1_out_valid),
-      .vnu_p1_app_dec   (vnu_p1_app_dec),
+      .vnu_p1_app_dec   (vnu_out_app_dec),
       .vnu_p2_out_valid (vnu_p2_out_valid),
-      .vnu_p2_flip      (vnu_p2_flip),
-      .vnu_p2_y_new     (vnu_p2_y_new),
+      .vnu_p2_flip      (vnu_out_flip),
+      .vnu_p2_y_new     (vnu_out_y),
       .cnu_flush        (cnu_flush),
       .cnu_in_valid     (cnu_in_valid),
       .cnu_in_ready     (cnu_in_ready),
@@ -430,7 +448,7 @@ module nbl_core #(
       .rd_lane     (perm_rd_lane),
       .rd_out_side (perm_rd_out_side),
       .wr_valid    (perm_wr_valid),
-      .wr_lane     (vnu_p2_app_new),
+      .wr_lane     (vnu_out_vec),
       .wr_rot1     (perm_wr_rot1),
       .wr_rot2     (perm_wr_rot2),
       .wr_split    (perm_wr_split),
@@ -455,36 +473,31 @@ module nbl_core #(
         .CFG   (CFG),
         .SIDE_W(VNU_SIDE_W)
     ) u_vnu (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .field_p     (field_p),
-        .p1_valid    (vnu_p1_valid[lane]),
-        .p1_app      (perm_rd_lane[lane]),
-        .p1_exponent (vnu_exponent),
-        .p1_edge     (vnu_edge),
-        .p1_y_old    (edge_rdata[lane]),
-        .p1_first    (vnu_first),
-        .p1_state    (state_rdata[lane]),
-        .p1_side     (1'b0),
-        .p1_out_valid(vnu_p1_out_valid[lane]),
-        .p1_u        (vnu_p1_u[lane]),
-        .p1_y        (vnu_p1_y[lane]),
-        .p1_app_dec  (vnu_p1_app_dec[lane]),
-        .p1_out_side (vnu_p1_out_side[lane]),
-        .p2_valid    (vnu_p2_valid[lane]),
-        .p2_app      (perm_rd_lane[lane]),
-        .p2_exponent (vnu_exponent),
-        .p2_edge     (vnu_edge),
-        .p2_y_old    (edge_rdata[lane]),
-        .p2_first    (vnu_first),
-        .p2_state_old(state_rdata[lane]),
-        .p2_state_new(state_new[lane]),
-        .p2_side     (1'b1),
-        .p2_out_valid(vnu_p2_out_valid[lane]),
-        .p2_app_new  (vnu_p2_app_new[lane]),
-        .p2_y_new    (vnu_p2_y_new[lane]),
-        .p2_flip     (vnu_p2_flip[lane]),
-        .p2_out_side (vnu_p2_out_side[lane])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .field_p       (field_p),
+        .p1_valid      (vnu_p1_valid[lane]),
+        .p2_valid      (vnu_p2_valid[lane]),
+        .in_app        (perm_rd_lane[lane]),
+        .in_exponent   (vnu_exponent),
+        .in_edge       (vnu_edge),
+        .in_y_old      (edge_rdata[lane]),
+        .in_first      (vnu_first),
+        .in_state_old  (state_rdata[lane]),
+        .in_state_new  (state_new[lane]),
+        .in_side       ('0),
+        .init_valid    (vnu_init_valid[lane]),
+        .init_value    (chan_value[lane%CHAN_SYMS]),
+        .init_side     (vnu_init_side[lane]),
+        .p1_out_valid  (vnu_p1_out_valid[lane]),
+        .p2_out_valid  (vnu_p2_out_valid[lane]),
+        .init_out_valid(vnu_init_out_valid[lane]),
+        .out_vec       (vnu_out_vec[lane]),
+        .out_y         (vnu_out_y[lane]),
+        .out_dec       (vnu_out_dec[lane]),
+        .out_app_dec   (vnu_out_app_dec[lane]),
+        .out_flip      (vnu_out_flip[lane]),
+        .out_side      (vnu_out_side[lane])
     );
 
     nbl_cnu #(
@@ -496,8 +509,8 @@ module nbl_core #(
         .flush    (cnu_flush),
         .in_valid (cnu_in_valid[lane]),
         .in_ready (cnu_in_ready[lane]),
-        .in_u     (vnu_p1_u[lane]),
-        .in_y     (vnu_p1_y[lane]),
+        .in_u     (vnu_out_vec[lane]),
+        .in_y     (vnu_out_y[lane]),
         .in_edge  (cnu_in_edge),
         .in_last  (cnu_in_last),
         .out_valid(cnu_out_valid[lane]),
@@ -589,8 +602,7 @@ module nbl_core #(
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       init_formed[lane] = well_formed(field_p, init_vec[lane].mask, init_vec[lane].dec);
-      update_formed[lane] =
-          well_formed(field_p, vnu_p2_app_new[lane].mask, vnu_p2_app_new[lane].dec);
+      update_formed[lane] = well_formed(field_p, vnu_out_vec[lane].mask, vnu_out_vec[lane].dec);
     end
   end
 
@@ -600,23 +612,26 @@ module nbl_core #(
   assert property (@(posedge clk) disable iff (!rst_n) (vnu_p2_out_valid & ~update_formed) == '0)
   else $error("nbl_core: VNU lanes %b return malformed vectors", vnu_p2_out_valid & ~update_formed);
 
-  // Keep the VNU sideband and lanes in step
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_side_check
+  // Keep the lanes of a row in step: every lane holds its vector of the row being written
+  for (genvar lane = 0; lane < LANES - 1; lane++) begin : gen_row_check
     assert property (@(posedge clk) disable iff (!rst_n)
-        vnu_p1_out_valid[lane] |-> vnu_p1_out_side[lane] == 1'b0)
-    else $error("nbl_core: phase-1 VNU output of lane %0d carries a phase-2 tag", lane);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        vnu_p2_out_valid[lane] |-> vnu_p2_out_side[lane] == 1'b1)
-    else $error("nbl_core: phase-2 VNU output of lane %0d carries a phase-1 tag", lane);
+        init_valid |-> vnu_out_side[lane] == vnu_out_side[LANES-1])
+    else $error("nbl_core: lane %0d does not hold init row %0d", lane, init_row);
   end
+
+  // Channel vectors only during the init, and a row only when the core takes it
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid |-> decoding == 1'b0)
+  else $error("nbl_core: channel vector while decoding");
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> init_ready)
+  else $error("nbl_core: init row %0d delivered while the core cannot take it", init_row);
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid |-> (CHAN_SYMS == 1 || !chan_sym[0]))
+  else $error("nbl_core: channel vectors not aligned to the lanes");
 
   // Read whole rows for the output
   assert property (@(posedge clk) disable iff (!rst_n) out_read |-> app_rd_bank_valid == '1)
   else $error("nbl_core: output row read touched banks %b", app_rd_bank_valid);
 
-  // Hold the init and output requests until taken
-  assert property (@(posedge clk) disable iff (!rst_n) init_valid && !init_ready |=> init_valid)
-  else $error("nbl_core: init_valid dropped before init_ready");
+  // Hold the job and output requests until taken
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid)
   else $error("nbl_core: job_valid dropped before job_ready");
   assert property (@(posedge clk) disable iff (!rst_n) !(init_fire && out_fire))

@@ -337,11 +337,13 @@ module nbl_rsel #(
     end
   end
 
-  // Value path: registered, or read from the held input
+  // Value path: registered, or read from the input for the two cycles that it is held
   if (HOLD) begin : gen_hold
+    always_ff @(posedge clk) begin
+      if (s1_valid) out_value <= in_value;
+    end
     assign stage1_value = in_value;
-    assign stage2_value = in_value;
-    assign out_value = in_value;
+    assign stage2_value = out_value;
   end else begin : gen_pipe
     full_t s1_value;
     full_t s2_value;
@@ -392,10 +394,10 @@ module nbl_rsel #(
 
   // Held input
   if (HOLD) begin : gen_hold_check
-    for (genvar d = 1; d <= RSEL_LAT; d++) begin : gen_delay
-      assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##d $stable(in_value))
-      else $error("nbl_rsel: held value changed %0d cycles after in_valid", d);
-    end
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> $stable(in_value))
+    else $error("nbl_rsel: held value changed in the cycle after in_valid");
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
+    else $error("nbl_rsel: in_valid in consecutive cycles with a held value");
   end
 `endif
 

@@ -18,12 +18,10 @@ module nbl_symllr #(
     stage_rd_addr,
     stage_rdata,
     stage_release,
-    init_valid,
-    init_ready,
-    init_row,
-    init_vec,
-    init_chdec,
-    init_last,
+    chan_valid,
+    chan_sym,
+    chan_value,
+    chan_last,
     out_hold,
     out_frontier
 );
@@ -40,14 +38,9 @@ module nbl_symllr #(
   localparam int unsigned LLR_W = nbl_pkg::CH_LLR_W;
   localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
   localparam int unsigned SPC = (LANES >= 8) ? 2 : 1;
-  localparam int unsigned SPC_SHIFT = (SPC == 2) ? 1 : 0;
-  localparam int unsigned SLOTS_PER_ROW = LANES / SPC;
-  localparam int unsigned SLOT_W = (SLOTS_PER_ROW > 1) ? $clog2(SLOTS_PER_ROW) : 1;
   localparam int unsigned LOW_BITS = 3;
   localparam int unsigned HIGH_BITS = P - LOW_BITS;
   localparam int unsigned SUM_W = LLR_W + 1;
-  localparam int unsigned RSEL_SIDE_W = SYM_W;
-  localparam int unsigned PACK_SIDE_W = SYM_W + 6;
   localparam int unsigned FIRST_FIELD = 4;
   localparam int unsigned STEP_W = 2;
 
@@ -67,12 +60,10 @@ module nbl_symllr #(
   input logic [STAGE_W-1:0] stage_rdata;
   output logic stage_release;
 
-  output logic init_valid;
-  input logic init_ready;
-  output logic [SYM_W-1:0] init_row;
-  output vec_t [LANES-1:0] init_vec;
-  output logic [LANES-1:0][5:0] init_chdec;
-  output logic init_last;
+  output logic chan_valid;
+  output logic [SYM_W-1:0] chan_sym;
+  output full_t [SPC-1:0] chan_value;
+  output logic chan_last;
 
   input logic out_hold;
   input logic [SYM_W-1:0] out_frontier;
@@ -114,9 +105,12 @@ module nbl_symllr #(
 
   // Issue
   logic [SYM_W-1:0] issue_sym;
+  logic [SYM_W-1:0] issue_row;
+  logic issue_last;
   logic issue_go;
   logic issue_allowed;
   logic read_valid;
+  logic read_last;
   logic [SYM_W-1:0] read_sym;
 
   // Bit LLRs
@@ -127,35 +121,11 @@ module nbl_symllr #(
   kind_e [SPC-1:0] capture_kind;
 
   // Partial sums and full channel vectors
+  logic capture_last;
   logic partial_valid;
+  logic partial_last;
   logic [SYM_W-1:0] partial_sym;
   kind_e [SPC-1:0] partial_kind;
-  logic value_valid;
-  logic [SYM_W-1:0] value_sym;
-
-  // Selection and packing
-  logic [SPC-1:0] select_valid;
-  logic [SPC-1:0][Q-1:0] select_mask;
-  logic [SPC-1:0][5:0] select_dec;
-  full_t [SPC-1:0] select_value;
-  logic [SPC-1:0][RSEL_SIDE_W-1:0] select_side;
-  logic [SPC-1:0] pack_valid;
-  vec_t [SPC-1:0] pack_vec;
-  logic [SPC-1:0][PACK_SIDE_W-1:0] pack_side;
-
-  // Row assembly
-  logic [SYM_W-1:0] arrive_sym;
-  logic [SLOT_W-1:0] arrive_slot;
-  logic [SYM_W-1:0] next_expect;
-  logic in_order;
-  logic room;
-  logic accept;
-  logic drop;
-  logic row_full;
-  logic [SYM_W-1:0] row_index;
-  logic init_fire;
-  logic row_allowed;
-  logic last_item;
 
   // Pass the job to the core and take the command with it
   assign job_valid = exec_valid && (state == IDLE);
@@ -220,17 +190,20 @@ module nbl_symllr #(
             default: state <= STREAM;
           endcase
         end
-        STREAM:  if (accept && last_item) state <= DRAIN;
-        DRAIN:   if (init_fire && init_last) state <= IDLE;
+        STREAM:  if (issue_go && issue_last) state <= DRAIN;
+        DRAIN:   if (chan_valid && chan_last) state <= IDLE;
         default: state <= IDLE;
       endcase
     end
   end
 
-  // Issue staging reads in symbol order, rewinding after a drop
-  assign issue_allowed = !out_hold || ((issue_sym >> LANE_W) < out_frontier);
-  assign issue_go = (state == STREAM) && (issue_sym < end_sym) && issue_allowed
-      && !(row_full && !init_ready);
+  // Issue the staging reads of a row only once the row may be written. The lanes that truncate
+  // the channel vectors cannot stall, and both conditions stay true once met, so a row issued is
+  // a row the core takes. The last row waits until the previous output has read every row.
+  assign issue_row = issue_sym >> LANE_W;
+  assign issue_last = (issue_sym + SYM_W'(SPC) == end_sym);
+  assign issue_allowed = !out_hold || ((issue_row < out_frontier) && (issue_row != last_row));
+  assign issue_go = (state == STREAM) && (issue_sym < end_sym) && issue_allowed;
   assign stage_rd_en = issue_go;
   assign stage_rd_addr = STAGE_ADDR_W'(issue_sym >> 1);
 
@@ -238,12 +211,13 @@ module nbl_symllr #(
     if (!rst_n) begin
       issue_sym  <= '0;
       read_valid <= 1'b0;
+      read_last  <= 1'b0;
       read_sym   <= '0;
     end else begin
       if (state == SETUP) issue_sym <= '0;
-      else if (drop) issue_sym <= next_expect;
       else if (issue_go) issue_sym <= issue_sym + SYM_W'(SPC);
       read_valid <= issue_go;
+      read_last  <= issue_go && issue_last;
       read_sym   <= issue_sym;
     end
   end
@@ -262,10 +236,12 @@ module nbl_symllr #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_valid <= 1'b0;
+      capture_last  <= 1'b0;
       capture_sym   <= '0;
       capture_kind  <= '0;
     end else begin
       capture_valid <= read_valid;
+      capture_last  <= read_last;
       capture_sym   <= read_sym;
       capture_kind  <= read_kind;
     end
@@ -355,149 +331,66 @@ module nbl_symllr #(
       end
     end
 
-    // Select the NM most reliable symbols
-    nbl_rsel #(
-        .CFG(CFG),
-        .SIDE_W(RSEL_SIDE_W)
-    ) u_rsel (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(value_valid),
-        .field_p(field_p),
-        .in_rotate(6'd0),
-        .in_value(value),
-        .in_side(value_sym + SYM_W'(j)),
-        .out_valid(select_valid[j]),
-        .out_mask(select_mask[j]),
-        .out_dec(select_dec[j]),
-        .out_value(select_value[j]),
-        .out_side(select_side[j])
-    );
-
-    // Pack the truncated vector
-    nbl_vec_pack #(
-        .CFG(CFG),
-        .SIDE_W(PACK_SIDE_W)
-    ) u_pack (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(select_valid[j]),
-        .field_p(field_p),
-        .in_mask(select_mask[j]),
-        .in_dec(select_dec[j]),
-        .in_value(select_value[j]),
-        .in_side({select_side[j], select_dec[j]}),
-        .out_valid(pack_valid[j]),
-        .out_vec(pack_vec[j]),
-        .out_side(pack_side[j])
-    );
+    assign chan_value[j] = value;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       partial_valid <= 1'b0;
+      partial_last <= 1'b0;
       partial_sym <= '0;
       partial_kind <= '0;
-      value_valid <= 1'b0;
-      value_sym <= '0;
+      chan_valid <= 1'b0;
+      chan_last <= 1'b0;
+      chan_sym <= '0;
     end else begin
       partial_valid <= capture_valid;
+      partial_last <= capture_last;
       partial_sym <= capture_sym;
       partial_kind <= capture_kind;
-      value_valid <= partial_valid;
-      value_sym <= partial_sym;
+      chan_valid <= partial_valid;
+      chan_last <= partial_last;
+      chan_sym <= partial_sym;
     end
   end
 
-  // Accept items in symbol order into the row register. The select pipeline cannot stall, so
-  // an item that finds the row register still waiting for the core is dropped and the issue
-  // rewinds to it. The staging RAM keeps the data until the last item is accepted.
-  assign arrive_sym = pack_side[0][PACK_SIDE_W-1-:SYM_W];
-  assign arrive_slot = SLOT_W'(arrive_sym[LANE_W-1:0] >> SPC_SHIFT);
-  assign in_order = pack_valid[0] && (arrive_sym == next_expect) && (state == STREAM);
-  assign room = !row_full || init_fire;
-  assign accept = in_order && room;
-  assign drop = in_order && !room;
-  assign last_item = (arrive_sym + SYM_W'(SPC) == end_sym);
-
-  // Hold each row until the previous output has read it. Hold the last row until that output
-  // has read every row, because a shorter job would otherwise decode and finish while the core
-  // still owes the previous job rows, which it reads only between decodes.
-  assign row_allowed = !out_hold || ((row_index < out_frontier) && !init_last);
-  assign init_valid = row_full && row_allowed;
-  assign init_fire = init_valid && init_ready;
-  assign init_row = row_index;
-  assign init_last = (row_index == last_row);
-
+  // Release the staging RAM once its last read has returned
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_expect <= '0;
-      row_full <= 1'b0;
-      row_index <= '0;
-      stage_release <= 1'b0;
-    end else begin
-      stage_release <= accept && last_item;
-      if (state == SETUP) begin
-        next_expect <= '0;
-        row_full <= 1'b0;
-      end else begin
-        if (init_fire) row_full <= 1'b0;
-        if (accept) begin
-          next_expect <= next_expect + SYM_W'(SPC);
-          if (arrive_slot == SLOT_W'(SLOTS_PER_ROW - 1)) begin
-            row_full  <= 1'b1;
-            row_index <= arrive_sym >> LANE_W;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (accept && (SLOT_W'(lane >> SPC_SHIFT) == arrive_slot)) begin
-        init_vec[lane]   <= pack_vec[lane%SPC];
-        init_chdec[lane] <= pack_side[lane%SPC][5:0];
-      end
-    end
+    if (!rst_n) stage_release <= 1'b0;
+    else stage_release <= read_last;
   end
 
 `ifndef SYNTHESIS
-  // Command and port handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) init_valid && !init_ready
-      |=> init_valid && $stable(
-      init_row
-  ))
-  else $error("nbl_symllr: init row dropped");
+  logic [SYM_W-1:0] chan_row;
+
+  assign chan_row = chan_sym >> LANE_W;
+
+  // Command handshake
   assert property (@(posedge clk) disable iff (!rst_n) exec_valid && !exec_ready |=> exec_valid)
   else $error("nbl_symllr: exec command dropped");
 
-  // Items of one issue travel together and only while streaming
-  for (genvar j = 1; j < SPC; j++) begin : gen_check_lanes
-    assert property (@(posedge clk) disable iff (!rst_n) pack_valid[j] == pack_valid[0]
-        && (!pack_valid[0] || pack_side[j][PACK_SIDE_W-1-:SYM_W] == arrive_sym + SYM_W'(j)))
-    else $error("nbl_symllr: converter lanes out of step");
-  end
-  assert property (@(posedge clk) disable iff (!rst_n) pack_valid[0] |-> state == STREAM
-      || state == DRAIN)
-  else $error("nbl_symllr: item outside a job");
+  // Channel vectors in symbol order, aligned to the lanes, only within a job
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid |-> state == STREAM || state == DRAIN)
+  else $error("nbl_symllr: channel vector outside a job");
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid |-> (SPC == 1 || !chan_sym[0])
+      && chan_sym < end_sym && chan_last == (chan_sym + SYM_W'(SPC) == end_sym))
+  else $error("nbl_symllr: channel vector out of place");
 
   // Staging RAM read only while it holds the job
   assert property (@(posedge clk) disable iff (!rst_n) stage_rd_en |-> state == STREAM)
   else $error("nbl_symllr: staging read outside a job");
   assert property (@(posedge clk) disable iff (!rst_n) stage_release |-> state == DRAIN)
-  else $error("nbl_symllr: release before the last item");
+  else $error("nbl_symllr: release before the last read");
 
   // Counters in range
-  assert property (@(posedge clk) disable iff (!rst_n) (state == STREAM) |-> next_expect < end_sym
-      && issue_sym <= end_sym && end_sym <= SYM_W'(nbl_pkg::N_MAX))
+  assert property (@(posedge clk) disable iff (!rst_n) (state == STREAM) |-> issue_sym <= end_sym
+      && end_sym <= SYM_W'(nbl_pkg::N_MAX))
   else $error("nbl_symllr: symbol counter out of range");
-  assert property (@(posedge clk) disable iff (!rst_n) init_valid |-> row_index <= last_row)
-  else $error("nbl_symllr: row out of range");
 
-  // The last row waits for the previous output
-  assert property (@(posedge clk) disable iff (!rst_n) init_valid && init_last |-> !out_hold)
-  else $error("nbl_symllr: last init row before the previous output was read");
+  // A row once issued may still be written, and the last row waits for the previous output
+  assert property (@(posedge clk) disable iff (!rst_n) chan_valid |-> !out_hold
+      || ((chan_row < out_frontier) && (chan_row != last_row)))
+  else $error("nbl_symllr: row %0d issued before the previous output read it", chan_row);
 `endif
 
 endmodule

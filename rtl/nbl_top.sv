@@ -27,6 +27,7 @@ module nbl_top #(
   localparam int unsigned SLOTS = nbl_pkg::SLOTS;
   localparam int unsigned SLOT_W = nbl_pkg::SLOT_W;
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
+  localparam int unsigned CHAN_SYMS = (LANES >= 8) ? 2 : 1;
   localparam int unsigned ITER_W = nbl_pkg::ITER_W;
   localparam int unsigned ADDR_W = CFG.AXI_ADDR_W;
   localparam int unsigned DATA_W = CFG.AXI_DATA_W;
@@ -113,12 +114,10 @@ module nbl_top #(
   logic                                             core_job_valid;
   logic                                             core_job_ready;
   nbl_pkg::job_t                                    core_job;
-  logic                                             init_valid;
-  logic                                             init_ready;
-  logic             [       SYM_W-1:0]              init_row;
-  vec_t             [       LANES-1:0]              init_vec;
-  logic             [       LANES-1:0][        5:0] init_chdec;
-  logic                                             init_last;
+  logic                                             chan_valid;
+  logic             [       SYM_W-1:0]              chan_sym;
+  full_t            [   CHAN_SYMS-1:0]              chan_value;
+  logic                                             chan_last;
   logic                                             done_valid;
   logic                                             done_ready;
   nbl_pkg::status_e                                 done_status;
@@ -400,12 +399,10 @@ module nbl_top #(
       .stage_rd_addr(sym_rd_addr),
       .stage_rdata  (stage_rdata),
       .stage_release(sym_release),
-      .init_valid   (init_valid),
-      .init_ready   (init_ready),
-      .init_row     (init_row),
-      .init_vec     (init_vec),
-      .init_chdec   (init_chdec),
-      .init_last    (init_last),
+      .chan_valid   (chan_valid),
+      .chan_sym     (chan_sym),
+      .chan_value   (chan_value),
+      .chan_last    (chan_last),
       .out_hold     (out_hold),
       .out_frontier (out_frontier)
   );
@@ -423,12 +420,10 @@ module nbl_top #(
       .job_valid      (core_job_valid),
       .job_ready      (core_job_ready),
       .job            (core_job),
-      .init_valid     (init_valid),
-      .init_ready     (init_ready),
-      .init_row       (init_row),
-      .init_vec       (init_vec),
-      .init_chdec     (init_chdec),
-      .init_last      (init_last),
+      .chan_valid     (chan_valid),
+      .chan_sym       (chan_sym),
+      .chan_value     (chan_value),
+      .chan_last      (chan_last),
       .done_valid     (done_valid),
       .done_ready     (done_ready),
       .done_status    (done_status),

@@ -3,7 +3,7 @@
 module nbl_vec_pack #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    localparam int unsigned PACK_LAT = 1
+    localparam int unsigned PACK_LAT = 2
 ) (
     clk,
     rst_n,
@@ -28,6 +28,7 @@ module nbl_vec_pack #(
 
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
   localparam int unsigned COUNT_W = $clog2(Q + 1);
+  localparam int unsigned LAST_STEP = 1 << (P - 1);
 
   input logic clk;
   input logic rst_n;
@@ -47,6 +48,20 @@ module nbl_vec_pack #(
   logic [DEC_W-1:0] position;
   vec_t packed_vec;
 
+  // Between the two cycles
+  logic mid_valid;
+  logic [NM-1:0] mid_ok;
+  logic [NM-1:0][LLR_W-1:0] mid_value;
+  logic [NM-1:0] mid_gap;
+  logic [NM-1:0] mid_far_ok;
+  logic [NM-1:0][LLR_W-1:0] mid_far_value;
+  logic [NM-1:0] mid_far_gap;
+  logic [Q-1:0] mid_mask;
+  logic [DEC_W-1:0] mid_position;
+  logic [SIDE_W-1:0] mid_side;
+  logic [NM-1:0] last_ok;
+  logic [NM-1:0][LLR_W-1:0] last_value;
+
   // Count the unstored symbols below each symbol
   nbl_vnu_prefix #(
       .COUNT  (Q),
@@ -58,16 +73,16 @@ module nbl_vec_pack #(
       .total (unstored_total)
   );
 
-  // Move every stored symbol down by its gap, one bit of the gap per stage
-  for (genvar s = 0; s < P; s++) begin : gen_stage
+  // Move every stored symbol down by its gap, one bit of the gap per stage, all but the last stage
+  for (genvar s = 0; s < P - 1; s++) begin : gen_stage
     localparam int unsigned STEP = 1 << s;
     logic [Q-1:0] source_ok;
     logic [Q-1:0][LLR_W-1:0] source_value;
     logic [Q-1:0][COUNT_W-1:0] source_gap;
+    // The last registered stage leaves positions and gap bits that the last stage does not read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [Q-1:0] ok;
     logic [Q-1:0][LLR_W-1:0] value;
-    // The gap left after the last stage is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [Q-1:0][COUNT_W-1:0] moved_gap;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -109,36 +124,71 @@ module nbl_vec_pack #(
       .count(position)
   );
 
-  // Drop the decision from the compacted symbols
-  always_comb begin
-    packed_vec.mask = in_mask;
-    packed_vec.dec  = position;
-    for (int unsigned j = 0; j < NM - 1; j++) begin
-      if (DEC_W'(j) < position) begin
-        packed_vec.llr[j] = gen_stage[P-1].ok[j] ? gen_stage[P-1].value[j] : '0;
-      end else begin
-        packed_vec.llr[j] = gen_stage[P-1].ok[j+1] ? gen_stage[P-1].value[j+1] : '0;
-      end
-    end
-  end
-
+  // Register the positions that the last stage can still bring below NM, because the gap prefix
+  // and every stage together do not fit in one cycle
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= in_valid;
+    if (!rst_n) begin
+      mid_valid <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      mid_valid <= in_valid;
+      out_valid <= mid_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
+      for (int unsigned j = 0; j < NM; j++) begin
+        mid_ok[j] <= gen_stage[P-2].ok[j];
+        mid_value[j] <= gen_stage[P-2].value[j];
+        mid_gap[j] <= gen_stage[P-2].moved_gap[j][P-1];
+        mid_far_ok[j] <= gen_stage[P-2].ok[j+LAST_STEP];
+        mid_far_value[j] <= gen_stage[P-2].value[j+LAST_STEP];
+        mid_far_gap[j] <= gen_stage[P-2].moved_gap[j+LAST_STEP][P-1];
+      end
+      mid_mask <= in_mask;
+      mid_position <= position;
+      mid_side <= in_side;
+    end
+  end
+
+  // Last stage on the first NM positions
+  always_comb begin
+    for (int unsigned j = 0; j < NM; j++) begin
+      logic arrive;
+      arrive = mid_far_ok[j] && mid_far_gap[j];
+      last_ok[j] = arrive || (mid_ok[j] && !mid_gap[j]);
+      last_value[j] = arrive ? mid_far_value[j] : mid_value[j];
+    end
+  end
+
+  // Drop the decision from the compacted symbols
+  always_comb begin
+    packed_vec.mask = mid_mask;
+    packed_vec.dec  = mid_position;
+    for (int unsigned j = 0; j < NM - 1; j++) begin
+      if (DEC_W'(j) < mid_position) begin
+        packed_vec.llr[j] = last_ok[j] ? last_value[j] : '0;
+      end else begin
+        packed_vec.llr[j] = last_ok[j+1] ? last_value[j+1] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mid_valid) begin
       out_vec  <= packed_vec;
-      out_side <= in_side;
+      out_side <= mid_side;
     end
   end
 
 `ifndef SYNTHESIS
+  logic [  2:0] mid_field;
   logic [  2:0] out_field;
   logic [Q-1:0] out_field_mask;
   always_ff @(posedge clk) begin
-    if (in_valid) out_field <= field_p;
+    if (in_valid) mid_field <= field_p;
+    if (mid_valid) out_field <= mid_field;
   end
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) out_field_mask[x] = (7'(x) < (7'd1 << out_field));

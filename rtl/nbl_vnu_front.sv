@@ -3,8 +3,7 @@
 module nbl_vnu_front #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    localparam int unsigned CHUNK = 16,
-    localparam int unsigned FRONT_LAT = (1 << CFG.GF_PMAX) / CHUNK + 1
+    localparam int unsigned FRONT_LAT = 3
 ) (
     clk,
     rst_n,
@@ -36,8 +35,7 @@ module nbl_vnu_front #(
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam int unsigned RAW_W = LLR_W + 1;
-  localparam int unsigned CHUNKS = Q / CHUNK;
-  localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
+  localparam int unsigned HALF = Q / 2;
   localparam int unsigned BASE_W = $clog2(NM + 1);
   localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
   localparam logic [RAW_W-1:0] OFFSET = RAW_W'(1 << LLR_W);
@@ -60,7 +58,7 @@ module nbl_vnu_front #(
   output logic [5:0] out_exponent;
   output logic [SIDE_W-1:0] out_side;
 
-  // Held inputs
+  // Held inputs for the upper half
   vec_t hold_app;
   state_t hold_state;
   logic [5:0] hold_exponent;
@@ -68,104 +66,75 @@ module nbl_vnu_front #(
   logic [5:0] hold_y_old;
   logic hold_first;
   logic [SIDE_W-1:0] hold_side;
+  logic [BASE_W-1:0] hold_base;
+  logic [5:0] hold_dec;
 
-  // Chunk sequencing
-  logic busy;
-  logic [CHUNK_W-1:0] next_chunk;
-  logic active;
-  logic [CHUNK_W-1:0] chunk;
-  logic [5:0] sym_base;
-  logic [BASE_W-1:0] next_base;
-
-  // Chunk datapath
+  // Half datapath
+  logic upper;
   vec_t source_app;
   state_t source_state;
   logic [EDGE_W-1:0] source_edge;
   logic [5:0] source_y_old;
   logic source_first;
+  logic [5:0] sym_base;
   logic [BASE_W-1:0] base;
-  logic [BASE_W-1:0] chunk_next_base;
-  logic [CHUNK-1:0][LLR_W-1:0] app_value;
-  logic [CHUNK-1:0] unstored;
-  logic [CHUNK-1:0] is_decision;
-  logic [CHUNK-1:0][LLR_W-1:0] c2v;
-  logic [CHUNK-1:0][RAW_W-1:0] raw;
-  logic [5:0] chunk_decision;
-  logic [CHUNKS-1:0][CHUNK-1:0][RAW_W-1:0] collect;
-  logic [5:0] app_dec;
+  logic [BASE_W-1:0] next_base;
+  logic [HALF-1:0][LLR_W-1:0] app_value;
+  logic [HALF-1:0] unstored;
+  logic [HALF-1:0] is_decision;
+  logic [HALF-1:0][LLR_W-1:0] c2v;
+  logic [HALF-1:0][RAW_W-1:0] raw;
+  logic [5:0] half_decision;
 
-  // Minimum and renormalization
-  logic reduce_valid;
-  logic [CHUNK_W-1:0] reduce_chunk;
-  logic [RAW_W-1:0] running;
-  logic [CHUNK:0][RAW_W-1:0] reduce_value;
-  logic [CHUNK:0] reduce_enable;
-  logic [RAW_W-1:0] minimum;
-  logic reduce_last;
+  // Stage registers
   logic [Q-1:0] in_field;
+  logic valid1;
+  logic valid2;
+  logic [HALF-1:0][RAW_W-1:0] raw_low;
+  logic [HALF-1:0][RAW_W-1:0] raw_low_late;
+  logic [HALF-1:0][RAW_W-1:0] raw_high;
+  logic [RAW_W-1:0] low_minimum;
+  logic [RAW_W-1:0] high_minimum;
+  logic [RAW_W-1:0] minimum;
+  logic [5:0] stage_exponent;
+  logic [5:0] stage_app_dec;
+  logic [SIDE_W-1:0] stage_side;
+
+  // Renormalization
+  logic [Q-1:0][RAW_W-1:0] collected;
   logic [Q-1:0][RAW_W-1:0] difference;
-  full_t renormalized;
   logic [Q-1:0] at_minimum;
   logic decision_found;
-  logic [5:0] decision;
 
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) in_field[x] = (7'(x) < (7'd1 << field_p));
   end
 
-  // Hold the inputs for the later chunks
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      hold_app <= in_app;
-      hold_state <= in_state;
-      hold_exponent <= in_exponent;
-      hold_edge <= in_edge;
-      hold_y_old <= in_y_old;
-      hold_first <= in_first;
-      hold_side <= in_side;
-    end
-  end
-
-  // Step through the chunks, the first one straight from the inputs
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy <= 1'b0;
-      next_chunk <= '0;
-    end else if (in_valid) begin
-      busy <= (CHUNKS > 1);
-      next_chunk <= CHUNK_W'(1);
-    end else if (busy) begin
-      busy <= (32'(next_chunk) != CHUNKS - 1);
-      next_chunk <= next_chunk + 1'b1;
-    end
-  end
-
-  assign active = in_valid || busy;
-  assign chunk = in_valid ? '0 : next_chunk;
-  assign sym_base = 6'(32'(chunk) * CHUNK);
+  // Read the lower half from the inputs and the upper half from the held copy
+  assign upper = valid1;
+  assign sym_base = upper ? 6'(HALF) : 6'd0;
 
   always_comb begin
-    if (in_valid) begin
+    if (upper) begin
+      source_app = hold_app;
+      source_state = hold_state;
+      source_edge = hold_edge;
+      source_y_old = hold_y_old;
+      source_first = hold_first;
+      base = hold_base;
+    end else begin
       source_app = in_app;
       source_state = in_state;
       source_edge = in_edge;
       source_y_old = in_y_old;
       source_first = in_first;
       base = '0;
-    end else begin
-      source_app = hold_app;
-      source_state = hold_state;
-      source_edge = hold_edge;
-      source_y_old = hold_y_old;
-      source_first = hold_first;
-      base = next_base;
     end
   end
 
-  // Read the APP chunk and recover the old message chunk
   nbl_vec_unpack #(
       .CFG  (CFG),
-      .WIDTH(CHUNK)
+      .WIDTH(HALF)
   ) u_unpack (
       .in_vec       (source_app),
       .sym_base     (sym_base),
@@ -173,12 +142,12 @@ module nbl_vnu_front #(
       .out_value    (app_value),
       .out_unstored (unstored),
       .out_decision (is_decision),
-      .out_next_base(chunk_next_base)
+      .out_next_base(next_base)
   );
 
   nbl_recover #(
       .CFG  (CFG),
-      .WIDTH(CHUNK)
+      .WIDTH(HALF)
   ) u_recover (
       .field_p (field_p),
       .state   (source_state),
@@ -190,7 +159,7 @@ module nbl_vnu_front #(
 
   // Subtract the old message unless the entry is unstored or saturated
   always_comb begin
-    for (int unsigned i = 0; i < CHUNK; i++) begin
+    for (int unsigned i = 0; i < HALF; i++) begin
       if (unstored[i] || app_value[i] == SAT || source_first) begin
         raw[i] = OFFSET + RAW_W'(app_value[i]);
       end else begin
@@ -201,62 +170,81 @@ module nbl_vnu_front #(
 
   // Locate the decision of the APP vector
   always_comb begin
-    chunk_decision = '0;
-    for (int unsigned i = 0; i < CHUNK; i++) begin
-      if (is_decision[i]) chunk_decision = chunk_decision | (sym_base + 6'(i));
+    half_decision = '0;
+    for (int unsigned i = 0; i < HALF; i++) begin
+      if (is_decision[i]) half_decision = half_decision | (sym_base + 6'(i));
     end
   end
 
+  // Lower half in the entry cycle
   always_ff @(posedge clk) begin
-    if (active) begin
-      collect[chunk] <= raw;
-      next_base <= chunk_next_base;
-      app_dec <= (in_valid ? '0 : app_dec) | chunk_decision;
+    if (in_valid) begin
+      hold_app <= in_app;
+      hold_state <= in_state;
+      hold_exponent <= in_exponent;
+      hold_edge <= in_edge;
+      hold_y_old <= in_y_old;
+      hold_first <= in_first;
+      hold_side <= in_side;
+      hold_base <= next_base;
+      hold_dec <= half_decision;
+      raw_low <= raw;
     end
   end
 
-  // Reduce each chunk one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reduce_valid <= 1'b0;
-    else reduce_valid <= active;
-  end
-
-  always_ff @(posedge clk) begin
-    if (active) reduce_chunk <= chunk;
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < CHUNK; i++) begin
-      reduce_value[i]  = collect[reduce_chunk][i];
-      reduce_enable[i] = in_field[32'(reduce_chunk)*CHUNK+i];
+    if (!rst_n) begin
+      valid1 <= 1'b0;
+      valid2 <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      valid1 <= in_valid;
+      valid2 <= valid1;
+      out_valid <= valid2;
     end
-    reduce_value[CHUNK]  = running;
-    reduce_enable[CHUNK] = (reduce_chunk != '0);
   end
 
-  // Compare all pairs at once, so the minimum leaves time for renormalization
   nbl_vnu_min #(
-      .COUNT(CHUNK + 1),
+      .COUNT(HALF),
       .WIDTH(RAW_W),
-      .GROUP(CHUNK + 1)
-  ) u_minimum (
-      .values (reduce_value),
-      .enable (reduce_enable),
-      .minimum(minimum)
+      .GROUP(4)
+  ) u_low_minimum (
+      .values (raw_low),
+      .enable (in_field[HALF-1:0]),
+      .minimum(low_minimum)
   );
 
-  assign reduce_last = reduce_valid && (32'(reduce_chunk) == CHUNKS - 1);
-
+  // Upper half one cycle later; the lower half is copied because the next vector reuses its register
   always_ff @(posedge clk) begin
-    if (reduce_valid) running <= minimum;
+    if (valid1) begin
+      raw_high <= raw;
+      raw_low_late <= raw_low;
+      minimum <= low_minimum;
+      stage_exponent <= hold_exponent;
+      stage_app_dec <= hold_dec | half_decision;
+      stage_side <= hold_side;
+    end
+    if (valid2) minimum <= (high_minimum < minimum) ? high_minimum : minimum;
   end
 
-  // Renormalize and saturate after the last chunk
+  nbl_vnu_min #(
+      .COUNT(HALF),
+      .WIDTH(RAW_W),
+      .GROUP(4)
+  ) u_high_minimum (
+      .values (raw_high),
+      .enable (in_field[Q-1:HALF]),
+      .minimum(high_minimum)
+  );
+
+  // Renormalize and saturate
+  assign collected = {raw_high, raw_low_late};
+
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
-      difference[x]   = collect[x/CHUNK][x%CHUNK] - minimum;
-      renormalized[x] = (difference[x] > RAW_W'(SAT)) ? SAT : LLR_W'(difference[x]);
-      at_minimum[x]   = in_field[x] && (collect[x/CHUNK][x%CHUNK] == minimum);
+      difference[x] = collected[x] - minimum;
+      out_u[x] = (difference[x] > RAW_W'(SAT)) ? SAT : LLR_W'(difference[x]);
+      at_minimum[x] = in_field[x] && (collected[x] == minimum);
     end
   end
 
@@ -265,45 +253,35 @@ module nbl_vnu_front #(
       .CFG(CFG)
   ) u_decision (
       .candidates(at_minimum),
-      .rotate    (hold_exponent),
+      .rotate    (stage_exponent),
       .found     (decision_found),
-      .index     (decision)
+      .index     (out_y)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= reduce_last;
-  end
-
-  always_ff @(posedge clk) begin
-    if (reduce_last) begin
-      out_u <= renormalized;
-      out_y <= decision;
-      out_app_dec <= app_dec;
-      out_exponent <= hold_exponent;
-      out_side <= hold_side;
-    end
-  end
+  assign out_app_dec  = stage_app_dec;
+  assign out_exponent = stage_exponent;
+  assign out_side     = stage_side;
 
 `ifndef SYNTHESIS
   // Fixed latency
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##FRONT_LAT out_valid)
   else $error("nbl_vnu_front: output not FRONT_LAT cycles after the input");
 
-  // One vector per slot
-  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid ##1 !in_valid ##1 !in_valid)
-  else $error("nbl_vnu_front: in_valid more often than once per 4 cycles");
+  // One vector every two cycles
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
+  else $error("nbl_vnu_front: in_valid in consecutive cycles");
 
   // Stored-vector invariants of the APP vector read
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> (source_app.mask & ~in_field) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid || valid1 |-> (source_app.mask & ~in_field) == '0)
   else $error("nbl_vnu_front: APP mask bit above the field");
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid || valid1 |-> $countones(
       source_app.mask
   ) == NM || source_app.mask == in_field)
   else $error("nbl_vnu_front: APP mask does not hold NM entries");
 
   // Renormalized u has a zero and a decision
-  assert property (@(posedge clk) disable iff (!rst_n) reduce_last |-> decision_found)
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> decision_found)
   else $error("nbl_vnu_front: no symbol at the minimum");
 `endif
 

@@ -10,7 +10,8 @@ STAGE_TB := dv/tb/stage/tb_stage_dma.sv dv/tb/stage/tb_stage.sv
 STAGE_SEED ?= 5
 
 # Testbench warnings are not fatal here because make lint checks the RTL with -Wall.
-# Other modules (RAM wrapper, radix select, packer) are found in rtl/ by name.
+# Other modules (RAM wrapper, the variable-node lanes that truncate the channel vectors) are found in
+# rtl/ by name.
 STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j 0 -Irtl -y rtl \
 	--x-assign unique --x-initial unique
 

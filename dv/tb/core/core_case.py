@@ -2,8 +2,9 @@
 """Prepare a model case for the core testbench.
 
 Copies a case directory and adds, from the reference model, the files the core
-testbench replays: the channel vector of every symbol (app0.hex) and the
-decisions after every iteration (iter_dec.hex). The model's status, iteration
+testbench replays: the full channel vector of every symbol (chan.hex), its
+truncated form as the APP init (app0.hex) and the decisions after every
+iteration (iter_dec.hex). The model's status, iteration
 count and output are checked against the committed expect.hex and out.hex.
 """
 
@@ -64,6 +65,7 @@ def main(argv=None):
 
     app0 = HexFile(os.path.join(args.out, "app0.hex"), HEADER,
                    (fixed.TVec.pack_width(nm, 64) + 3) // 4)
+    chan = HexFile(os.path.join(args.out, "chan.hex"), HEADER, 96)
     iter_dec = HexFile(os.path.join(args.out, "iter_dec.hex"), HEADER, 2)
     staged_at = 0
     out_at = 0
@@ -83,6 +85,17 @@ def main(argv=None):
         result = fixed.decode(code, bits, max_iter, bool(et), punct, short, nm)
         stored, val, dec = result.app0
         app0.write([fixed.TVec.from_expanded(stored[s], val[s], dec[s], nm).pack(64) for s in range(code.n)])
+        kinds = fixed.symbol_kinds(code, punct, short)
+        full = []
+        for s in range(code.n):
+            if kinds[s] == 0:
+                values = fixed.channel_full(bits[s], code.p)
+            else:
+                values = np.zeros(code.q, np.int64)
+                if kinds[s] == 2:
+                    values[1:] = fixed.SAT
+            full.append(fixed.pack_full(values))
+        chan.write(full)
         iter_dec.write(result.decisions.reshape(-1))
         count = code.k - short
         got = (result.status & 3) | ((result.iterations & 0xFF) << 8) | ((result.changed & 0xFFFF) << 16)
@@ -93,6 +106,7 @@ def main(argv=None):
         out_at += count
         decodes += 1
     app0.close()
+    chan.close()
     iter_dec.close()
     print(f"core_case: {decodes} decodes prepared, {mismatches} differ from the committed case", flush=True)
     return 1 if mismatches else 0

@@ -26,6 +26,8 @@ module tb_core;
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned ITER_W = nbl_pkg::ITER_W;
   localparam int unsigned VEC_W = $bits(vec_t);
+  localparam int unsigned FULL_W = $bits(full_t);
+  localparam int unsigned CHAN_SYMS = (LANES >= 8) ? 2 : 1;
   localparam int unsigned THROUGHPUT_TARGET = 32000;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned COMMIT_WATCHDOG = 10000;
@@ -48,12 +50,10 @@ module tb_core;
   logic job_valid = 1'b0;
   logic job_ready;
   nbl_pkg::job_t job;
-  logic init_valid = 1'b0;
-  logic init_ready;
-  logic [SYM_W-1:0] init_row = '0;
-  vec_t [LANES-1:0] init_vec;
-  logic [LANES-1:0][5:0] init_chdec;
-  logic init_last = 1'b0;
+  logic chan_valid = 1'b0;
+  logic [SYM_W-1:0] chan_sym = '0;
+  full_t [CHAN_SYMS-1:0] chan_value;
+  logic chan_last = 1'b0;
   logic done_valid;
   logic done_ready = 1'b0;
   nbl_pkg::status_e done_status;
@@ -78,12 +78,10 @@ module tb_core;
       .job_valid      (job_valid),
       .job_ready      (job_ready),
       .job            (job),
-      .init_valid     (init_valid),
-      .init_ready     (init_ready),
-      .init_row       (init_row),
-      .init_vec       (init_vec),
-      .init_chdec     (init_chdec),
-      .init_last      (init_last),
+      .chan_valid     (chan_valid),
+      .chan_sym       (chan_sym),
+      .chan_value     (chan_value),
+      .chan_last      (chan_last),
       .done_valid     (done_valid),
       .done_ready     (done_ready),
       .done_status    (done_status),
@@ -112,6 +110,7 @@ module tb_core;
   logic [255:0] expect_words[$];
   logic [255:0] app0_words[$];
   logic [255:0] chdec_words[$];
+  logic [383:0] chan_words[$];
   logic [255:0] out_words[$];
   logic [255:0] iter_words[$];
   logic [255:0] out_words_zero[$];
@@ -246,6 +245,26 @@ module tb_core;
     $fclose(fd);
   endtask
 
+  task automatic read_wide_hex(input string path, output logic [383:0] words[$]);
+    int fd;
+    string line;
+    logic [383:0] value;
+    words = {};
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("[%s] FAIL: cannot open %s", case_name, path);
+      failed++;
+      return;
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      if (line.len() < 1 || line.substr(0, 1) == "//" || line[0] == "\n") continue;
+      if ($sscanf(line, "%h", value) == 1) words.push_back(value);
+    end
+    $fclose(fd);
+  endtask
+
   function automatic void build_field(int p);
     int element = 1;
     int q = 1 << p;
@@ -293,6 +312,7 @@ module tb_core;
     read_hex({case_dir, "/expect.hex"}, expect_words);
     read_hex({case_dir, "/app0.hex"}, app0_words);
     read_hex({case_dir, "/chdec.hex"}, chdec_words);
+    read_wide_hex({case_dir, "/chan.hex"}, chan_words);
     read_hex({case_dir, "/out.hex"}, out_words);
     read_hex({case_dir, "/iter_dec.hex"}, iter_words, 0);
     build_field(code_p);
@@ -486,45 +506,77 @@ module tb_core;
     end
   endtask
 
-  // Write the APP init rows, each after the previous job's output read of that row
+  // Check every APP init row that the lanes deliver against the model's truncated vectors
+  int init_app_at = 0;
+  int init_chdec_at = 0;
+  int init_rows_seen = 0;
+  longint unsigned init_first_cycle = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.init_fire) begin
+      int row;
+      int mismatches;
+      row = int'(dut.init_row);
+      mismatches = 0;
+      if (row != init_rows_seen) begin
+        $display("[%s] FAIL: init row %0d written, row %0d expected", case_name, row, init_rows_seen);
+        failed++;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        int s = row * LANES + lane;
+        if (s < code_n && (dut.init_vec[lane] !== vec_t'(app0_words[init_app_at+s][VEC_W-1:0])
+            || dut.init_chdec[lane] !== 6'(chdec_words[init_chdec_at+s]))) begin
+          if (mismatches == 0)
+            $display("[%s] FAIL: init symbol %0d got %h dec %0d, model %h dec %0d", case_name, s,
+                     dut.init_vec[lane], dut.init_chdec[lane],
+                     vec_t'(app0_words[init_app_at+s][VEC_W-1:0]),
+                     6'(chdec_words[init_chdec_at+s]));
+          mismatches++;
+        end
+      end
+      if (mismatches != 0) failed++;
+      if (init_rows_seen == 0) init_first_cycle = cycle;
+      init_rows_seen++;
+    end
+  end
+
+  // Send the channel vectors of each row after the previous job's output read of that row,
+  // then wait until the lanes have delivered the last row
   task automatic write_init(int app_at, int chdec_at, ref int rows_read, input bit wait_reads,
                             output longint unsigned first_cycle);
     int rows = (code_n + LANES - 1) / LANES;
     longint unsigned start;
+    init_app_at = app_at;
+    init_chdec_at = chdec_at;
+    init_rows_seen = 0;
     for (int r = 0; r < rows; r++) begin
-      vec_t [LANES-1:0] vectors;
-      logic [LANES-1:0][5:0] decisions;
       if (wait_reads && rows_read <= r) begin
-        init_valid = 1'b0;
+        chan_valid = 1'b0;
         start = cycle;
         while (rows_read <= r) begin
           watchdog_check(start, "output read of the row");
           @(negedge clk);
         end
       end
-      for (int lane = 0; lane < LANES; lane++) begin
-        int s = r * LANES + lane;
-        int pick = (s < code_n) ? s : 0;
-        vectors[lane]   = vec_t'(app0_words[app_at+pick][VEC_W-1:0]);
-        decisions[lane] = 6'(chdec_words[chdec_at+pick]);
-      end
-      init_valid = 1'b1;
-      init_row = SYM_W'(r);
-      init_vec = vectors;
-      init_chdec = decisions;
-      init_last = (r == rows - 1);
-      start = cycle;
-      #1;
-      while (!init_ready) begin
-        watchdog_check(start, "init_ready");
+      for (int group = 0; group < LANES; group += CHAN_SYMS) begin
+        chan_valid = 1'b1;
+        chan_sym = SYM_W'(r * LANES + group);
+        for (int j = 0; j < CHAN_SYMS; j++) begin
+          int s = r * LANES + group + j;
+          chan_value[j] = (s < code_n) ? full_t'(chan_words[app_at+s][FULL_W-1:0]) : '0;
+        end
+        chan_last = (r == rows - 1) && (group + CHAN_SYMS == LANES);
         @(negedge clk);
-        #1;
       end
-      if (r == 0) first_cycle = cycle;
+    end
+    chan_valid = 1'b0;
+    chan_last  = 1'b0;
+    start = cycle;
+    while (init_rows_seen < rows) begin
+      watchdog_check(start, "init rows from the lanes");
       @(negedge clk);
     end
-    init_valid = 1'b0;
-    init_last  = 1'b0;
+    first_cycle = init_first_cycle;
   endtask
 
   // Run every DECODE job of the case back to back
@@ -739,7 +791,7 @@ module tb_core;
       watchdog_check(start, "end of commit", COMMIT_WATCHDOG);
       @(negedge clk);
     end
-    if (done_valid || !job_ready || init_ready) begin
+    if (done_valid || !job_ready || dut.init_ready) begin
       $display("[%s] FAIL: core not idle after reset", case_name);
       failed++;
     end else begin
@@ -813,8 +865,7 @@ module tb_core;
     slot_geom = '0;
     slot_table = '0;
     job = '0;
-    init_vec = '0;
-    init_chdec = '0;
+    chan_value = '0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_core: +case=DIR missing");
     if (!$value$plusargs("name=%s", case_name)) case_name = case_dir;
     void'($value$plusargs("slot=%d", slot));

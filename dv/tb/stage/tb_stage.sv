@@ -27,6 +27,9 @@ module tb_stage #(
   localparam int unsigned STAGE_W = 2 * P * 6;
   localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_WORDS);
   localparam int unsigned ROWS_MAX = N_MAX / LANES;
+  localparam int unsigned CHAN_SYMS = (LANES >= 8) ? 2 : 1;
+  localparam int unsigned CHAN_SHIFT = (CHAN_SYMS == 2) ? 1 : 0;
+  localparam int unsigned LANE_SIDE_W = SYM_W + 1;
   localparam int unsigned MAX_JOBS = 32;
   localparam int unsigned CASE_CYCLES = 2_000_000;
 
@@ -80,8 +83,16 @@ module tb_stage #(
   logic sym_rd_en;
   logic [STAGE_ADDR_W-1:0] sym_rd_addr;
   logic sym_release;
+  logic chan_valid;
+  logic [SYM_W-1:0] chan_sym;
+  full_t [CHAN_SYMS-1:0] chan_value;
+  logic chan_last;
+  logic [2:0] lane_field;
+  logic [LANES-1:0] lane_out_valid;
+  vec_t [LANES-1:0] lane_vec;
+  logic [LANES-1:0][5:0] lane_dec;
+  logic [LANES-1:0][LANE_SIDE_W-1:0] lane_side;
   logic init_valid;
-  logic init_ready;
   logic [SYM_W-1:0] init_row;
   vec_t [LANES-1:0] init_vec;
   logic [LANES-1:0][5:0] init_chdec;
@@ -231,15 +242,58 @@ module tb_stage #(
       .stage_rd_addr(sym_rd_addr),
       .stage_rdata(stage_rdata),
       .stage_release(sym_release),
-      .init_valid(init_valid),
-      .init_ready(init_ready),
-      .init_row(init_row),
-      .init_vec(init_vec),
-      .init_chdec(init_chdec),
-      .init_last(init_last),
+      .chan_valid(chan_valid),
+      .chan_sym(chan_sym),
+      .chan_value(chan_value),
+      .chan_last(chan_last),
       .out_hold(out_hold),
       .out_frontier(out_frontier)
   );
+
+  // Variable-node lanes that truncate the channel vectors, wired as in the core
+  always_ff @(posedge clk) begin
+    if (core_job_valid && core_job_ready) lane_field <= core_job.p;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+    /* verilator lint_off PINCONNECTEMPTY */
+    nbl_vnu #(
+        .CFG   (CFG),
+        .SIDE_W(LANE_SIDE_W)
+    ) u_vnu (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .field_p       (lane_field),
+        .p1_valid      (1'b0),
+        .p2_valid      (1'b0),
+        .in_app        ('0),
+        .in_exponent   ('0),
+        .in_edge       ('0),
+        .in_y_old      ('0),
+        .in_first      (1'b0),
+        .in_state_old  ('0),
+        .in_state_new  ('0),
+        .in_side       ('0),
+        .init_valid    (chan_valid && ((chan_sym[LANE_W-1:0] >> CHAN_SHIFT) == LANE_W'(lane >> CHAN_SHIFT))),
+        .init_value    (chan_value[lane%CHAN_SYMS]),
+        .init_side     ({chan_sym >> LANE_W, chan_last}),
+        .p1_out_valid  (),
+        .p2_out_valid  (),
+        .init_out_valid(lane_out_valid[lane]),
+        .out_vec       (lane_vec[lane]),
+        .out_y         (),
+        .out_dec       (lane_dec[lane]),
+        .out_app_dec   (),
+        .out_flip      (),
+        .out_side      (lane_side[lane])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  assign init_valid = lane_out_valid[LANES-1];
+  assign {init_row, init_last} = lane_side[LANES-1];
+  assign init_vec = lane_vec;
+  assign init_chdec = lane_dec;
 
   nbl_enc #(
       .CFG(CFG)
@@ -635,6 +689,7 @@ module tb_stage #(
   int unsigned overwrites;
   int unsigned early_inits;
   int unsigned early_dones;
+  int unsigned unexpected_rows;
 
   assign core_job_ready  = rst_n && !core_busy;
   assign core_done_valid = core_busy && core_init_done && (core_done_timer == 0);
@@ -658,12 +713,12 @@ module tb_stage #(
     core_busy = 1'b0;
     core_init_done = 1'b0;
     core_done_timer = 0;
-    init_ready = 1'b0;
     core_out_ready = 1'b0;
     core_out_rsp_valid = 1'b0;
     overwrites = 0;
     early_inits = 0;
     early_dones = 0;
+    unexpected_rows = 0;
     out_last_row = 0;
     forever begin
       bit job_fire;
@@ -679,7 +734,7 @@ module tb_stage #(
       @(negedge clk);
       job_fire = core_job_valid && core_job_ready;
       job_tag = int'(core_job.tag);
-      row_fire = init_valid && init_ready;
+      row_fire = init_valid;
       last_fire = row_fire && init_last;
       row = int'(init_row);
       done_fire = core_done_valid && core_done_ready;
@@ -693,6 +748,10 @@ module tb_stage #(
       if (done_fire && any_unread()) begin
         early_dones++;
         $display("stage: job %0d finished before the previous output was read", core_job_index);
+      end
+      if (row_fire && (!core_busy || core_init_done)) begin
+        unexpected_rows++;
+        $display("stage: init row %0d delivered while the core stand-in cannot take it", row);
       end
       if (row_fire) begin
         if (row_unread[row]) overwrites++;
@@ -711,7 +770,6 @@ module tb_stage #(
       if (!rst_n) begin
         core_busy <= 1'b0;
         core_init_done <= 1'b0;
-        init_ready <= 1'b0;
         core_out_ready <= 1'b0;
         core_out_rsp_valid <= 1'b0;
         out_queue_row = {};
@@ -784,7 +842,6 @@ module tb_stage #(
         core_busy <= busy_next;
         core_init_done <= init_done_next;
         core_done_timer <= timer_next;
-        init_ready <= busy_next && !init_done_next && ($urandom_range(99) >= stall);
 
         // Read output rows only between decodes, as the core does
         core_out_ready <= !(busy_next && init_done_next) && ($urandom_range(99) >= stall);
@@ -1120,6 +1177,7 @@ module tb_stage #(
       overwrites   = 0;
       early_inits  = 0;
       early_dones  = 0;
+      unexpected_rows = 0;
       rm_stage_valid <= 1'b0;
       enc_stage_valid <= 1'b0;
       exec_valid <= 1'b0;
@@ -1158,6 +1216,8 @@ module tb_stage #(
           "%s: %0d last init rows taken before the previous output was read", dir, early_inits));
     check(early_dones == 0, $sformatf(
           "%s: %0d decodes finished before the previous output was read", dir, early_dones));
+    check(unexpected_rows == 0, $sformatf(
+          "%s: %0d init rows delivered outside the init of a job", dir, unexpected_rows));
     check(u_dma.protocol_errors == 0, $sformatf("%s: DMA requests well formed", dir));
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);

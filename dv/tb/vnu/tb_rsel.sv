@@ -57,7 +57,7 @@ module tb_rsel;
 
   logic [$bits(select_in_t)-1:0] in_mem[MAX_RECORDS];
   logic [$bits(select_out_t)-1:0] out_mem[MAX_RECORDS];
-  logic [31:0] counts[3];
+  logic [31:0] counts[4];
   int unsigned count;
   int unsigned cycle;
   int unsigned issue[MAX_RECORDS];

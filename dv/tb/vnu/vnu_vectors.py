@@ -126,6 +126,8 @@ class Writer:
         self.p2_out = []
         self.sel_in = []
         self.sel_out = []
+        self.init_in = []
+        self.init_out = []
 
     def add_p1(self, p, e, n, y_old, first, state, app_check, u, y, app_dec):
         lay = self.layout
@@ -155,13 +157,21 @@ class Writer:
                                    (truncated.pack(lay.q_build), lay.vec_w)])
         self.sel_out.append(hex_line(word, width))
 
+    def add_init(self, p, values, truncated, junk):
+        lay = self.layout
+        full = list(values) + list(junk)
+        word, width = pack_fields([(p, 3), (fixed.pack_full(full), lay.full_w)])
+        self.init_in.append(hex_line(word, width))
+        word, width = pack_fields([(truncated.pack(lay.q_build), lay.vec_w), (truncated.decision(), 6)])
+        self.init_out.append(hex_line(word, width))
+
     def write(self, out_dir):
-        for name in ["p1_in", "p1_out", "p2_in", "p2_out", "sel_in", "sel_out"]:
+        for name in ["p1_in", "p1_out", "p2_in", "p2_out", "sel_in", "sel_out", "init_in", "init_out"]:
             lines = getattr(self, name)
             with open(os.path.join(out_dir, name + ".hex"), "w") as f:
                 f.write("\n".join(lines) + ("\n" if lines else ""))
         with open(os.path.join(out_dir, "counts.hex"), "w") as f:
-            for count in [len(self.p1_in), len(self.p2_in), len(self.sel_in)]:
+            for count in [len(self.p1_in), len(self.p2_in), len(self.sel_in), len(self.init_in)]:
                 f.write(format(count, "08x") + "\n")
 
 
@@ -282,6 +292,26 @@ def generate(layout, seed, rows):
             new_state, _ = check_state(rng, gf, nm)
             add_edge(writer, rng, gf, nm, app, e, n, False, state, rng.randrange(q), new_state)
 
+        # Channel vectors of the APP init, the expected vectors from the stand-alone converter
+        for index in range(8 * rows):
+            kind = 0 if index % 8 < 6 else index % 8 - 5
+            if kind == 0:
+                llr = [rng.choice([0, rng.randint(-32, 31)]) if rng.random() < 0.3
+                       else rng.randint(-32, 31) for _ in range(p)]
+                if index % 8 == 5:
+                    llr = [rng.choice([-1, 0, 1]) for _ in range(p)]
+                values = fixed.channel_full(llr, p)
+            elif kind == 1:
+                llr = [rng.randint(-32, 31) for _ in range(p)]
+                values = np.zeros(q, np.int64)
+            else:
+                llr = [rng.randint(-32, 31) for _ in range(p)]
+                values = np.full(q, SAT, np.int64)
+                values[0] = 0
+            truncated = fixed.channel_vector(llr, p, kind, nm)
+            junk = [rng.randint(0, SAT) for _ in range(layout.q_build - q)]
+            writer.add_init(p, values, truncated, junk)
+
         # Select alone, one vector per cycle
         for e in range(gf.order):
             for kind in ["random", "ties", "zeros", "one", "small"]:
@@ -323,8 +353,9 @@ def main():
         if count == 0 and not (name == "untruncated field" and args.nm < 16):
             raise SystemExit(f"vnu_vectors: no edge exercises '{name}'")
     writer.write(args.out)
-    print(f"vnu_vectors: {len(writer.p1_in)} phase-1, {len(writer.p2_in)} phase-2 and "
-          f"{len(writer.sel_in)} select records in {args.out}", flush=True)
+    print(f"vnu_vectors: {len(writer.p1_in)} phase-1, {len(writer.p2_in)} phase-2, "
+          f"{len(writer.init_in)} channel-vector and {len(writer.sel_in)} select records in {args.out}",
+          flush=True)
 
 
 if __name__ == "__main__":
