@@ -156,6 +156,18 @@ core.
 two-run wrap) and multiplies each vector by its coefficient by rotating the
 truncated form. It applies the inverse on the write path.
 
+The read and write paths share one multiplier per lane and two rotators, one
+for each run. A read enters ``nbl_perm`` in an even cycle of the slot (phase 2
+in cycle 0, phase 1 in cycle 2), and its two runs are rotated into lane order
+in that cycle. A write enters in an odd cycle, because the phase-2 latency of
+``nbl_vnu`` is odd, and its product is rotated into the bank order of both runs
+as it leaves the multipliers two cycles later, again in an odd cycle. The
+multipliers and rotators therefore serve at most one vector a cycle.
+``nbl_perm`` asserts that a read never enters together with a write or with a
+write rotation, so a change of the phase-2 latency to an even number of cycles
+is caught by the core tests.
+
+
 Check state and edge memories
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
