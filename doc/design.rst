@@ -311,6 +311,11 @@ check state 147 bits (6-bit syndrome, 3-bit rank, 36-bit coordinate matrix
 and six elements of min1, min2 and edge position). Code slots, trellis
 tables, the pending marks and FIFOs are flops.
 
+Both DMA engines issue bursts through ``nbl_dma_issue``, which serves the
+clients in turn, builds the address beat, queues it and counts the open
+bursts. Every client walks its request in bursts that never cross its burst
+boundary with ``nbl_dma_burst``.
+
 The DMA buffers are flops as well. Each client reserves buffer space for a
 whole burst before the burst is issued, so a read client holds the beats of
 its open bursts and a write client collects a burst before it claims the bus.

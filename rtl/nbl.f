@@ -6,6 +6,8 @@ rtl/nbl_fifo.sv
 rtl/nbl_recover.sv
 rtl/nbl_dma_align.sv
 rtl/nbl_dma_arb.sv
+rtl/nbl_dma_issue.sv
+rtl/nbl_dma_burst.sv
 rtl/nbl_dma_rd_client.sv
 rtl/nbl_dma_rd.sv
 rtl/nbl_dma_wr_client.sv

@@ -33,19 +33,10 @@ module nbl_dma_rd #(
     input  logic     [N_RD-1:0]              rd_cancel
 );
 
-  localparam int unsigned BEAT_BYTES = DATA_W / 8;
-  localparam int unsigned SIZE = $clog2(BEAT_BYTES);
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam int unsigned CLIENT_W = (N_RD > 1) ? $clog2(N_RD) : 1;
   localparam int unsigned OUT_W = $clog2(MAX_OUT + 1);
-
-  // Build a whole request to fill its address channel alone
-  /* verilator lint_off UNUSEDSIGNAL */
-  axi_req_t ar_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  localparam int unsigned AR_W = $bits(ar_entry.ar);
-  localparam int unsigned ID_W = $bits(ar_entry.ar.id);
-  localparam int unsigned AXI_ADDR_W = $bits(ar_entry.ar.addr);
+  localparam int unsigned ID_W = $bits(axi_rsp.r.id);
 
   // Client issue requests
   logic [N_RD-1:0] issue_valid;
@@ -53,17 +44,14 @@ module nbl_dma_rd #(
   logic [N_RD-1:0][BURST_W-1:0] issue_beats;
   logic [N_RD-1:0] issue_grant;
 
-  // Arbitration and address queue
-  logic grant_valid;
-  logic [CLIENT_W-1:0] grant_index;
-  logic ar_push;
-  logic ar_in_ready;
-  logic ar_valid;
-  logic [AR_W-1:0] ar_data;
-  // Queue level unused
+  // Address issue, which the clients see through their grants and the bus through AR alone
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] ar_count;
+  logic ar_push;
+  logic [CLIENT_W-1:0] ar_client;
+  logic [BURST_W-1:0] ar_beats;
+  axi_req_t ar_beat;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic ar_valid;
   logic [OUT_W-1:0] outstanding;
 
   // Read data stage
@@ -77,65 +65,38 @@ module nbl_dma_rd #(
   logic beat_last;
   logic beat_known;
 
-  // Serve clients in turn while fewer than MAX_OUT bursts are open
-  nbl_dma_arb #(
-      .N(N_RD)
-  ) u_arb (
+  // Issue bursts until their last beat has arrived
+  nbl_dma_issue #(
+      .axi_req_t(axi_req_t),
+      .N(N_RD),
+      .DATA_W(DATA_W),
+      .ADDR_W(ADDR_W),
+      .MAX_BURST(MAX_BURST),
+      .MAX_OUT(MAX_OUT)
+  ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .request(issue_valid),
-      .advance(ar_push),
-      .grant_valid(grant_valid),
-      .grant_index(grant_index)
-  );
-
-  assign ar_push = grant_valid && ar_in_ready && (outstanding < OUT_W'(MAX_OUT));
-
-  always_comb begin
-    for (int unsigned c = 0; c < N_RD; c++) begin
-      issue_grant[c] = ar_push && (grant_index == CLIENT_W'(c));
-    end
-  end
-
-  // Build the address beat
-  always_comb begin
-    ar_entry = '0;
-    ar_entry.ar.id = ID_W'(grant_index);
-    ar_entry.ar.addr = AXI_ADDR_W'(issue_addr[grant_index]);
-    ar_entry.ar.len = 8'(issue_beats[grant_index] - 1'b1);
-    ar_entry.ar.size = 3'(SIZE);
-    ar_entry.ar.burst = nbl_pkg::AXI_BURST_INCR;
-  end
-
-  nbl_fifo #(
-      .DEPTH(2),
-      .WIDTH(AR_W)
-  ) u_ar (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(ar_push),
-      .in_ready(ar_in_ready),
-      .in_data(ar_entry.ar),
-      .out_valid(ar_valid),
-      .out_ready(axi_rsp.ar_ready),
-      .out_data(ar_data),
-      .count(ar_count)
+      .issue_valid(issue_valid),
+      .issue_addr(issue_addr),
+      .issue_beats(issue_beats),
+      .issue_grant(issue_grant),
+      .space(1'b1),
+      .retire(beat_valid && beat_last && beat_known),
+      .push(ar_push),
+      .push_client(ar_client),
+      .push_beats(ar_beats),
+      .outstanding(outstanding),
+      .ax_valid(ar_valid),
+      .ax_ready(axi_rsp.ar_ready),
+      .ax_beat(ar_beat)
   );
 
   // Drive the read channels
   always_comb begin
     axi_req = '0;
-    axi_req.ar = ar_data;
+    axi_req.ar = ar_beat.ar;
     axi_req.ar_valid = ar_valid;
     axi_req.r_ready = r_ready;
-  end
-
-  // Count bursts from issue to their last beat
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) outstanding <= '0;
-    else
-      outstanding <= outstanding + OUT_W'(ar_push) - OUT_W'(beat_valid && beat_last && beat_known);
   end
 
   // Register read beats, always ready because the clients reserve space at issue
@@ -211,13 +172,9 @@ module nbl_dma_rd #(
 
   logic [OUT_W:0] bus_open;
   logic ar_fire;
-  logic ar_stalled;
-  logic [12:0] ar_end;
 
   // Track bursts open on the bus
   assign ar_fire = axi_req.ar_valid && axi_rsp.ar_ready;
-  assign ar_stalled = axi_req.ar_valid && !axi_rsp.ar_ready;
-  assign ar_end = 13'(axi_req.ar.addr[11:0]) + (13'(axi_req.ar.len) + 13'd1) * 13'(BEAT_BYTES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,19 +184,11 @@ module nbl_dma_rd #(
     end
   end
 
-  // Address channel handshake
-  assert property (ar_stalled |=> axi_req.ar_valid && $stable(axi_req.ar))
-  else $error("nbl_dma_rd: AR changed while stalled");
+  // Read channel in reset
   assert property (disable iff (1'b0) !rst_n |-> !axi_req.ar_valid && !axi_req.r_ready)
   else $error("nbl_dma_rd: read channel active in reset");
 
-  // Burst shape
-  assert property (axi_req.ar_valid |-> 32'(axi_req.ar.len) < MAX_BURST && ar_end <= 13'd4096)
-  else $error("nbl_dma_rd: burst crosses a 4 KB boundary");
-
   // Outstanding bounds
-  assert property (outstanding <= OUT_W'(MAX_OUT))
-  else $error("nbl_dma_rd: more than MAX_OUT bursts open");
   assert property (bus_open <= (OUT_W + 1)'(MAX_OUT))
   else $error("nbl_dma_rd: more than MAX_OUT bursts open on the bus");
   assert property (r_fire |-> bus_open != '0 && 32'(axi_rsp.r.id) < N_RD)

@@ -11,7 +11,6 @@ module nbl_dma_rd_client #(
     localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES),
     localparam int unsigned BEATS_W = BYTES_W - OFFSET_W + 1,
     localparam int unsigned BURST_W = $clog2(MAX_BURST + 1),
-    localparam int unsigned PAGE_W = $clog2(PAGE_BEATS),
     localparam int unsigned CREDIT_W = $clog2(BUF_BEATS + 1)
 ) (
     input  logic               clk,
@@ -36,7 +35,6 @@ module nbl_dma_rd_client #(
     input  logic               beat_err
 );
 
-  localparam int unsigned BEAT_ADDR_W = ADDR_W - OFFSET_W;
   localparam int unsigned SPAN_W = BYTES_W + 1;
   localparam int unsigned OUT_W = DATA_W + 1;
 
@@ -52,7 +50,6 @@ module nbl_dma_rd_client #(
   logic out_open;
 
   // Issue state
-  logic [BEAT_ADDR_W-1:0] issue_beat_addr;
   logic [BEATS_W-1:0] issue_left;
   logic [BEATS_W-1:0] issued;
   logic [CREDIT_W-1:0] credit;
@@ -97,9 +94,6 @@ module nbl_dma_rd_client #(
   logic [DATA_W-1:0] keep_mask;
   logic [DATA_W-1:0] emit_data;
   logic pop_last;
-
-  // Issue path
-  logic [BURST_W-1:0] to_boundary;
 
   // Accept a request when idle
   assign req_ready = running && !active && !cancel;
@@ -156,30 +150,36 @@ module nbl_dma_rd_client #(
     end
   end
 
-  // Size the next burst up to the burst boundary
-  assign to_boundary = BURST_W'(PAGE_BEATS) - BURST_W'(issue_beat_addr[PAGE_W-1:0]);
-  assign issue_beats = (issue_left < BEATS_W'(to_boundary)) ? BURST_W'(issue_left) : to_boundary;
+  // Walk the request in bursts
+  nbl_dma_burst #(
+      .ADDR_W(ADDR_W),
+      .OFFSET_W(OFFSET_W),
+      .BEATS_W(BEATS_W),
+      .MAX_BURST(MAX_BURST),
+      .PAGE_BEATS(PAGE_BEATS)
+  ) u_burst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(accept),
+      .start_addr(req_addr[ADDR_W-1:OFFSET_W]),
+      .start_beats(in_span[SPAN_W-1:OFFSET_W]),
+      .grant(issue_grant),
+      .addr(issue_addr),
+      .beats(issue_beats),
+      .left(issue_left)
+  );
+
   assign issue_valid = active && !stop && (issue_left != '0) && (CREDIT_W'(issue_beats) <= credit);
-  assign issue_addr  = {issue_beat_addr, OFFSET_W'(0)};
 
   // Reserve buffer space for every beat of a burst before it is issued. Read data is then never
   // refused, so a client that stalls cannot hold up the R channel for the others.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_beat_addr <= '0;
-      issue_left <= '0;
       issued <= '0;
       credit <= CREDIT_W'(BUF_BEATS);
     end else begin
-      if (accept) begin
-        issue_beat_addr <= req_addr[ADDR_W-1:OFFSET_W];
-        issue_left <= in_span[SPAN_W-1:OFFSET_W];
-        issued <= '0;
-      end else if (issue_grant) begin
-        issue_beat_addr <= {issue_beat_addr[BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)};
-        issue_left <= issue_left - BEATS_W'(issue_beats);
-        issued <= issued + BEATS_W'(issue_beats);
-      end
+      if (accept) issued <= '0;
+      else if (issue_grant) issued <= issued + BEATS_W'(issue_beats);
       credit <= credit - (issue_grant ? CREDIT_W'(issue_beats) : '0) + CREDIT_W'(buf_pop);
     end
   end

@@ -33,21 +33,17 @@ module nbl_dma_wr #(
 );
 
   localparam int unsigned BEAT_BYTES = DATA_W / 8;
-  localparam int unsigned SIZE = $clog2(BEAT_BYTES);
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam int unsigned CLIENT_W = (N_WR > 1) ? $clog2(N_WR) : 1;
   localparam int unsigned OUT_W = $clog2(MAX_OUT + 1);
   localparam int unsigned SEQ_W = CLIENT_W + BURST_W;
+  localparam int unsigned ID_W = $bits(axi_rsp.b.id);
 
-  // Build whole requests to fill one channel each
+  // Build a whole request to fill the data channel alone
   /* verilator lint_off UNUSEDSIGNAL */
-  axi_req_t aw_entry;
   axi_req_t w_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  localparam int unsigned AW_W = $bits(aw_entry.aw);
   localparam int unsigned W_W = $bits(w_entry.w);
-  localparam int unsigned ID_W = $bits(aw_entry.aw.id);
-  localparam int unsigned AXI_ADDR_W = $bits(aw_entry.aw.addr);
 
   // Client issue requests and send ports
   logic [N_WR-1:0] issue_valid;
@@ -59,17 +55,15 @@ module nbl_dma_wr #(
   logic [N_WR-1:0][DATA_W-1:0] send_data;
   logic [N_WR-1:0][BEAT_BYTES-1:0] send_strb;
 
-  // Arbitration and address queue
-  logic grant_valid;
-  logic [CLIENT_W-1:0] grant_index;
+  // Address issue
   logic aw_push;
-  logic aw_in_ready;
-  logic aw_valid;
-  logic [AW_W-1:0] aw_data;
-  // Queue level unused
+  logic [CLIENT_W-1:0] aw_client;
+  logic [BURST_W-1:0] aw_beats;
+  // Only the address field of the issue beat is driven
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] aw_count;
+  axi_req_t aw_beat;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic aw_valid;
   logic [OUT_W-1:0] outstanding;
 
   // Burst order for the data channel
@@ -103,50 +97,30 @@ module nbl_dma_wr #(
   logic resp_err;
   logic resp_known;
 
-  // Serve clients in turn while fewer than MAX_OUT bursts are open
-  nbl_dma_arb #(
-      .N(N_WR)
-  ) u_arb (
+  // Issue bursts while the order queue has room, until their response
+  nbl_dma_issue #(
+      .axi_req_t(axi_req_t),
+      .N(N_WR),
+      .DATA_W(DATA_W),
+      .ADDR_W(ADDR_W),
+      .MAX_BURST(MAX_BURST),
+      .MAX_OUT(MAX_OUT)
+  ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .request(issue_valid),
-      .advance(aw_push),
-      .grant_valid(grant_valid),
-      .grant_index(grant_index)
-  );
-
-  assign aw_push = grant_valid && aw_in_ready && seq_in_ready && (outstanding < OUT_W'(MAX_OUT));
-
-  always_comb begin
-    for (int unsigned c = 0; c < N_WR; c++) begin
-      issue_grant[c] = aw_push && (grant_index == CLIENT_W'(c));
-    end
-  end
-
-  // Build the address beat
-  always_comb begin
-    aw_entry = '0;
-    aw_entry.aw.id = ID_W'(grant_index);
-    aw_entry.aw.addr = AXI_ADDR_W'(issue_addr[grant_index]);
-    aw_entry.aw.len = 8'(issue_beats[grant_index] - 1'b1);
-    aw_entry.aw.size = 3'(SIZE);
-    aw_entry.aw.burst = nbl_pkg::AXI_BURST_INCR;
-  end
-
-  nbl_fifo #(
-      .DEPTH(2),
-      .WIDTH(AW_W)
-  ) u_aw (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(aw_push),
-      .in_ready(aw_in_ready),
-      .in_data(aw_entry.aw),
-      .out_valid(aw_valid),
-      .out_ready(axi_rsp.aw_ready),
-      .out_data(aw_data),
-      .count(aw_count)
+      .issue_valid(issue_valid),
+      .issue_addr(issue_addr),
+      .issue_beats(issue_beats),
+      .issue_grant(issue_grant),
+      .space(seq_in_ready),
+      .retire(resp_valid && resp_known),
+      .push(aw_push),
+      .push_client(aw_client),
+      .push_beats(aw_beats),
+      .outstanding(outstanding),
+      .ax_valid(aw_valid),
+      .ax_ready(axi_rsp.aw_ready),
+      .ax_beat(aw_beat)
   );
 
   // Queue each burst for the data channel in address order
@@ -159,7 +133,7 @@ module nbl_dma_wr #(
       .flush(1'b0),
       .in_valid(aw_push),
       .in_ready(seq_in_ready),
-      .in_data({grant_index, issue_beats[grant_index]}),
+      .in_data({aw_client, aw_beats}),
       .out_valid(seq_valid),
       .out_ready(seq_pop),
       .out_data(seq_data),
@@ -212,17 +186,11 @@ module nbl_dma_wr #(
   // Drive the write channels
   always_comb begin
     axi_req = '0;
-    axi_req.aw = aw_data;
+    axi_req.aw = aw_beat.ar;
     axi_req.aw_valid = aw_valid;
     axi_req.w = w_data;
     axi_req.w_valid = w_valid;
     axi_req.b_ready = b_ready;
-  end
-
-  // Count bursts from issue to their response
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) outstanding <= '0;
-    else outstanding <= outstanding + OUT_W'(aw_push) - OUT_W'(resp_valid && resp_known);
   end
 
   // Register write responses
@@ -299,16 +267,12 @@ module nbl_dma_wr #(
   logic bus_len_known;
   logic [OUT_W:0] bus_open;
   logic aw_fire;
-  logic aw_stalled;
   logic w_fire;
   logic w_stalled;
-  logic [12:0] aw_end;
 
   assign aw_fire = axi_req.aw_valid && axi_rsp.aw_ready;
-  assign aw_stalled = axi_req.aw_valid && !axi_rsp.aw_ready;
   assign w_fire = axi_req.w_valid && axi_rsp.w_ready;
   assign w_stalled = axi_req.w_valid && !axi_rsp.w_ready;
-  assign aw_end = 13'(axi_req.aw.addr[11:0]) + (13'(axi_req.aw.len) + 13'd1) * 13'(BEAT_BYTES);
 
   always_comb begin
     bus_len_known = (bus_len_queue.size() != 0);
@@ -322,7 +286,7 @@ module nbl_dma_wr #(
       bus_w_beats <= '0;
       bus_open <= '0;
     end else begin
-      if (aw_push) bus_len_queue.push_back(issue_beats[grant_index] - 1'b1);
+      if (aw_push) bus_len_queue.push_back(aw_beats - 1'b1);
       if (w_fire) begin
         if (axi_req.w.last) begin
           bus_w_beats <= '0;
@@ -335,17 +299,11 @@ module nbl_dma_wr #(
     end
   end
 
-  // Channel handshakes
-  assert property (aw_stalled |=> axi_req.aw_valid && $stable(axi_req.aw))
-  else $error("nbl_dma_wr: AW changed while stalled");
+  // Data channel handshake
   assert property (w_stalled |=> axi_req.w_valid && $stable(axi_req.w))
   else $error("nbl_dma_wr: W changed while stalled");
   assert property (disable iff (1'b0) !rst_n |-> !axi_req.aw_valid && !axi_req.w_valid && !axi_req.b_ready)
   else $error("nbl_dma_wr: write channels active in reset");
-
-  // Burst shape
-  assert property (axi_req.aw_valid |-> 32'(axi_req.aw.len) < MAX_BURST && aw_end <= 13'd4096)
-  else $error("nbl_dma_wr: burst crosses a 4 KB boundary");
 
   // Beat accounting: len + 1 data beats per burst, WLAST on the last
   assert property (w_fire |-> bus_len_known && axi_req.w.last == (bus_w_beats == bus_w_len))
@@ -354,8 +312,6 @@ module nbl_dma_wr #(
   else $error("nbl_dma_wr: data beat sent without a claimed beat");
 
   // Outstanding bounds
-  assert property (outstanding <= OUT_W'(MAX_OUT))
-  else $error("nbl_dma_wr: more than MAX_OUT bursts open");
   assert property (b_fire |-> bus_open != '0 && 32'(axi_rsp.b.id) < N_WR)
   else $error("nbl_dma_wr: response without an open burst");
   assert property (32'(outstanding) >= 32'(bus_open))

@@ -37,10 +37,8 @@ module nbl_dma_wr_client #(
 );
 
   localparam int unsigned BEATS_W = BYTES_W - OFFSET_W + 1;
-  localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
   localparam int unsigned CREDIT_W = $clog2(BUF_BEATS + 1);
   localparam int unsigned OPEN_W = $clog2(MAX_OPEN + 1);
-  localparam int unsigned BEAT_ADDR_W = ADDR_W - OFFSET_W;
   localparam int unsigned SPAN_W = BYTES_W + 1;
 
   // Request state
@@ -58,7 +56,6 @@ module nbl_dma_wr_client #(
   logic [DATA_W-1:0] hold;
 
   // Issue and send state
-  logic [BEAT_ADDR_W-1:0] issue_beat_addr;
   logic [BEATS_W-1:0] issue_left;
   logic [CREDIT_W-1:0] claimed;
   logic [BEATS_W-1:0] send_index;
@@ -92,7 +89,6 @@ module nbl_dma_wr_client #(
   logic finished;
 
   // Issue path
-  logic [BURST_W-1:0] to_boundary;
   logic [CREDIT_W-1:0] unclaimed;
 
   // Accept a request when idle
@@ -202,33 +198,38 @@ module nbl_dma_wr_client #(
       .count(buf_count)
   );
 
+  // Walk the request in bursts
+  nbl_dma_burst #(
+      .ADDR_W(ADDR_W),
+      .OFFSET_W(OFFSET_W),
+      .BEATS_W(BEATS_W),
+      .MAX_BURST(MAX_BURST),
+      .PAGE_BEATS(PAGE_BEATS)
+  ) u_burst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(accept),
+      .start_addr(req_addr[ADDR_W-1:OFFSET_W]),
+      .start_beats(mem_span[SPAN_W-1:OFFSET_W]),
+      .grant(issue_grant),
+      .addr(issue_addr),
+      .beats(issue_beats),
+      .left(issue_left)
+  );
+
   // Claim a burst only once all of its beats are buffered. The W channel then never waits for a
   // client, and a burst whose address was issued always completes, also after an error.
-  assign to_boundary = BURST_W'(PAGE_BEATS) - BURST_W'(issue_beat_addr[PAGE_W-1:0]);
-  assign issue_beats = (issue_left < BEATS_W'(to_boundary)) ? BURST_W'(issue_left) : to_boundary;
   assign issue_valid = active && !stop && (issue_left != '0) && (CREDIT_W'(issue_beats) <= unclaimed);
-  assign issue_addr = {issue_beat_addr, OFFSET_W'(0)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_beat_addr <= '0;
-      issue_left <= '0;
       claimed <= '0;
       unclaimed <= '0;
       send_index <= '0;
       resp_pending <= '0;
     end else begin
-      if (accept) begin
-        issue_beat_addr <= req_addr[ADDR_W-1:OFFSET_W];
-        issue_left <= mem_span[SPAN_W-1:OFFSET_W];
-        send_index <= '0;
-      end else begin
-        if (issue_grant) begin
-          issue_beat_addr <= {issue_beat_addr[BEAT_ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)};
-          issue_left <= issue_left - BEATS_W'(issue_beats);
-        end
-        if (send_pop) send_index <= send_index + 1'b1;
-      end
+      if (accept) send_index <= '0;
+      else if (send_pop) send_index <= send_index + 1'b1;
       claimed <= claimed + (issue_grant ? CREDIT_W'(issue_beats) : '0) - CREDIT_W'(send_pop);
       unclaimed <= unclaimed + CREDIT_W'(push) - (issue_grant ? CREDIT_W'(issue_beats) : '0) - CREDIT_W'(drain);
       resp_pending <= resp_pending + OPEN_W'(issue_grant) - OPEN_W'(resp_valid);
