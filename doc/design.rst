@@ -48,7 +48,8 @@ Units
    * - ``nbl_symllr``
      - staged bit LLRs to channel vectors and the APP init
    * - ``nbl_enc``
-     - systematic encoder with forward substitution
+     - systematic encoder with forward substitution, reading its code slot one
+       entry a cycle
    * - ``nbl_out``
      - output of decoded information symbols and the symbols-changed count
    * - ``nbl_code``
@@ -166,7 +167,6 @@ multipliers and rotators therefore serve at most one vector a cycle.
 ``nbl_perm`` asserts that a read never enters together with a write or with a
 write rotation, so a change of the phase-2 latency to an even number of cycles
 is caught by the core tests.
-
 
 Check state and edge memories
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -27,6 +27,8 @@ rtl/nbl_basis.sv
 rtl/nbl_cnu_extract.sv
 rtl/nbl_cnu_trellis.sv
 rtl/nbl_cnu.sv
+rtl/nbl_geom.sv
+rtl/nbl_beat_pack.sv
 rtl/nbl_ratemat.sv
 rtl/nbl_symllr.sv
 rtl/nbl_enc.sv

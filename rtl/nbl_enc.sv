@@ -14,7 +14,9 @@ module nbl_enc #(
     stage_done_valid,
     stage_done_err,
     slot_geom,
-    slot_table,
+    table_slot,
+    table_position,
+    table_entry,
     info_req_valid,
     info_req_ready,
     info_req_addr,
@@ -62,7 +64,6 @@ module nbl_enc #(
   localparam int unsigned BEAT_BYTES = 16;
   localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
   localparam int unsigned BYTES_W = 16;
-  localparam int unsigned STEP_W = 2;
 
   input logic clk;
   input logic rst_n;
@@ -80,7 +81,9 @@ module nbl_enc #(
   /* verilator lint_off UNUSEDSIGNAL */
   input nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
   /* verilator lint_on UNUSEDSIGNAL */
-  input nbl_pkg::table_t [SLOTS-1:0] slot_table;
+  output logic [nbl_pkg::SLOT_W-1:0] table_slot;
+  output logic [CIRC_W-1:0] table_position;
+  input nbl_pkg::entry_t table_entry;
 
   output logic info_req_valid;
   input logic info_req_ready;
@@ -126,25 +129,20 @@ module nbl_enc #(
   } state_e;
 
   state_e state;
-  logic [STEP_W-1:0] step;
   logic stage_fire;
   logic failed;
 
   // Job fields
-  logic [2:0] field_p;
-  logic [Z_W-1:0] job_z;
-  logic [3:0] job_rows;
-  logic [5:0] job_cols;
-  logic [5:0] job_punct_cols;
-  logic [SYM_W-1:0] job_short_syms;
   logic [nbl_pkg::SLOT_W-1:0] job_slot;
   logic [31:0] job_in_addr;
   logic [31:0] job_out_addr;
   logic [CIRC_W-1:0] job_entries;
 
   // Job geometry
-  logic [5:0] column_operand;
-  logic [SYM_W-1:0] column_product;
+  logic geom_done;
+  logic [2:0] field_p;
+  logic [Z_W-1:0] job_z;
+  logic [3:0] job_rows;
   logic [SYM_W-1:0] n_syms;
   logic [SYM_W-1:0] k_syms;
   logic [SYM_W-1:0] punct_end;
@@ -248,7 +246,6 @@ module nbl_enc #(
   logic emit_last;
   logic emit_take;
   logic [BEAT_W-1:0] cw_beat;
-  logic [3:0] cw_fill;
   logic cw_full;
   logic output_done;
 
@@ -256,15 +253,23 @@ module nbl_enc #(
   assign stage_fire  = stage_valid && stage_ready;
   assign stage_claim = stage_fire;
 
-  // Time-share the geometry multiplier
-  always_comb begin
-    unique case (step)
-      2'd0: column_operand = job_cols;
-      2'd1: column_operand = job_cols - 6'(job_rows);
-      default: column_operand = job_punct_cols;
-    endcase
-    column_product = SYM_W'(job_z) * SYM_W'(column_operand);
-  end
+  // Derive the code lengths
+  nbl_geom u_geom (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (stage_fire),
+      .job        (stage_job),
+      .done       (geom_done),
+      .field_p    (field_p),
+      .z          (job_z),
+      .rows       (job_rows),
+      .info_cols  (info_cols),
+      .n_syms     (n_syms),
+      .k_syms     (k_syms),
+      .punct_end  (punct_end),
+      .short_start(short_start),
+      .tx_syms    (cw_syms)
+  );
 
   // Skip the shortened information symbols on output
   assign out_first = (punct_end == short_start) ? k_syms : punct_end;
@@ -274,23 +279,10 @@ module nbl_enc #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= IDLE;
-      step <= '0;
-      field_p <= '0;
-      job_z <= '0;
-      job_rows <= '0;
-      job_cols <= '0;
-      job_punct_cols <= '0;
-      job_short_syms <= '0;
       job_slot <= '0;
       job_in_addr <= '0;
       job_out_addr <= '0;
       job_entries <= '0;
-      n_syms <= '0;
-      k_syms <= '0;
-      punct_end <= '0;
-      short_start <= '0;
-      cw_syms <= '0;
-      info_cols <= '0;
       order <= '0;
       block_row <= '0;
       row_start <= '0;
@@ -302,14 +294,7 @@ module nbl_enc #(
     end else begin
       unique case (state)
         IDLE: begin
-          step <= '0;
           if (stage_fire) begin
-            field_p <= stage_job.p;
-            job_z <= stage_job.z;
-            job_rows <= stage_job.rows;
-            job_cols <= stage_job.cols;
-            job_punct_cols <= stage_job.punct_cols;
-            job_short_syms <= stage_job.short_syms;
             job_slot <= stage_job.slot;
             job_in_addr <= stage_job.in_addr;
             job_out_addr <= stage_job.out_addr;
@@ -318,26 +303,13 @@ module nbl_enc #(
           end
         end
         SETUP: begin
-          step <= step + 1'b1;
-          unique case (step)
-            2'd0: begin
-              n_syms <= column_product;
-              info_cols <= job_cols - 6'(job_rows);
-              order <= (6'd1 << field_p) - 6'd1;
-            end
-            2'd1: k_syms <= column_product;
-            2'd2: begin
-              punct_end   <= column_product;
-              short_start <= k_syms - job_short_syms;
-            end
-            default: begin
-              cw_syms <= n_syms - punct_end - job_short_syms;
-              info_pending <= (short_start != '0);
-              block_row <= '0;
-              row_start <= '0;
-              state <= LOAD;
-            end
-          endcase
+          if (geom_done) begin
+            order <= (6'd1 << field_p) - 6'd1;
+            info_pending <= (short_start != '0);
+            block_row <= '0;
+            row_start <= '0;
+            state <= LOAD;
+          end
         end
         LOAD: begin
           if (info_req_ready) info_pending <= 1'b0;
@@ -400,7 +372,7 @@ module nbl_enc #(
     end else if (stage_fire) begin
       failed <= 1'b0;
     end else begin
-      if ((state == SETUP) && (step == 2'd3)) info_open <= (short_start != '0);
+      if ((state == SETUP) && geom_done) info_open <= (short_start != '0);
       else if (info_done_valid) info_open <= 1'b0;
       if (output_start) cw_open <= 1'b1;
       else if (cw_done_valid) cw_open <= 1'b0;
@@ -438,7 +410,9 @@ module nbl_enc #(
 
   // Walk the rows of one block row in table order
   assign parity_col = info_cols + 6'(block_row);
-  assign entry = slot_table[job_slot][table_index];
+  assign table_slot = job_slot;
+  assign table_position = table_index;
+  assign entry = table_entry;
   assign entry_in_row = (table_index < job_entries) && (entry.row == block_row[2:0]);
   assign front_go = (state == MAC) && front_active && !write_now;
   assign front_last = (table_index == row_end - 1'b1) && (check_row == job_z - 1'b1);
@@ -672,27 +646,19 @@ module nbl_enc #(
   end
 
   // Pack codeword bytes into beats
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cw_fill <= '0;
-      cw_full <= 1'b0;
-    end else if (state == SETUP) begin
-      cw_fill <= '0;
-      cw_full <= 1'b0;
-    end else if (emit_take) begin
-      cw_fill <= cw_fill + 1'b1;
-      cw_full <= (cw_fill == 4'd15) || emit_last;
-    end else if (cw_data_valid && cw_data_ready) begin
-      cw_full <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (emit_take) begin
-      if (cw_fill == '0) cw_beat <= '0;
-      cw_beat[8*cw_fill+:8] <= {2'b00, nbl_pkg::to_poly(field_p, emit_index)};
-    end
-  end
+  nbl_beat_pack #(
+      .BEAT_BYTES(BEAT_BYTES)
+  ) u_pack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (state == SETUP),
+      .push     (emit_take),
+      .push_byte({2'b00, nbl_pkg::to_poly(field_p, emit_index)}),
+      .push_last(emit_last),
+      .pop      (cw_data_valid && cw_data_ready),
+      .full     (cw_full),
+      .beat     (cw_beat)
+  );
 
   assign cw_data_valid = cw_full;
   assign cw_data = cw_beat;

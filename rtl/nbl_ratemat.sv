@@ -72,7 +72,6 @@ module nbl_ratemat #(
   localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
   localparam int unsigned BYTES_W = 16;
   localparam int unsigned BEATS_W = BYTES_W - 4;
-  localparam int unsigned STEP_W = 3;
   localparam logic signed [LLR_W:0] LLR_MAX = (LLR_W + 1)'(31);
   localparam logic signed [LLR_W:0] LLR_MIN = -(LLR_W + 1)'(32);
 
@@ -151,22 +150,22 @@ module nbl_ratemat #(
 
   state_e state;
   own_e own;
-  logic [STEP_W-1:0] step;
+  logic sizing;
 
   // Job fields
-  logic [2:0] job_p;
-  logic [nbl_pkg::Z_W-1:0] job_z;
-  logic [3:0] job_rows;
-  logic [5:0] job_cols;
-  logic [5:0] job_punct_cols;
-  logic [SYM_W-1:0] job_short_syms;
   logic job_combine;
   logic [31:0] job_in_addr;
   logic [31:0] job_harq_addr;
 
   // Job geometry
-  logic [5:0] column_operand;
-  logic [SYM_W-1:0] column_product;
+  logic geom_done;
+  logic [2:0] job_p;
+  // Only the lengths are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [nbl_pkg::Z_W-1:0] job_z;
+  logic [3:0] job_rows;
+  logic [5:0] info_cols;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SYM_W-1:0] symbol_operand;
   logic [SYM_W+2:0] byte_product;
   logic [SYM_W-1:0] n_syms;
@@ -216,7 +215,6 @@ module nbl_ratemat #(
   logic [1:0][P-1:0][LLR_W-1:0] assembly_next;
 
   logic [BEAT_W-1:0] wb_beat;
-  logic [3:0] wb_fill;
   logic wb_full;
   logic [BEATS_W-1:0] wb_sent;
   logic wb_fire;
@@ -235,37 +233,35 @@ module nbl_ratemat #(
   assign stage_ready = (state == IDLE) && (own == OWN_FREE) && !enc_claim;
   assign stage_free  = (own == OWN_FREE);
 
-  // Time-share the geometry multipliers
-  always_comb begin
-    unique case (step)
-      3'd0: column_operand = job_cols;
-      3'd1: column_operand = job_cols - 6'(job_rows);
-      default: column_operand = job_punct_cols;
-    endcase
-    column_product = SYM_W'(job_z) * SYM_W'(column_operand);
-    symbol_operand = (step == 3'd2) ? n_syms : tx_syms;
-    byte_product   = (SYM_W + 3)'(symbol_operand) * (SYM_W + 3)'(job_p);
-  end
+  // Derive the code lengths, then the byte counts with one multiplier
+  nbl_geom u_geom (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (stage_fire),
+      .job        (stage_job),
+      .done       (geom_done),
+      .field_p    (job_p),
+      .z          (job_z),
+      .rows       (job_rows),
+      .info_cols  (info_cols),
+      .n_syms     (n_syms),
+      .k_syms     (k_syms),
+      .punct_end  (punct_end),
+      .short_start(short_start),
+      .tx_syms    (tx_syms)
+  );
 
-  // Accept the job and derive its geometry
+  assign symbol_operand = sizing ? tx_syms : n_syms;
+  assign byte_product   = (SYM_W + 3)'(symbol_operand) * (SYM_W + 3)'(job_p);
+
+  // Accept the job and size its streams
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= IDLE;
-      step <= '0;
-      job_p <= '0;
-      job_z <= '0;
-      job_rows <= '0;
-      job_cols <= '0;
-      job_punct_cols <= '0;
-      job_short_syms <= '0;
+      sizing <= 1'b0;
       job_combine <= 1'b0;
       job_in_addr <= '0;
       job_harq_addr <= '0;
-      n_syms <= '0;
-      k_syms <= '0;
-      punct_end <= '0;
-      short_start <= '0;
-      tx_syms <= '0;
       llr_bytes <= '0;
       mother_bytes <= '0;
       wb_beats <= '0;
@@ -275,14 +271,8 @@ module nbl_ratemat #(
     end else begin
       unique case (state)
         IDLE: begin
-          step <= '0;
+          sizing <= 1'b0;
           if (stage_fire) begin
-            job_p <= stage_job.p;
-            job_z <= stage_job.z;
-            job_rows <= stage_job.rows;
-            job_cols <= stage_job.cols;
-            job_punct_cols <= stage_job.punct_cols;
-            job_short_syms <= stage_job.short_syms;
             job_combine <= stage_job.combine;
             job_in_addr <= stage_job.in_addr;
             job_harq_addr <= stage_job.harq_addr;
@@ -290,27 +280,17 @@ module nbl_ratemat #(
           end
         end
         SETUP: begin
-          step <= step + 1'b1;
-          unique case (step)
-            3'd0: n_syms <= column_product;
-            3'd1: k_syms <= column_product;
-            3'd2: begin
-              punct_end <= column_product;
-              mother_bytes <= BYTES_W'(byte_product);
-            end
-            3'd3: begin
-              short_start <= k_syms - job_short_syms;
-              tx_syms <= n_syms - punct_end - job_short_syms;
-              wb_beats <= BEATS_W'((mother_bytes + BYTES_W'(BEAT_BYTES - 1)) >> 4);
-            end
-            default: begin
-              llr_bytes <= BYTES_W'(byte_product);
-              llr_pending <= (tx_syms != '0);
-              harq_pending <= job_combine;
-              wb_pending <= (job_harq_addr != '0);
-              state <= RUN;
-            end
-          endcase
+          if (geom_done) begin
+            mother_bytes <= BYTES_W'(byte_product);
+            sizing <= 1'b1;
+          end else if (sizing) begin
+            llr_bytes <= BYTES_W'(byte_product);
+            wb_beats <= BEATS_W'((mother_bytes + BYTES_W'(BEAT_BYTES - 1)) >> 4);
+            llr_pending <= (tx_syms != '0);
+            harq_pending <= job_combine;
+            wb_pending <= (job_harq_addr != '0);
+            state <= RUN;
+          end
         end
         RUN: begin
           if (llr_req_ready) llr_pending <= 1'b0;
@@ -344,7 +324,7 @@ module nbl_ratemat #(
       failed <= 1'b0;
     end else if (stage_fire) begin
       failed <= 1'b0;
-    end else if (state == SETUP && step == 3'd4) begin
+    end else if (state == SETUP && sizing) begin
       llr_open  <= (tx_syms != '0);
       harq_open <= job_combine;
       wb_open   <= (job_harq_addr != '0);
@@ -424,7 +404,7 @@ module nbl_ratemat #(
       bit_index <= '0;
       assembly <= '0;
     end else if (state == SETUP) begin
-      walking <= (step == 3'd4);
+      walking <= sizing;
       symbol <= '0;
       bit_index <= '0;
       assembly <= '0;
@@ -447,31 +427,24 @@ module nbl_ratemat #(
   assign wb_data = wb_beat;
   assign wb_fire = wb_data_valid && wb_data_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_fill <= '0;
-      wb_full <= 1'b0;
-      wb_sent <= '0;
-    end else if (state == SETUP) begin
-      wb_fill <= '0;
-      wb_full <= 1'b0;
-      wb_sent <= '0;
-    end else begin
-      if (wb_fire) wb_sent <= wb_sent + 1'b1;
-      if (advance && need_wb) begin
-        wb_fill <= wb_fill + 1'b1;
-        wb_full <= (wb_fill == 4'd15) || last_byte;
-      end else if (wb_fire) begin
-        wb_full <= 1'b0;
-      end
-    end
-  end
+  nbl_beat_pack #(
+      .BEAT_BYTES(BEAT_BYTES)
+  ) u_pack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (state == SETUP),
+      .push     (advance && need_wb),
+      .push_byte({{(8 - LLR_W) {combined[LLR_W-1]}}, combined}),
+      .push_last(last_byte),
+      .pop      (wb_fire),
+      .full     (wb_full),
+      .beat     (wb_beat)
+  );
 
-  always_ff @(posedge clk) begin
-    if (advance && need_wb) begin
-      if (wb_fill == '0) wb_beat <= '0;
-      wb_beat[8*wb_fill+:8] <= {{(8 - LLR_W) {combined[LLR_W-1]}}, combined};
-    end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wb_sent <= '0;
+    else if (state == SETUP) wb_sent <= '0;
+    else if (wb_fire) wb_sent <= wb_sent + 1'b1;
   end
 
   // Finish when the walk, the write-back and every response are done

@@ -26,6 +26,7 @@ module nbl_top #(
 
   localparam int unsigned SLOTS = nbl_pkg::SLOTS;
   localparam int unsigned SLOT_W = nbl_pkg::SLOT_W;
+  localparam int unsigned CIRC_W = nbl_pkg::CIRC_W;
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned ITER_W = nbl_pkg::ITER_W;
   localparam int unsigned ADDR_W = CFG.AXI_ADDR_W;
@@ -87,6 +88,9 @@ module nbl_top #(
   logic                                             commit_valid;
   logic             [      SLOT_W-1:0]              commit_slot;
   logic                                             commit_busy;
+  logic             [      SLOT_W-1:0]              enc_table_slot;
+  logic             [      CIRC_W-1:0]              enc_table_position;
+  nbl_pkg::entry_t                                  enc_table_entry;
 
   // Job commands
   logic                                             dec_stage_valid;
@@ -342,6 +346,9 @@ module nbl_top #(
       .stage_rdata     (stage_rdata)
   );
 
+  // Read one table entry a cycle for the encoder
+  assign enc_table_entry = slot_table[enc_table_slot][enc_table_position];
+
   nbl_enc #(
       .CFG(CFG)
   ) u_enc (
@@ -353,7 +360,9 @@ module nbl_top #(
       .stage_done_valid(enc_stage_done_valid),
       .stage_done_err  (enc_stage_done_err),
       .slot_geom       (slot_geom),
-      .slot_table      (slot_table),
+      .table_slot      (enc_table_slot),
+      .table_position  (enc_table_position),
+      .table_entry     (enc_table_entry),
       .info_req_valid  (info_req_valid),
       .info_req_ready  (info_req_ready),
       .info_req_addr   (info_req_addr),

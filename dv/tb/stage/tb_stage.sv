@@ -97,6 +97,8 @@ module tb_stage #(
   logic enc_done_err;
   nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
   nbl_pkg::table_t [SLOTS-1:0] slot_table;
+  logic [nbl_pkg::SLOT_W-1:0] enc_table_slot;
+  logic [nbl_pkg::CIRC_W-1:0] enc_table_position;
   logic info_req_valid;
   logic [31:0] info_req_addr;
   logic [15:0] info_req_bytes;
@@ -252,7 +254,9 @@ module tb_stage #(
       .stage_done_valid(enc_done_valid),
       .stage_done_err(enc_done_err),
       .slot_geom(slot_geom),
-      .slot_table(slot_table),
+      .table_slot(enc_table_slot),
+      .table_position(enc_table_position),
+      .table_entry(slot_table[enc_table_slot][enc_table_position]),
       .info_req_valid(info_req_valid),
       .info_req_ready(rd_req_ready[0]),
       .info_req_addr(info_req_addr),
