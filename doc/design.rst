@@ -437,11 +437,11 @@ about 1.6 ns of logic.
      - 0.699
      - 1.591
    * - ``nbl_perm``
-     - 87,708
-     - 9,898
-     - 5,236
-     - 0.870
-     - 1.422
+     - 52,042
+     - 5,653
+     - 2,628
+     - 1.424
+     - 0.898
    * - ``nbl_app``
      - 373
      - 45
