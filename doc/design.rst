@@ -49,7 +49,8 @@ Units
    * - ``nbl_symllr``
      - staged bit LLRs to full channel vectors for the APP init
    * - ``nbl_enc``
-     - systematic encoder with forward substitution
+     - systematic encoder with forward substitution, reading its code slot one
+       entry a cycle
    * - ``nbl_out``
      - output of decoded information symbols and the symbols-changed count
    * - ``nbl_code``
@@ -303,6 +304,17 @@ core.
 two-run wrap) and multiplies each vector by its coefficient by rotating the
 truncated form. It applies the inverse on the write path.
 
+The read and write paths share one multiplier per lane and two rotators, one
+for each run. A read enters ``nbl_perm`` in an even cycle of the slot (phase 2
+in cycle 0, phase 1 in cycle 2), and its two runs are rotated into lane order
+in that cycle. A write enters in an odd cycle, because the phase-2 latency of
+``nbl_vnu`` is odd, and its product is rotated into the bank order of both runs
+as it leaves the multipliers two cycles later, again in an odd cycle. The
+multipliers and rotators therefore serve at most one vector a cycle.
+``nbl_perm`` asserts that a read never enters together with a write or with a
+write rotation, so a change of the phase-2 latency to an even number of cycles
+is caught by the core tests.
+
 Check state and edge memories
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -451,6 +463,11 @@ check state 147 bits (6-bit syndrome, 3-bit rank, 36-bit coordinate matrix
 and six elements of min1, min2 and edge position). Code slots, trellis
 tables, the pending marks and FIFOs are flops.
 
+Both DMA engines issue bursts through ``nbl_dma_issue``, which serves the
+clients in turn, builds the address beat, queues it and counts the open
+bursts. Every client walks its request in bursts that never cross its burst
+boundary with ``nbl_dma_burst``.
+
 The DMA buffers are flops as well. Each client reserves buffer space for a
 whole burst before the burst is issued, so a read client holds the beats of
 its open bursts and a write client collects a burst before it claims the bus.
@@ -572,11 +589,11 @@ about 1.6 ns of logic.
      - 0.699
      - 1.591
    * - ``nbl_perm``
-     - 87,708
-     - 9,898
-     - 5,236
-     - 0.870
-     - 1.422
+     - 52,042
+     - 5,653
+     - 2,628
+     - 1.424
+     - 0.898
    * - ``nbl_app``
      - 373
      - 45

@@ -6,6 +6,8 @@ rtl/nbl_fifo.sv
 rtl/nbl_recover.sv
 rtl/nbl_dma_align.sv
 rtl/nbl_dma_arb.sv
+rtl/nbl_dma_issue.sv
+rtl/nbl_dma_burst.sv
 rtl/nbl_dma_rd_client.sv
 rtl/nbl_dma_rd.sv
 rtl/nbl_dma_wr_client.sv
@@ -25,6 +27,8 @@ rtl/nbl_basis.sv
 rtl/nbl_cnu_extract.sv
 rtl/nbl_cnu_trellis.sv
 rtl/nbl_cnu.sv
+rtl/nbl_geom.sv
+rtl/nbl_beat_pack.sv
 rtl/nbl_ratemat.sv
 rtl/nbl_symllr.sv
 rtl/nbl_enc.sv
