@@ -13,6 +13,11 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
+# Size job counts from the cores of the machine. Make runs one job per core, and each Verilator build compiles
+# with a quarter of the cores, because many builds run at once in make test.
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+VERILATOR_JOBS ?= $(shell echo $$(( ($(NPROC) + 3) / 4 )))
+
 RTL_F := rtl/nbl.f
 TOP ?= nbl_top
 
@@ -26,7 +31,7 @@ all: lint test elab
 
 CI_STEPS ?= lint test coverage elab mutants
 CI_BACKGROUND ?= formal
-CI_JOBS ?= -j4
+CI_JOBS ?= -j$(NPROC)
 
 # Run every CI step and report each, the proofs alongside the others because they are single-threaded, fail if any
 # step failed
@@ -63,8 +68,8 @@ ELAB_TOPS := nbl_top
 # Units whose own tests pass, so their mutants run in CI
 MUTANT_UNITS ?= cnu vnu app dma core stage host
 
-# Verilation is mostly single-threaded, so several mutant builds share the machine well
-MUTANT_JOBS ?= 6
+# Verilation is mostly single-threaded, so one mutant build runs on each core
+MUTANT_JOBS ?= $(NPROC)
 
 # Tests of the reference model itself
 TESTS += test_model

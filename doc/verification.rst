@@ -70,9 +70,14 @@ Each test is selected with the plusarg ``TEST`` and ends with the line
 
    make -j8 test_top
 
-which builds ``tb_top`` once, writes the model streams with ``make
+which builds ``tb_top`` twice, writes the model streams with ``make
 top_cases``, and runs every test as its own simulation, as many at once as
-``make -j`` allows. Each run prints its wall time when it ends. The summary
+``make -j`` allows. The coverage build collects line and branch coverage and
+is compiled without C++ optimization. The fast build has no line or branch
+coverage and is compiled at ``-O1``. The long replays (``small_codes``,
+``throughput`` and ``awgn_decode``, listed in ``TOPTB_FAST_TESTS``) run on the
+fast build and every other test on the coverage build. Both builds count the
+cover properties of the design. Each run prints its wall time when it ends. The summary
 then lists every test with its result, wall time and simulated cycles, sums
 the cover points over the runs that passed, and ends with ``N passed, M
 failed``, where M counts failed tests and cover points never hit. The
@@ -83,14 +88,14 @@ with the line ``test_top: known issue <name> failed``, and their failure
 does not fail ``test_top``. A cover point that only a failed known issue
 would hit is reported the same way. The variable is empty once every test
 passes. A run that stops advancing simulated time is ended after
-``TOPTB_TIMEOUT`` seconds (1,200 by default) and counts as failed.
+``TOPTB_TIMEOUT`` seconds (3,600 by default) and counts as failed.
 
 The bus model self-test runs with ``make test_bfm``. You replay frames that
 the model makes with::
 
    make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
 
-The plusargs are ``TEST``, ``SEED``, ``FRAMES`` (limit on the frames per
+which runs on the fast build. The plusargs are ``TEST``, ``SEED``, ``FRAMES`` (limit on the frames per
 case), ``CASE`` (a case folder to replay), ``CASES`` (the committed cases,
 ``dv/tests/cases`` by default), ``WORK`` (the streams of ``make top_cases``),
 ``WATCHDOG`` (the cycle limit of a run) and ``NO_STALLS``.
@@ -324,14 +329,16 @@ write beats with WSTRB clear, which no test is required to reach.
 Code coverage
 -------------
 
-The top-level testbench is built with Verilator's line coverage, and every
-top-level run writes its own coverage file. ``make coverage`` merges them and
-reports, for the files under ``rtl/``, the share of lines and of branches
-(each arm of an ``if`` or ``case``) that the runs executed, against the
-requirement of 90% for each. The per-file table goes to
-``build/coverage/report.txt``. Nothing is excluded. The unit testbenches are
-not merged into the figure, so logic that only a unit test reaches counts as
-not covered, and the figure holds for the default build only.
+The coverage build of the top-level testbench has Verilator's line
+coverage, and every run on it writes its own coverage file. ``make coverage``
+merges them and reports, for the files under ``rtl/``, the share of lines and
+of branches (each arm of an ``if`` or ``case``) that the runs executed, and it
+fails when either is below the requirement of 90%. The per-file table goes to
+``build/coverage/report.txt``. Nothing is excluded. The counts of the cover
+properties, which the same files hold, are left out of the line and branch
+figures. The long replays on the fast build and the unit testbenches are not
+merged into the figure, so logic that only they reach counts as not covered,
+and the figure holds for the default build only.
 
 Formal proofs
 -------------
@@ -414,6 +421,50 @@ with the proofs running side by side. The two bounded DMA tasks set that
 time. In an earlier run on the same machine under heavier load they took
 about 39 minutes, so the time depends strongly on the load.
 
+The DMA proof sets the read limit ``MAX_RD_OUT`` to 3, not the 8 of the
+block, to keep each bounded task near 15 minutes. The read engine uses the
+limit in two places only: the compare that stops issue while ``outstanding``
+equals it, and the widths of the ``outstanding`` and ``bus_open`` counters,
+which hold the limit in both builds. Read IDs belong to clients, and no queue
+or buffer is sized by the limit, so the logic proved at 3 is the logic built
+at 8 with a different constant. The harness counts open bursts with a counter
+one bit wider than the engine's, so a burst issued past the limit would be
+seen, and the cover task shows that the limit is reached. The limit of 8
+itself is checked by simulation only, by the harness run of ``make test_dma``
+and by the protocol checker in every top-level test. The bounded depths above
+are the task depths in ``formal/dma/dma.sby``. A bounded task that passes says
+nothing about traces longer than its depth.
+
+Every proved property also runs in Verilator as a concurrent assertion:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - proof
+     - properties
+     - Verilator run
+   * - ``basis``
+     - ``basis_independent`` and ``coordinates_valid``, immediate assertions
+       of ``nbl_basis`` under ``FORMAL``
+     - the same two as ``assert property`` in the assertion section of
+       ``nbl_basis``, in ``make test_cnu``, ``make test_core`` and
+       ``make test_top``
+   * - ``dma`` ``bmc_read``, ``bmc_write``
+     - every ``assert property`` of ``formal/dma/nbl_dma_fv.sv``
+     - the same file in the harness run of ``make test_dma``, with three
+       readers, ``MAX_RD_OUT`` of 8, four-beat buffers and 32-bit addresses,
+       400,000 cycles
+   * - ``dma`` ``cover``
+     - two ``cover property`` statements
+     - compiled in the same run, but not counted, because ``make test_dma``
+       builds without ``--coverage-user``
+   * - ``host`` ``order``, ``progress``
+     - every ``NBL_FV_CHECK`` property and the progress bounds of
+       ``formal/host/nbl_host_fv.sv``
+     - ``make test_host_fv``, with fair and with free channels (the progress
+       bounds with fair channels only)
+
 The host harness, ``formal/host/nbl_host_fv.sv``, connects the register file,
 the descriptor fetch and the job table as ``nbl_host`` connects them. The
 code-slot unit is left out. Its place is taken by a free hold input that can
@@ -451,3 +502,41 @@ the interrupt, ring sizes above 7 and ring bases above a few entries.
 ``SQ_TAIL`` may be written with any value that the register accepts, but
 ``CQ_HEAD`` only with a legal one, because a record overwritten by an illegal
 ``CQ_HEAD`` is the firmware's fault.
+
+Mutants
+-------
+
+The mutant table, ``dv/mutants/mutants.tsv``, holds deliberate test bugs:
+one-line faults that the tests must catch. Each row gives the file and line,
+the kind (control or data), the old and the new text, and the test that
+catches the fault, which is the shortest test known to kill it. The lines
+were drawn once with ``shuf`` from a fixed seed by ``dv/mutants/draw.sh``,
+across the units and half of them on control lines, and each fault is
+picked from the fixed list of operators in ``dv/mutants/mutate.py``. A row leaves the table only when it does not build or its line is
+gone, and it stays behind as a comment with the reason. Later draws only add
+rows. At most two rows may be waived, each as an equivalent mutant with its
+reason in the waiver column.
+
+``make mutants`` runs every row that is not waived, ``MUTANT_JOBS`` at a
+time, and you run single rows with::
+
+   MUTANT_IDS="M02 M03" dv/mutants/run.sh
+
+Each row is applied to a copy of the tree without ``build`` and ``.git``,
+the whole design is elaborated with slang, and the row's test runs in the
+copy with ``STOP_FIRST=1``. A row is killed when a check of its test fails,
+an assertion fails or the cycle watchdog fires. A row that survives, does not
+build, runs past ``MUTANT_TIMEOUT`` seconds (2,400 by default) or ends
+without a result fails ``make mutants``. When a row's text has moved, the run
+applies it at the nearest line with the same text and says so, and when the
+text is gone the row fails.
+
+After an RTL change you bring the table up to date with one command::
+
+   dv/mutants/redraw.sh SEED
+
+It moves every row whose text moved to its new line, retires every row whose
+text is gone, and draws for each unit as many new rows of each kind as the
+unit lost, on lines that carry no row yet. A new row names its unit's whole
+test. Run the new rows with ``MUTANT_IDS`` and set each one's test to the
+shortest test that kills it.

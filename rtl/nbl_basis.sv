@@ -622,6 +622,12 @@ module nbl_basis #(
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready && !flush |=> in_valid)
   else $error("nbl_basis: row offer withdrawn");
+
+  // Count check rows whose messages span fewer than p dimensions
+  int unsigned rank_below_p_hits = 0;
+  rank_below_p :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && 32'(count) < 32'(field))
+    rank_below_p_hits++;
 `endif
 
 endmodule

@@ -608,6 +608,12 @@ module nbl_code #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (derive_state == DERIVE_WAIT) && pipe_empty |-> !r1_valid && !r2_valid && !r3_valid)
   else $error("nbl_code: derivation step started with entries in flight");
+
+  // Count block columns found in consecutive layers
+  int unsigned column_in_consecutive_layers_hits = 0;
+  column_in_consecutive_layers :
+  cover property (@(posedge clk) disable iff (!rst_n) r3_valid && r3_present)
+    column_in_consecutive_layers_hits++;
 `endif
 
 endmodule

@@ -325,6 +325,13 @@ module nbl_code_walk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_active |-> 32'(walk_dc) >= 1 && 32'(walk_layer) < ROWS_MAX)
   else $error("nbl_code_walk: layer %0d has no edges", walk_layer);
+
+  // Count windows that wrap at Z = 63 across eight banks
+  int unsigned wrap_z63_hits = 0;
+  wrap_z63 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_ready && LANES == 8 && 32'(z) == 63 && out_count2 != '0)
+    wrap_z63_hits++;
 `endif
 
 endmodule

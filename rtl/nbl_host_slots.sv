@@ -425,6 +425,12 @@ module nbl_host_slots #(
       state
   ) == LOAD_ACTIVATE)
   else $error("nbl_host_slots: commit pulse outside activation");
+
+  // Count slot reloads while jobs on other slots are queued
+  int unsigned reload_with_jobs_queued_hits = 0;
+  reload_with_jobs_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) state == LOAD_ACTIVATE && slot_in_use != '0)
+    reload_with_jobs_queued_hits++;
 `endif
 
 endmodule

@@ -487,6 +487,28 @@ module nbl_top #(
   else $error("nbl_top: AXI4-Lite port active in reset");
   assert property (@(posedge clk) !rst_n_sync |-> !axi_req.ar_valid && !axi_req.aw_valid && !axi_req.w_valid)
   else $error("nbl_top: AXI4 master active in reset");
+
+  // Track an LLR fetch that has delivered a beat and a job in the core
+  logic llr_beat_seen;
+  logic core_busy;
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      llr_beat_seen <= 1'b0;
+      core_busy <= 1'b0;
+    end else begin
+      if (llr_done_valid) llr_beat_seen <= 1'b0;
+      else if (llr_data_valid && llr_data_ready) llr_beat_seen <= 1'b1;
+      if (exec_valid && exec_ready) core_busy <= 1'b1;
+      else if (done_valid && done_ready) core_busy <= 1'b0;
+    end
+  end
+
+  // Count LLR fetch errors after the first beat while another job decodes
+  int unsigned llr_error_mid_fetch_hits = 0;
+  llr_error_mid_fetch :
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+      llr_done_valid && rd_done_err[RD_INPUT] && llr_beat_seen && core_busy)
+    llr_error_mid_fetch_hits++;
 `endif
 
 endmodule

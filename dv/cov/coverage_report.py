@@ -61,7 +61,9 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     info = os.path.join(args.out, "rtl.info")
     print(f"coverage: merging {len(runs)} runs")
-    subprocess.run(["verilator_coverage", "--write-info", info] + runs, check=True)
+    # Keep line and branch points, leaving out the counts of cover properties
+    subprocess.run(["verilator_coverage", "--filter-type", "^(line|branch)$", "--write-info", info] + runs,
+                   check=True)
     files = parse_info(info, args.prefix)
     if not files:
         print(f"coverage: no source under {args.prefix} in the merged data")
@@ -92,12 +94,15 @@ def main():
     print(f"coverage: per-file table in {report}")
 
     # Compare with the target
+    missed = 0
     for kind in ("lines", "branches"):
         hit, count = total[kind]
         value = percent(hit, count)
         verdict = "meets" if value >= TARGET else "misses"
         print(f"coverage: {kind} {value:.1f}% ({hit}/{count}), {verdict} the {TARGET:.0f}% target")
-    return 0
+        missed += value < TARGET
+    print(f"{2 - missed} passed, {missed} failed")
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":

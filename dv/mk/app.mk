@@ -23,7 +23,7 @@ $(APP_RUNS): test_app_%:
 	echo "test_app: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
 	$(PYTHON) dv/tb/app/app_vectors.py --lanes $$1 --nm $$2 --pmax $$3 --seed 7 \
 	  --out $(APP_BUILD)/$$cfg.vec \
-	&& $(VERILATOR) --binary --timing --assert -j 0 -Irtl $(APP_RTL) $(APP_TB) \
+	&& $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) -Irtl $(APP_RTL) $(APP_TB) \
 	  --top-module tb_app -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(APP_BUILD)/obj_$$cfg -o tb_app \
 	  > $(APP_BUILD)/$$cfg.build.log 2>&1 \
 	&& $(APP_BUILD)/obj_$$cfg/tb_app +vectors=$(APP_BUILD)/$$cfg.vec 2>&1 \

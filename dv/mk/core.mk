@@ -7,8 +7,10 @@ ELAB_TOPS += nbl_core
 CORE_BUILD := $(BUILD)/core
 CORE_CASES_IN := dv/tests/cases
 CORE_TB := dv/tb/core/tb_core.sv
-CORE_VFLAGS := --binary --timing --assert -j 0 --threads 2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1
-CORE_PARALLEL ?= 4
+CORE_THREADS ?= 1
+CORE_VFLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --threads $(CORE_THREADS) -fno-dfg -Wno-fatal -Wno-lint \
+	-Wno-style -CFLAGS -O1
+CORE_PARALLEL ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 
 # STOP_FIRST=1 starts no further case once one has failed
 STOP_FIRST ?= 0

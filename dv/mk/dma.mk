@@ -3,7 +3,7 @@
 DMA_BUILD := $(BUILD)/dma
 DMA_TB := dv/tb/dma/tb_dma_axi_mem.sv dv/tb/dma/tb_dma.sv
 DMA_FV := formal/dma/nbl_dma_fv.sv dv/tb/dma/tb_dma_fv.sv
-DMA_VERILATE := $(VERILATOR) --binary --timing --assert -Irtl -f $(RTL_F) -j 0
+DMA_VERILATE := $(VERILATOR) --binary --timing --assert -Irtl -f $(RTL_F) -j $(VERILATOR_JOBS)
 
 # Benches: name, top, sources, parameters, seed
 DMA_RUNS := default small harness

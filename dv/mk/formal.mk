@@ -43,7 +43,7 @@ test_host_fv:
 	@mkdir -p $(HOST_FV_BUILD)
 	@set -e; for fair in 1 0; do \
 	  echo "test_host_fv: build FAIR=$$fair"; \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 -Irtl $(HOST_FV_SRC) \
+	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) -Irtl $(HOST_FV_SRC) \
 	    --top-module tb_host_fv -GFAIR=$$fair -Mdir $(HOST_FV_BUILD)/obj_$$fair -o sim \
 	    > $(HOST_FV_BUILD)/build_$$fair.log 2>&1 \
 	    || { tail -20 $(HOST_FV_BUILD)/build_$$fair.log; echo "test_host_fv: build failed"; echo "0 passed, 1 failed"; exit 1; }; \

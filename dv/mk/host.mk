@@ -22,7 +22,7 @@ $(HOST_RUNS): test_host_%:
 	@mkdir -p $(HOST_BUILD)
 	@set -- $$(echo $* | tr - ' '); \
 	echo "test_host: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
-	$(VERILATOR) -j 0 --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -f dv/tb/host/host.f \
+	$(VERILATOR) -j $(VERILATOR_JOBS) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -f dv/tb/host/host.f \
 	  --top-module tb_host -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(HOST_BUILD)/obj_$* -o tb_host \
 	  > $(HOST_BUILD)/$*.build.log 2>&1 \
 	  || { tail -40 $(HOST_BUILD)/$*.build.log; echo "test_host: build failed"; echo "0 passed, 1 failed"; exit 1; }

@@ -11,7 +11,7 @@ STAGE_SEED ?= 5
 
 # Testbench warnings are not fatal here because make lint checks the RTL with -Wall.
 # Other modules (RAM wrapper, radix select, packer) are found in rtl/ by name.
-STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j 0 -Irtl -y rtl \
+STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) -Irtl -y rtl \
 	--x-assign unique --x-initial unique
 
 # Builds as LANES-NM-GF_PMAX, each with its run list (only the default build runs the long cases)

@@ -8,17 +8,26 @@ TOPTB_CASES := dv/tests/cases
 TOPTB_BFM := dv/bfm/nbl_bfm_pkg.sv dv/bfm/nbl_axil_master_bfm.sv dv/bfm/nbl_axi_mem_bfm.sv dv/bfm/nbl_axi_checker.sv
 TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_sb.svh dv/tb/top/tb_top_tests.svh
 
-# Testbench warnings are not fatal here because make lint checks the RTL with -Wall. The C++ is compiled without
-# optimization because single files of the coverage build took over 15 minutes at -O1, far longer than the runs save.
-TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tb/top \
-	--x-assign unique --x-initial unique -CFLAGS -O0
+# Compile each top-level build with every core, because the runs wait for it
+TOPTB_JOBS ?= $(NPROC)
 
-# Line and branch coverage of the RTL, collected by every top-level run and merged by make coverage
-TOPTB_COV_FLAGS := --coverage-line
+# Testbench warnings are not fatal here because make lint checks the RTL with -Wall. Both builds count the cover
+# properties of the design, whose action blocks run only with --coverage-user.
+TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TOPTB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	-Irtl -Idv/tb/top --x-assign unique --x-initial unique --coverage-user
 
-# Tests of the integrated design, each a separate run, the longest first so that make -j finishes early
-TOPTB_TESTS := small_codes throughput awgn_decode back_to_back encode short_after_long dec_enc_dec axi_err_llr \
-	commit_behind_full reset_mid harq axi_err_out load_cpl_full fetch_err axi_err_aw cpl_err bad_code regs
+# Two builds of the same sources. The coverage build collects line and branch coverage and is compiled without C++
+# optimization, because single files of it took over 15 minutes at -O1. The fast build has no line coverage and is
+# compiled at -O1 for the long replays.
+TOPTB_COV_FLAGS := --coverage-line -CFLAGS -O0
+TOPTB_FAST_FLAGS := -CFLAGS -O1
+
+# Tests of the integrated design, each a separate run, the longest first so that make -j finishes early. The long
+# replays run on the fast build and the others on the coverage build.
+TOPTB_FAST_TESTS := small_codes throughput awgn_decode
+TOPTB_COV_TESTS := back_to_back encode short_after_long dec_enc_dec axi_err_llr commit_behind_full reset_mid harq \
+	axi_err_out load_cpl_full fetch_err axi_err_aw cpl_err bad_code regs
+TOPTB_TESTS := $(TOPTB_FAST_TESTS) $(TOPTB_COV_TESTS)
 TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 
 # Tests that fail on the design for a listed reason: they run and are reported, and their failure does not fail
@@ -67,23 +76,42 @@ $(TOPTB_BUILD)/cases/streams.done: dv/tb/top/top_cases.py $(wildcard dv/model/nb
 	@echo "top_cases: model predicts $$(cat $(TOPTB_BUILD)/predicted.txt) cycles per codeword"
 	@touch $@
 
-# One build of the default configuration
-top_build: $(TOPTB_BUILD)/obj/tb_top
+# Coverage and fast builds of the default configuration
+top_build: $(TOPTB_BUILD)/obj/tb_top $(TOPTB_BUILD)/obj_fast/tb_top
 
-$(TOPTB_BUILD)/obj/tb_top: dv/mk/top.mk $(TOPTB_SOURCES) $(TOPTB_BFM) $(shell cat $(RTL_F) 2>/dev/null) $(RTL_F)
+TOPTB_DEPS := dv/mk/top.mk $(TOPTB_SOURCES) $(TOPTB_BFM) $(shell cat $(RTL_F) 2>/dev/null) $(RTL_F)
+
+$(TOPTB_BUILD)/obj/tb_top: $(TOPTB_DEPS)
 	@mkdir -p $(TOPTB_BUILD)
-	@echo "test_top: build"
-	@$(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_COV_FLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top \
-	  -Mdir $(TOPTB_BUILD)/obj -o tb_top > $(TOPTB_BUILD)/build.log 2>&1 \
-	  || { tail -30 $(TOPTB_BUILD)/build.log; echo "test_top: build failed"; rm -f $@; exit 1; }
+	@echo "test_top: coverage build"
+	@start=$$(date +%s); \
+	$(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_COV_FLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv \
+	  --top-module tb_top -Mdir $(TOPTB_BUILD)/obj -o tb_top > $(TOPTB_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(TOPTB_BUILD)/build.log; echo "test_top: coverage build failed"; rm -f $@; exit 1; }; \
+	echo "test_top: coverage build took $$(( $$(date +%s) - start )) s"
 
-# Run one test and keep its log, exit status and start and end times in milliseconds
-$(TOPTB_RUNS): top_run_%: top_build top_cases
+$(TOPTB_BUILD)/obj_fast/tb_top: $(TOPTB_DEPS)
+	@mkdir -p $(TOPTB_BUILD)
+	@echo "test_top: fast build"
+	@start=$$(date +%s); \
+	$(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_FAST_FLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv \
+	  dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB_BUILD)/obj_fast -o tb_top \
+	  > $(TOPTB_BUILD)/build_fast.log 2>&1 \
+	  || { tail -30 $(TOPTB_BUILD)/build_fast.log; echo "test_top: fast build failed"; rm -f $@; exit 1; }; \
+	echo "test_top: fast build took $$(( $$(date +%s) - start )) s"
+
+# Run one test on its build and keep its log, exit status and start and end times in milliseconds
+top_run_%: TOPTB_BIN = $(if $(filter $*,$(TOPTB_FAST_TESTS)),obj_fast,obj)
+
+$(TOPTB_FAST_TESTS:%=top_run_%): $(TOPTB_BUILD)/obj_fast/tb_top top_cases
+$(TOPTB_COV_TESTS:%=top_run_%): $(TOPTB_BUILD)/obj/tb_top top_cases
+
+$(TOPTB_RUNS): top_run_%:
 	@rm -f $(TOPTB_BUILD)/$*.log $(TOPTB_BUILD)/$*.status $(TOPTB_BUILD)/$*.time $(TOPTB_BUILD)/cov/$*.dat
 	@mkdir -p $(TOPTB_BUILD)/cov
-	@echo "test_top: $* started (seed $(TOPTB_SEED))"
+	@echo "test_top: $* started on $(TOPTB_BIN) (seed $(TOPTB_SEED))"
 	@start=$$(date +%s%3N); \
-	timeout $(TOPTB_TIMEOUT) $(TOPTB_BUILD)/obj/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
+	timeout $(TOPTB_TIMEOUT) $(TOPTB_BUILD)/$(TOPTB_BIN)/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
 	  +WORK=$(TOPTB_BUILD)/cases +PREDICTED=$$(cat $(TOPTB_BUILD)/predicted.txt) \
 	  +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TOPTB_BUILD)/cov/$*.dat \
 	  > $(TOPTB_BUILD)/$*.log 2>&1; \
@@ -107,10 +135,10 @@ coverage:
 
 # Replay frames that the model makes, for example
 # make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
-sim: top_build
+sim: $(TOPTB_BUILD)/obj_fast/tb_top
 	@mkdir -p $(SIM_DIR)
 	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(SIM_DIR)
 	@echo "sim: $(TEST) on $(SIM_DIR)"
-	@set -o pipefail; $(TOPTB_BUILD)/obj/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
+	@set -o pipefail; $(TOPTB_BUILD)/obj_fast/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
 	  +WORK=$(TOPTB_BUILD)/cases +FRAMES=$(FRAMES) +WATCHDOG=$$(( $(FRAMES) * 200000 + 2000000 )) \
 	  +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/sim/$(TEST).log

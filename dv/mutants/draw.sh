@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draw mutant lines across units
 #
-# Usage: dv/mutants/draw.sh SEED COUNT UNIT... appends COUNT rows to the table.
+# Usage: dv/mutants/draw.sh SEED COUNT UNIT... appends COUNT rows to the table, half of them on control
+# lines unless DRAW_CONTROL sets the number of control rows.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -66,7 +67,7 @@ next_id=$(sed -E 's/^# removed (M[0-9]+).*/\1/' "$table" | grep -E '^M[0-9]+' |
 echo "# draw: seed $seed, $count rows, units $*" >> "$table"
 candidates "$@" \
   | shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null) \
-  | python3 dv/mutants/mutate.py draw "$count" "$next_id" \
+  | python3 dv/mutants/mutate.py draw "$count" "$next_id" "${DRAW_CONTROL:-}" "$table" \
   | while IFS=$'\t' read -r id unit rest; do
       printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$rest" "$(unit_test "$unit")"
     done >> "$table"

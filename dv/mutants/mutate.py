@@ -6,6 +6,7 @@ draw:   read candidate lines (unit, file:line:text) on stdin, already shuffled b
         and print table rows for the first COUNT lines that an operator applies to,
         half of them control lines and half datapath lines.
 apply:  copy a tree and apply one row of the table to the copy.
+refresh: follow rows whose text moved to another line, and retire rows whose text is gone.
 """
 import re
 import shutil
@@ -69,13 +70,24 @@ def mutate(text, kind):
     return None
 
 
-def draw(count, first_id):
+def draw(count, first_id, control=None, table=None):
     rows = []
-    per_kind = {"control": (count + 1) // 2, "data": count // 2}
+    control = (count + 1) // 2 if control is None else control
+    per_kind = {"control": control, "data": count - control}
     taken = {"control": 0, "data": 0}
+
+    # Skip lines that already carry a row
+    drawn = set()
+    if table and Path(table).exists():
+        for raw in Path(table).read_text().split("\n"):
+            fields = raw.split("\t")
+            if len(fields) >= 6 and re.match(r"M\d+$", fields[0]):
+                drawn.add((fields[2], fields[5]))
     for raw in sys.stdin:
         unit, rest = raw.rstrip("\n").split("\t", 1)
         path, line, text = rest.split(":", 2)
+        if (path, text.strip()) in drawn:
+            continue
         kind = line_kind(text)
         if taken[kind] >= per_kind[kind]:
             continue
@@ -90,21 +102,67 @@ def draw(count, first_id):
         print("\t".join(row))
 
 
+def locate(lines, line, old):
+    """Index of the line that holds the old text: the stated line, else the nearest line with the same text."""
+    index = int(line) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == old:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == old]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - index))
+
+
 def apply(root, copy, path, line, old, new):
     shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git"), dirs_exist_ok=True)
     target = Path(copy) / path
-    lines = target.read_text().split("\n")
-    index = int(line) - 1
-    if lines[index].strip() != old:
-        print(f"mutant: line {path}:{line} no longer matches the table")
+    if not target.exists():
+        print(f"mutant: {path} is gone")
         return 2
+    lines = target.read_text().split("\n")
+    index = locate(lines, line, old)
+    if index is None:
+        print(f"mutant: the text of {path}:{line} is gone")
+        return 2
+    if index != int(line) - 1:
+        print(f"mutant: the text of {path}:{line} moved to line {index + 1}")
     lines[index] = lines[index].replace(old, new)
     target.write_text("\n".join(lines))
     return 0
 
 
+def refresh(table):
+    """Renumber moved rows, retire rows whose text is gone, and print the units that lost rows."""
+    lost = []
+    out = []
+    for raw in Path(table).read_text().split("\n"):
+        fields = raw.split("\t")
+        if raw.startswith("#") or len(fields) < 8 or not re.match(r"M\d+$", fields[0]):
+            out.append(raw)
+            continue
+        ident, unit, path, line, old = fields[0], fields[1], fields[2], fields[3], fields[5]
+        source = Path(path)
+        index = locate(source.read_text().split("\n"), line, old) if source.exists() else None
+        if index is None:
+            out.append(f"# removed {ident}: {path} line {line}, its text is gone from the RTL")
+            print(f"refresh: {ident} retired, the text of {path}:{line} is gone", file=sys.stderr)
+            lost.append((unit, fields[4]))
+            continue
+        if index != int(line) - 1:
+            print(f"refresh: {ident} follows its text from line {line} to {index + 1}", file=sys.stderr)
+            fields[3] = str(index + 1)
+        out.append("\t".join(fields))
+    Path(table).write_text("\n".join(out))
+    for unit in sorted({unit for unit, _ in lost}):
+        kinds = [kind for name, kind in lost if name == unit]
+        print(f"{unit}\t{len(kinds)}\t{kinds.count('control')}")
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
-        draw(int(sys.argv[2]), int(sys.argv[3]))
+        draw(int(sys.argv[2]), int(sys.argv[3]), int(sys.argv[4]) if len(sys.argv) > 4 and sys.argv[4] else None,
+             sys.argv[5] if len(sys.argv) > 5 else None)
     elif sys.argv[1] == "apply":
         sys.exit(apply(*sys.argv[2:8]))
+    elif sys.argv[1] == "refresh":
+        refresh(sys.argv[2])

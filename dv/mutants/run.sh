@@ -44,9 +44,10 @@ run_row() {
     return
   fi
 
-  # Stop the test at its first failing case
+  # Stop the test at its first failing case, and compile with one job because MUTANT_JOBS rows run at once
   local rc=0
-  eval "timeout $limit make -C \"$copy\" --no-print-directory $test BUILD=build STOP_FIRST=1" >>"$log" 2>&1 || rc=$?
+  eval "timeout $limit make -C \"$copy\" --no-print-directory $test BUILD=build STOP_FIRST=1 VERILATOR_JOBS=1" \
+    >>"$log" 2>&1 || rc=$?
 
   # Keep the build and run logs of the copy
   mkdir -p "$work/$id.logs"

@@ -136,6 +136,18 @@ module tb_top;
     return count;
   endfunction
 
+  // Collect the cover properties of the design, which count only in a build with --coverage-user
+  int unsigned rank_below_p_lanes[LANES];
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_cover
+    always_comb rank_below_p_lanes[lane] = dut.u_core.gen_lane[lane].u_cnu.u_basis.rank_below_p_hits;
+  end
+
+  function automatic longint unsigned rank_below_p_total();
+    longint unsigned total = 0;
+    foreach (rank_below_p_lanes[lane]) total += rank_below_p_lanes[lane];
+    return total;
+  endfunction
+
   function automatic void cover_point(string name, longint unsigned count);
     $display("cover: %s %0d", name, count);
   endfunction
@@ -176,6 +188,11 @@ module tb_top;
     cover_point("tied_decodes", sb.tied_decodes);
     cover_point("lanes_wide_decodes", sb.lanes_wide_decodes);
     cover_point("eight_layer_decodes", sb.eight_layer_decodes);
+    cover_point("rank_below_p", rank_below_p_total());
+    cover_point("wrap_z63", dut.u_core.u_code.u_walk1.wrap_z63_hits + dut.u_core.u_code.u_walk2.wrap_z63_hits);
+    cover_point("column_in_consecutive_layers", dut.u_core.u_code.column_in_consecutive_layers_hits);
+    cover_point("reload_with_jobs_queued", dut.u_host.u_slots.reload_with_jobs_queued_hits);
+    cover_point("llr_error_mid_fetch", dut.llr_error_mid_fetch_hits);
   endtask
 
   // Finish with the tally

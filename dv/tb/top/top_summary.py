@@ -29,6 +29,11 @@ EXPECTED_COVER = {
     "tied_decodes": ["small_codes"],
     "lanes_wide_decodes": ["small_codes"],
     "eight_layer_decodes": ["small_codes"],
+    "rank_below_p": ["small_codes"],
+    "wrap_z63": ["throughput", "awgn_decode", "back_to_back"],
+    "column_in_consecutive_layers": ["small_codes", "throughput", "awgn_decode"],
+    "reload_with_jobs_queued": ["load_cpl_full"],
+    "llr_error_mid_fetch": ["axi_err_llr"],
 }
 
 TALLY = re.compile(r"^(\d+) passed, (\d+) failed$")
