@@ -270,7 +270,13 @@ Cover points
 
 Every run prints its cover points as lines ``cover: <name> <count>``, and
 ``make test_top`` sums them over the runs that passed. It fails when a cover
-point of the following table is never hit. The runs also print the peak
+point of the following table is never hit. The corner cases of the
+requirements are ``punctured_decodes`` (a fully punctured block column),
+``tied_decodes`` and the last five rows. The last five are ``cover property``
+statements in the assertion sections of the modules named in the table, and
+the testbench prints their counts. A ``cover property`` counts only in a build
+with ``--coverage-user``, which both top-level builds have, so a build
+without it reports 0 and fails the run. The runs also print the peak
 number of outstanding reads, write beats sent ahead of their address and
 write beats with WSTRB clear, which no test is required to reach.
 
@@ -325,6 +331,27 @@ write beats with WSTRB clear, which no test is required to reach.
      - a decode with Z = LANES, and one with eight layers, that matched the
        model
      - ``small_codes``
+   * - ``rank_below_p``
+     - a check row whose most reliable messages span fewer than p
+       dimensions, so the minimum basis ends with a rank below the field's
+       p (``nbl_basis``, summed over the lanes)
+     - ``small_codes``
+   * - ``wrap_z63``
+     - a window of Z = 63 across eight banks whose shifted run wraps at the
+       end of the circulant (``nbl_code_walk``)
+     - ``throughput``, ``awgn_decode``, ``back_to_back``
+   * - ``column_in_consecutive_layers``
+     - a block column found in two consecutive layers while the layer
+       orders of a slot are derived (``nbl_code``)
+     - every test that loads a code
+   * - ``reload_with_jobs_queued``
+     - a code commit that switches a slot while jobs on other slots are in
+       the job table (``nbl_host_slots``)
+     - ``load_cpl_full``
+   * - ``llr_error_mid_fetch``
+     - an error that ends an LLR fetch after its first beat while another
+       job decodes (``nbl_top``)
+     - ``axi_err_llr``
 
 Code coverage
 -------------
@@ -531,6 +558,15 @@ without a result fails ``make mutants``. When a row's text has moved, the run
 applies it at the nearest line with the same text and says so, and when the
 text is gone the row fails.
 
+A survivor that no test can kill is checked with::
+
+   dv/mutants/equiv.sh M17
+
+which builds a miter of the row's module and its mutant alone, starts both
+from reset with every flop and memory word at zero, and asks abc pdr to prove
+equal outputs on every input sequence. A proof covers the module as
+connected to any environment, so it holds in the block as well.
+
 After an RTL change you bring the table up to date with one command::
 
    dv/mutants/redraw.sh SEED
@@ -540,3 +576,41 @@ text is gone, and draws for each unit as many new rows of each kind as the
 unit lost, on lines that carry no row yet. A new row names its unit's whole
 test. Run the new rows with ``MUTANT_IDS`` and set each one's test to the
 shortest test that kills it.
+
+Continuous integration
+----------------------
+
+``make ci`` runs the steps of ``CI_STEPS`` (``lint test coverage elab
+mutants``) in turn and those of ``CI_BACKGROUND`` (``formal``) alongside
+them, and it fails when any step fails. Every job count follows the number
+of cores that ``nproc`` reports, so the same command suits a machine of 2
+cores and one of 8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - default
+     - use
+   * - ``CI_JOBS``
+     - ``-j`` and the core count
+     - make jobs of each step
+   * - ``VERILATOR_JOBS``
+     - a quarter of the cores, at least 1
+     - Verilator ``-j`` of the unit builds
+   * - ``TOPTB_JOBS``
+     - the core count
+     - Verilator ``-j`` of the two top-level builds, which the longest runs
+       wait for
+   * - ``CORE_PARALLEL``
+     - half of the cores, at least 1
+     - core test cases run at once in each build
+   * - ``CORE_THREADS``
+     - 1
+     - Verilator ``--threads`` of the core test
+   * - ``MUTANT_JOBS``
+     - the core count
+     - mutant rows run at once, each compiled with one job
+
+You can set any of them on the command line, for example ``make ci
+CI_BACKGROUND="formal mutants"`` to run the mutants alongside the tests.

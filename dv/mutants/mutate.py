@@ -7,7 +7,9 @@ draw:   read candidate lines (unit, file:line:text) on stdin, already shuffled b
         half of them control lines and half datapath lines.
 apply:  copy a tree and apply one row of the table to the copy.
 refresh: follow rows whose text moved to another line, and retire rows whose text is gone.
+miter:  write a module that runs a module and its mutant side by side from reset and asserts equal outputs.
 """
+import json
 import re
 import shutil
 import sys
@@ -158,6 +160,29 @@ def refresh(table):
         print(f"{unit}\t{len(kinds)}\t{kinds.count('control')}")
 
 
+def miter(ports_json, module):
+    ports = json.loads(Path(ports_json).read_text())["modules"][module]["ports"]
+    inputs = [(name, len(port["bits"])) for name, port in ports.items() if port["direction"] == "input"]
+    outputs = [(name, len(port["bits"])) for name, port in ports.items() if port["direction"] == "output"]
+    print("// Mutant equivalence miter\n")
+    print("module nbl_equiv_miter (")
+    print(",\n".join(f"    input logic [{width - 1}:0] {name}" for name, width in inputs))
+    print(");")
+    for name, width in outputs:
+        print(f"  logic [{width - 1}:0] gold_{name};")
+        print(f"  logic [{width - 1}:0] gate_{name};")
+    for instance, kind in (("gold", module), ("gate", f"{module}_mutant")):
+        links = [f".{name}({name})" for name, _ in inputs] + [f".{name}({instance}_{name})" for name, _ in outputs]
+        print(f"  {kind} {instance} (\n      " + ",\n      ".join(links) + "\n  );")
+    print("\n  // Start both copies in reset")
+    print("  logic started = 1'b0;")
+    print("  always_ff @(posedge clk[0]) started <= 1'b1;")
+    print("  always_comb if (!started) assume (!rst_n);")
+    same = " &&\n      ".join(f"gold_{name} == gate_{name}" for name, _ in outputs)
+    print(f"  always_comb if (started) assert (\n      {same});")
+    print("endmodule")
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
         draw(int(sys.argv[2]), int(sys.argv[3]), int(sys.argv[4]) if len(sys.argv) > 4 and sys.argv[4] else None,
@@ -166,3 +191,5 @@ if __name__ == "__main__":
         sys.exit(apply(*sys.argv[2:8]))
     elif sys.argv[1] == "refresh":
         refresh(sys.argv[2])
+    elif sys.argv[1] == "miter":
+        miter(sys.argv[2], sys.argv[3])
