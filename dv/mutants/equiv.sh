@@ -18,7 +18,7 @@ rm -rf "$work"
 mkdir -p "$work"
 python3 dv/mutants/mutate.py apply . "$work/tree" "$file" "$line" "$old" "$new"
 sed "0,/^module $module\b/s//module ${module}_mutant/" "$work/tree/$file" > "$work/${module}_mutant.sv"
-children=$(grep -oE "^\s*nbl_[a-z0-9_]+ (#|u_)" "$file" | awk '{print $1}' | sort -u)
+children=$( (grep -oE "^\s*nbl_[a-z0-9_]+ (#|u_)" "$file" || true) | awk '{print $1}' | sort -u)
 sources="rtl/nbl_pkg.sv $(for child in $children; do echo -n "rtl/$child.sv "; done)"
 echo "equiv: $id on $module alone, with $(echo $children | wc -w) child modules"
 
@@ -41,8 +41,8 @@ memory_map
 setundef -init -zero
 
 [files]
-$work/${module}_mutant.sv
-$work/miter.sv
+${module}_mutant.sv
+miter.sv
 SBY
 rm -rf "$work/tree"
 (cd "$work" && timeout "${EQUIV_TIMEOUT:-1800}" sby -f equiv.sby > sby.log 2>&1) || true
