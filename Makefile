@@ -124,8 +124,11 @@ cases:
 ACC_EBN0 ?= 3.625 3.75 3.875 4.0
 ACC_FRAMES ?= 5000
 ACC_MODELS ?= float fixed
+ACC_PROCESSES ?= $(shell nproc)
+ACC_OPTIONS ?=
 accuracy:
-	$(PYTHON) -m nblmodel accuracy --ebn0 $(ACC_EBN0) --frames $(ACC_FRAMES) --models $(ACC_MODELS)
+	$(PYTHON) -m nblmodel accuracy --ebn0 $(ACC_EBN0) --frames $(ACC_FRAMES) --models $(ACC_MODELS) \
+	  --processes $(ACC_PROCESSES) $(ACC_OPTIONS)
 
 clean:
 	rm -rf $(BUILD)

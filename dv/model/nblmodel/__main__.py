@@ -48,12 +48,13 @@ def main(argv=None):
     accuracy.add_argument("--frames", type=int, default=5000)
     accuracy.add_argument("--max-iter", type=int, default=10)
     accuracy.add_argument("--punct", type=int, default=0)
+    accuracy.add_argument("--short", type=int, default=0)
     accuracy.add_argument("--scale", type=float, default=None)
     accuracy.add_argument("--models", nargs="+", default=["fixed", "float"],
                           help="float, fixed (the specification) or fixed:<variant bits>")
     accuracy.add_argument("--nm", type=int, default=16)
     accuracy.add_argument("--max-errors", type=int, default=0, help="stop a point after this many errors")
-    accuracy.add_argument("--processes", type=int, default=8)
+    accuracy.add_argument("--processes", type=int, default=0, help="default: one per core")
     accuracy.add_argument("--seed", type=int, default=11)
     accuracy.add_argument("--out", default=None, help="write the results as CSV")
 

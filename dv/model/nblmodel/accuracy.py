@@ -1,6 +1,7 @@
 # Frame error rate of the fixed-point and floating-point decoders
 
 import math
+import os
 import multiprocessing
 import time
 
@@ -27,7 +28,7 @@ def parse_model(name):
 def run_chunk(task):
     """Decode one chunk of frames; the same seed gives the same frames to
     every model."""
-    code_name, model, ebn0, seed, count, max_iter, punct_cols, scale, nm = task
+    code_name, model, ebn0, seed, count, max_iter, punct_cols, scale, nm, short_syms = task
     kind, variant = parse_model(model)
     code = codes.by_name(code_name)
     rng = np.random.default_rng(seed)
@@ -35,14 +36,16 @@ def run_chunk(task):
     iterations = 0
     for _ in range(count):
         info = rng.integers(0, code.q, code.k)
+        info[code.k - short_syms :] = 0
         word = encoder.encode_full(code, info)
-        real = channel.transmit(code, word, ebn0, rng, punct_cols)
+        real = channel.transmit(code, word, ebn0, rng, punct_cols, short_syms)
         if kind == "float":
-            decisions, used = floatmm.decode(code, real, max_iter, True, punct_cols)
+            decisions, used = floatmm.decode(code, real, max_iter, True, punct_cols, short_syms)
             wrong = not np.array_equal(decisions[: code.k], info)
         else:
-            staged = channel.staged_llrs(code, channel.quantize(real, scale), punct_cols)
-            result = fixed.decode(code, staged, max_iter, True, punct_cols, 0, nm, variant)
+            quantized = channel.quantize(real, scale)
+            staged = channel.staged_llrs(code, quantized, punct_cols, short_syms)
+            result = fixed.decode(code, staged, max_iter, True, punct_cols, short_syms, nm, variant)
             used = result.iterations
             wrong = not np.array_equal(result.decisions[-1][: code.k], info)
             if result.status == fixed.STATUS_OK and not encoder.is_codeword(code, result.decisions[-1]):
@@ -63,43 +66,91 @@ def ebn0_at(points, target=TARGET_FER):
     return None
 
 
+def chunk_tasks(args, point, ebn0, model, scale):
+    chunks = math.ceil(args.frames / CHUNK)
+    for chunk in range(chunks):
+        count = min(CHUNK, args.frames - chunk * CHUNK)
+        yield (args.code, model, ebn0, [args.seed, point, chunk], count, args.max_iter, args.punct,
+               scale, args.nm, args.short)
+
+
+def point_row(model, ebn0, frames, errors, iterations, seconds, log):
+    fer = errors / frames
+    timing = "" if seconds is None else f", {seconds:.0f} s"
+    log(f"  {model:>9} {ebn0:6.3f} dB: {errors}/{frames} frame errors, FER {fer:.4g}, "
+        f"{iterations / frames:.2f} iterations{timing}")
+    return (model, ebn0, frames, errors, fer, iterations / frames)
+
+
+def run_point(pool, args, point, ebn0, model, scale, processes, log):
+    """Run one point in batches of one chunk per process, so that it can stop
+    at --max-errors."""
+    start = time.time()
+    frames = errors = iterations = 0
+    tasks = list(chunk_tasks(args, point, ebn0, model, scale))
+    for first in range(0, len(tasks), processes):
+        for count, wrong, used in pool.map(run_chunk, tasks[first : first + processes]):
+            frames += count
+            errors += wrong
+            iterations += used
+        if errors >= args.max_errors:
+            break
+    return point_row(model, ebn0, frames, errors, iterations, time.time() - start, log)
+
+
+def run_all(pool, args, scale, log):
+    """Run every chunk of every point and model in one queue, so that no
+    process waits at the end of a point."""
+    start = time.time()
+    keys = []
+    tasks = []
+    for point, ebn0 in enumerate(args.ebn0):
+        for model in args.models:
+            keys.append((model, ebn0))
+            for task in chunk_tasks(args, point, ebn0, model, scale):
+                tasks.append((len(keys) - 1, task))
+    totals = [[0, 0, 0, 0] for _ in keys]
+    done = 0
+    for index, (count, wrong, used) in pool.imap_unordered(run_indexed, tasks):
+        total = totals[index]
+        total[0] += count
+        total[1] += wrong
+        total[2] += used
+        total[3] += 1
+        done += 1
+        if done % 20 == 0 or done == len(tasks):
+            frames = sum(t[0] for t in totals)
+            log(f"  {done}/{len(tasks)} chunks, {frames} frames, {time.time() - start:.0f} s")
+    rows = []
+    for (model, ebn0), (frames, errors, iterations, _) in zip(keys, totals):
+        rows.append(point_row(model, ebn0, frames, errors, iterations, None, log))
+    return rows
+
+
+def run_indexed(item):
+    index, task = item
+    return index, run_chunk(task)
+
+
 def run(args, log=print):
     scale = channel.DEMAP_SCALE if args.scale is None else args.scale
-    processes = max(1, args.processes)
+    processes = args.processes or os.cpu_count()
     log(f"accuracy: {args.code}, Eb/N0 {args.ebn0}, up to {args.frames} frames per point, "
-        f"max_iter {args.max_iter} with early termination, punct_cols {args.punct}, "
+        f"max_iter {args.max_iter} with early termination, punct_cols {args.punct}, short_syms {args.short}, "
         f"demapper scale {scale}, models {args.models}, {processes} processes")
     if args.max_errors:
         log(f"a point stops early once it has {args.max_errors} frame errors")
     results = {model: [] for model in args.models}
     rows = []
     with multiprocessing.Pool(processes) as pool:
-        for point, ebn0 in enumerate(args.ebn0):
-            for model in args.models:
-                start = time.time()
-                frames = errors = iterations = 0
-                chunk = 0
-                chunks = math.ceil(args.frames / CHUNK)
-                while chunk < chunks:
-                    batch = []
-                    for _ in range(processes):
-                        if chunk >= chunks:
-                            break
-                        count = min(CHUNK, args.frames - chunk * CHUNK)
-                        batch.append((args.code, model, ebn0, [args.seed, point, chunk], count,
-                                      args.max_iter, args.punct, scale, args.nm))
-                        chunk += 1
-                    for count, wrong, used in pool.map(run_chunk, batch):
-                        frames += count
-                        errors += wrong
-                        iterations += used
-                    if args.max_errors and errors >= args.max_errors:
-                        break
-                fer = errors / frames
-                results[model].append((ebn0, fer))
-                rows.append((model, ebn0, frames, errors, fer, iterations / frames))
-                log(f"  {model:>9} {ebn0:6.3f} dB: {errors}/{frames} frame errors, FER {fer:.4g}, "
-                    f"{iterations / frames:.2f} iterations, {time.time() - start:.0f} s")
+        if args.max_errors:
+            for point, ebn0 in enumerate(args.ebn0):
+                for model in args.models:
+                    rows.append(run_point(pool, args, point, ebn0, model, scale, processes, log))
+        else:
+            rows = run_all(pool, args, scale, log)
+    for row in rows:
+        results[row[0]].append((row[1], row[4]))
 
     # Summarize
     log("model, Eb/N0 dB, frames, errors, FER, mean iterations")

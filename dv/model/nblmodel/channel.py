@@ -10,9 +10,9 @@ LLR_MIN = -32
 LLR_MAX = 31
 
 
-def sigma(code, ebn0_db, punct_cols=0):
+def sigma(code, ebn0_db, punct_cols=0, short_syms=0):
     """Noise deviation for the rate of the transmitted symbols."""
-    rate = code.k / (code.n - punct_cols * code.z)
+    rate = (code.k - short_syms) / (code.n - punct_cols * code.z - short_syms)
     return float(np.sqrt(1.0 / (2.0 * rate * 10 ** (ebn0_db / 10.0))))
 
 
@@ -23,9 +23,9 @@ def bits_of(code, word):
     return (poly[:, None] >> np.arange(code.p)) & 1
 
 
-def transmit(code, word, ebn0_db, rng, punct_cols=0):
+def transmit(code, word, ebn0_db, rng, punct_cols=0, short_syms=0):
     """Real-valued bit LLRs 2y/sigma^2 (N x p) for BPSK, bit 0 sent as +1."""
-    noise_sigma = sigma(code, ebn0_db, punct_cols)
+    noise_sigma = sigma(code, ebn0_db, punct_cols, short_syms)
     symbols = 1.0 - 2.0 * bits_of(code, word)
     received = symbols + noise_sigma * rng.standard_normal(symbols.shape)
     return 2.0 * received / noise_sigma**2

@@ -7,6 +7,7 @@ from .fixed import code_arrays
 from .gf import field
 
 INF = 1.0e30
+KNOWN = 1.0e6
 
 
 @njit(cache=True)
@@ -115,13 +116,17 @@ def symbol_llrs(code, bit_llr):
     return np.einsum("nb,nbq->nq", np.abs(bit_llr), differs.astype(np.float64))
 
 
-def decode(code, bit_llr, max_iter=10, et=True, punct_cols=0):
-    """Decode real bit LLRs; punctured symbols start as erasures. Returns
-    (decisions as power indices, iterations)."""
+def decode(code, bit_llr, max_iter=10, et=True, punct_cols=0, short_syms=0):
+    """Decode real bit LLRs; punctured symbols start as erasures and
+    shortened symbols as a known zero. Returns (decisions as power indices,
+    iterations)."""
     arrays = code_arrays(code)
     gf = arrays.gf
     llr = symbol_llrs(code, bit_llr)
     llr[: punct_cols * code.z] = 0.0
+    if short_syms:
+        llr[code.k - short_syms : code.k] = KNOWN
+        llr[code.k - short_syms : code.k, 0] = 0.0
     decisions, iterations = decode_float_k(llr, arrays.dc, arrays.col, arrays.shift, arrays.exp,
                                            code.z, code.p, code.q, max_iter, 1 if et else 0,
                                            gf.rot, gf.poly_of, gf.index_of)
