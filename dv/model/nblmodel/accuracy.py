@@ -100,29 +100,33 @@ def run_point(pool, args, point, ebn0, model, scale, processes, log):
 
 def run_all(pool, args, scale, log):
     """Run every chunk of every point and model in one queue, so that no
-    process waits at the end of a point."""
+    process waits at the end of a point. Chunks are queued round robin over
+    the points so that the totals logged on the way stay balanced."""
     start = time.time()
     keys = []
-    tasks = []
+    per_point = []
     for point, ebn0 in enumerate(args.ebn0):
         for model in args.models:
             keys.append((model, ebn0))
-            for task in chunk_tasks(args, point, ebn0, model, scale):
-                tasks.append((len(keys) - 1, task))
-    totals = [[0, 0, 0, 0] for _ in keys]
+            per_point.append(list(chunk_tasks(args, point, ebn0, model, scale)))
+    tasks = []
+    for chunk in range(max(len(point_tasks) for point_tasks in per_point)):
+        for index, point_tasks in enumerate(per_point):
+            if chunk < len(point_tasks):
+                tasks.append((index, point_tasks[chunk]))
+    totals = [[0, 0, 0] for _ in keys]
     done = 0
     for index, (count, wrong, used) in pool.imap_unordered(run_indexed, tasks):
-        total = totals[index]
-        total[0] += count
-        total[1] += wrong
-        total[2] += used
-        total[3] += 1
+        totals[index][0] += count
+        totals[index][1] += wrong
+        totals[index][2] += used
         done += 1
         if done % 20 == 0 or done == len(tasks):
-            frames = sum(t[0] for t in totals)
-            log(f"  {done}/{len(tasks)} chunks, {frames} frames, {time.time() - start:.0f} s")
+            points = ", ".join(f"{model} {ebn0:.4g} dB {total[1]}/{total[0]}"
+                               for (model, ebn0), total in zip(keys, totals))
+            log(f"  {done}/{len(tasks)} chunks, {time.time() - start:.0f} s: {points}")
     rows = []
-    for (model, ebn0), (frames, errors, iterations, _) in zip(keys, totals):
+    for (model, ebn0), (frames, errors, iterations) in zip(keys, totals):
         rows.append(point_row(model, ebn0, frames, errors, iterations, None, log))
     return rows
 

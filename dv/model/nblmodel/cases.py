@@ -39,6 +39,7 @@ class Frame:
     llr_bytes: np.ndarray = None
     result: fixed.Result = None
     sent: np.ndarray = None  # ENCODE output bytes
+    harq_out: np.ndarray = None  # HARQ buffer bytes after a DECODE that writes one
 
 
 class HexFile:
@@ -124,6 +125,8 @@ def write_case(directory, code, frames, nm=fixed.NM_DEFAULT, trace=2, descriptio
                                     ((result.changed & 0xFFFF) << 16)])
         out("out.hex", 2).write(result.output)
         out("chdec.hex", 2).write(result.channel_decisions)
+        if frame.harq_out is not None:
+            out("harq_out.hex", 2).write(frame.harq_out)
         if traced < trace:
             traced += 1
             out("iter_dec.hex", 2).write(result.decisions.reshape(-1))

@@ -2,10 +2,10 @@
 """HARQ combining cases for the staging testbench.
 
 The cases use the layout of dv/tests/cases and add harq.hex, the HARQ buffer
-before the first job. Every DECODE of a case shares that buffer, so each job
-combines with the LLRs that the job before it wrote back. The combining rule
-follows the interface specification, and the channel vectors, outputs and
-counts come from the reference model.
+before the first job, and harq_out.hex, the buffer after each DECODE. Every
+DECODE of a case shares that buffer, so each job combines with the LLRs that
+the job before it wrote back. The combined LLRs, write-back, channel vectors,
+outputs and counts all come from the reference model.
 """
 
 import argparse
@@ -14,22 +14,12 @@ import sys
 
 import numpy as np
 
-from nblmodel import cases, channel, codes, encoder, fixed
-from nblmodel.gf import field
-
-LLR_MIN = -32
-LLR_MAX = 31
-
-
-def combine(new, old):
-    """Saturating sum of two signed bit LLRs."""
-    return np.clip(np.asarray(new, np.int64) + np.asarray(old, np.int64), LLR_MIN, LLR_MAX)
-
+from nblmodel import cases, channel, codes, encoder, harq
 
 def chain(code, jobs, rng, nm):
     """Frames of a job chain on one HARQ buffer, and the buffer before it."""
-    initial = rng.integers(LLR_MIN, LLR_MAX + 1, (code.n, code.p))
-    buffer = initial.copy()
+    initial = rng.integers(harq.LLR_MIN, harq.LLR_MAX + 1, (code.n, code.p))
+    buffer = harq.write_back(initial)
     frames = []
     for job in jobs:
         frame = cases.Frame(job)
@@ -40,13 +30,16 @@ def chain(code, jobs, rng, nm):
         llr = channel.quantize(channel.transmit(code, frame.codeword, job.ebn0, rng))
         if job.zero_fraction:
             llr[rng.random(llr.shape) < job.zero_fraction] = 0
-        new = channel.staged_llrs(code, llr, job.punct_cols, job.short_syms)
         mask = encoder.transmitted_mask(code, job.punct_cols, job.short_syms)
-        frame.llr_bytes = new[mask].reshape(-1)
-        frame.staged = combine(new, buffer) if job.combine else new
-        buffer = frame.staged.copy()
-        frame.result = fixed.decode(code, frame.staged, job.max_iter, bool(job.et), job.punct_cols,
-                                    job.short_syms, nm)
+        frame.llr_bytes = llr[mask].reshape(-1)
+
+        # Combine, write back and decode in the model
+        attempt = harq.decode(code, frame.llr_bytes, buffer, job.combine, job.punct_cols,
+                              job.short_syms, job.max_iter, bool(job.et), nm)
+        frame.staged = attempt.staged
+        frame.harq_out = attempt.harq_out
+        frame.result = attempt.result
+        buffer = attempt.harq_out
         frames.append(frame)
     return initial, frames
 

@@ -394,6 +394,7 @@ module tb_stage #(
   word_t chdec_bytes[$];
   word_t app0_words[$];
   word_t harq_bytes[$];
+  word_t harq_out_bytes[$];
 
   int unsigned code_p;
   int unsigned code_z;
@@ -415,6 +416,7 @@ module tb_stage #(
   int unsigned out_at[MAX_JOBS];
   int unsigned chdec_at[MAX_JOBS];
   int app0_at[MAX_JOBS];
+  int harq_out_at[MAX_JOBS];
   int unsigned tx_syms[MAX_JOBS];
   int err_job = -1;
   int err_kind = ERR_NONE;
@@ -468,6 +470,7 @@ module tb_stage #(
     int unsigned out_pos;
     int unsigned chdec_pos;
     int unsigned app0_base;
+    int unsigned harq_out_base;
     int unsigned first_job;
     int unsigned decodes = 0;
     int unsigned last_p;
@@ -482,6 +485,7 @@ module tb_stage #(
       out_bytes = {};
       chdec_bytes = {};
       app0_words = {};
+      harq_out_bytes = {};
       job_count = 0;
     end
     staged_pos = staged_bytes.size();
@@ -490,6 +494,7 @@ module tb_stage #(
     out_pos = out_bytes.size();
     chdec_pos = chdec_bytes.size();
     app0_base = app0_words.size();
+    harq_out_base = harq_out_bytes.size();
     first_job = job_count;
     read_hex({dir, "/code.hex"}, code_words, 1);
     read_hex({dir, "/geom.hex"}, geom_words, 1);
@@ -503,6 +508,7 @@ module tb_stage #(
     append_hex({dir, "/out.hex"}, out_bytes, 1);
     append_hex({dir, "/chdec.hex"}, chdec_bytes, 0);
     append_hex({dir, "/app0.hex"}, app0_words, 0);
+    append_hex({dir, "/harq_out.hex"}, harq_out_bytes, 0);
     read_hex({dir, "/harq.hex"}, harq_bytes, 0);
     if (append) begin
       check(harq_bytes.size() == 0, $sformatf("%s: a following case has no HARQ chain", dir));
@@ -580,6 +586,8 @@ module tb_stage #(
         chdec_at[j] = chdec_pos;
         app0_at[j] = (app0_words.size() >= app0_base + (decodes + 1) * code_n)
             ? int'(app0_base + decodes * code_n) : -1;
+        harq_out_at[j] = (harq_out_bytes.size() > harq_out_base)
+            ? int'(harq_out_base + decodes * code_n * code_p) : -1;
         for (int unsigned b = 0; b < tx_syms[j] * code_p; b++) begin
           u_dma.mem[job.in_addr+b] = {2'($urandom), llr_bytes[llr_pos+b][5:0]};
         end
@@ -607,6 +615,9 @@ module tb_stage #(
         staged_pos == staged_bytes.size() && llr_pos == llr_bytes.size()
           && info_pos == info_bytes.size() && out_pos == out_bytes.size(),
         $sformatf("%s: record counts match the job list", dir));
+    check(harq_out_bytes.size() == harq_out_base
+            || harq_out_bytes.size() - harq_out_base == decodes * code_n * code_p,
+          $sformatf("%s: one HARQ buffer per DECODE", dir));
   endtask
 
   // Length and information length of a job's code
@@ -974,8 +985,13 @@ module tb_stage #(
       if (is_decode) begin
         check_staging(j);
         if (jobs[j].harq_addr != '0) begin
-          check_bytes($sformatf("job %0d HARQ write-back", j), jobs[j].harq_addr, staged_bytes,
-                      staged_at[j], job_n(j) * code_p, 1);
+          // Take the write-back from the model's HARQ buffer where the case has one, else from the staged LLRs
+          if (harq_out_at[j] >= 0)
+            check_bytes($sformatf("job %0d HARQ write-back", j), jobs[j].harq_addr, harq_out_bytes,
+                        harq_out_at[j], job_n(j) * code_p, 0);
+          else
+            check_bytes($sformatf("job %0d HARQ write-back", j), jobs[j].harq_addr, staged_bytes,
+                        staged_at[j], job_n(j) * code_p, 1);
         end
         exec_queue.push_back(j);
       end else begin

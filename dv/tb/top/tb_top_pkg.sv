@@ -131,10 +131,12 @@ package tb_top_pkg;
     int unsigned job_out_at[$];
     int unsigned job_info_at[$];
     int unsigned job_staged_at[$];
+    int job_harq_out_at[$];
     byte unsigned llr_pool[$];
     byte unsigned out_pool[$];
     byte unsigned info_pool[$];
     byte unsigned staged_pool[$];
+    byte unsigned harq_out_pool[$];
 
     expect_t expected[$];
     expect_t finished[$];
@@ -170,10 +172,12 @@ package tb_top_pkg;
       int unsigned out_at;
       int unsigned info_at;
       int unsigned staged_at;
+      int harq_out_at;
       int unsigned llr_base;
       int unsigned out_base;
       int unsigned info_base;
       int unsigned staged_base;
+      int unsigned harq_out_base;
       entry.dir = dir;
       if (read_hex({dir, "/geom.hex"}, words) != 1) begin
         report.check(1'b0, $sformatf("case %s: geom.hex missing", dir));
@@ -214,6 +218,7 @@ package tb_top_pkg;
       out_base = out_pool.size();
       info_base = info_pool.size();
       staged_base = staged_pool.size();
+      harq_out_base = harq_out_pool.size();
       void'(read_hex({dir, "/llr.hex"}, words));
       append_bytes(llr_pool, words);
       void'(read_hex({dir, "/out.hex"}, words));
@@ -222,12 +227,15 @@ package tb_top_pkg;
       append_bytes(info_pool, words);
       void'(read_hex({dir, "/staged.hex"}, words));
       append_bytes(staged_pool, words);
+      void'(read_hex({dir, "/harq_out.hex"}, words));
+      append_bytes(harq_out_pool, words);
       entry.first_job = job_word.size();
       entry.jobs = jobs.size();
       llr_at = llr_base;
       out_at = out_base;
       info_at = info_base;
       staged_at = staged_base;
+      harq_out_at = harq_out_pool.size() > harq_out_base ? int'(harq_out_base) : -1;
 
       // Lay out each job's records
       foreach (jobs[j]) begin
@@ -243,9 +251,11 @@ package tb_top_pkg;
         job_out_at.push_back(out_at);
         job_info_at.push_back(info_at);
         job_staged_at.push_back(staged_at);
+        job_harq_out_at.push_back(jobs[j][0] == 1'b0 ? harq_out_at : -1);
         if (jobs[j][0] == 1'b0) begin
           llr_at += sent * entry.p;
           staged_at += entry.n * entry.p;
+          if (harq_out_at >= 0) harq_out_at += entry.n * entry.p;
           out_at += kept;
         end else begin
           info_at += kept;
@@ -253,7 +263,7 @@ package tb_top_pkg;
         end
       end
       if (llr_at != llr_pool.size() || out_at != out_pool.size() || info_at != info_pool.size() ||
-          staged_at != staged_pool.size()) begin
+          staged_at != staged_pool.size() || (harq_out_at >= 0 && harq_out_at != harq_out_pool.size())) begin
         report.check(1'b0, $sformatf("case %s: data files do not match the job list", dir));
         return -1;
       end
@@ -476,8 +486,13 @@ package tb_top_pkg;
         text = check_guards(entry.out_addr, entry.out_bytes);
         if (text != "") problems = {problems, " output guard: ", text};
         if (entry.check_harq && entry.harq_addr != 0) begin
-          text = compare_bytes(entry.harq_addr, staged_pool, job_staged_at[entry.job],
-                               entry.harq_bytes, 1'b1);
+          // Take the write-back from the model's HARQ buffer where the case has one, else from the staged LLRs
+          if (job_harq_out_at[entry.job] >= 0)
+            text = compare_bytes(entry.harq_addr, harq_out_pool, job_harq_out_at[entry.job],
+                                 entry.harq_bytes, 1'b0);
+          else
+            text = compare_bytes(entry.harq_addr, staged_pool, job_staged_at[entry.job],
+                                 entry.harq_bytes, 1'b1);
           if (text != "") problems = {problems, " HARQ: ", text};
           text = check_guards(entry.harq_addr, entry.harq_bytes);
           if (text != "") problems = {problems, " HARQ guard: ", text};

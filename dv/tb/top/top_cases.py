@@ -4,7 +4,7 @@
 loopback: DECODE jobs that read back the codewords of an ENCODE case as
 noise-free bit LLRs, with the same puncturing and shortening.
 harq: pairs of DECODE attempts on one codeword, the second combined with the
-HARQ buffer that the first wrote.
+HARQ buffer that the first wrote, with the buffer after each attempt.
 """
 
 import argparse
@@ -13,7 +13,7 @@ import sys
 
 import numpy as np
 
-from nblmodel import cases, channel, codes, encoder, fixed
+from nblmodel import cases, channel, codes, encoder, fixed, harq
 
 LOOPBACK_MAGNITUDE = 20
 
@@ -80,7 +80,7 @@ def loopback(args):
     cases.write_case(args.out, code, frames, nm, trace=0)
 
 
-def harq(args):
+def harq_pairs(args):
     code = codes.by_name(args.code)
     rng = np.random.default_rng(args.seed)
     frames = []
@@ -90,24 +90,24 @@ def harq(args):
         info = rng.integers(0, code.q, code.k - short_syms)
         _, full = encoder.encode(code, info, punct_cols, short_syms)
         mask = encoder.transmitted_mask(code, punct_cols, short_syms)
-        buffer = None
+        buffer = np.zeros(code.n * code.p, np.int64)
         for attempt in range(2):
             combine = 1 if attempt else 0
             job = cases.Job(op=cases.OP_DECODE, et=1, max_iter=args.max_iter, punct_cols=punct_cols,
                             short_syms=short_syms, combine=combine, ebn0=args.ebn0)
             received = channel.quantize(channel.transmit(code, full, args.ebn0, rng, punct_cols))
-            new = channel.staged_llrs(code, received, punct_cols, short_syms)
             frame = cases.Frame(job)
             frame.info = info
             frame.codeword = full
-            frame.llr_bytes = new[mask].reshape(-1)
-            staged = new if buffer is None else np.clip(new + buffer, channel.LLR_MIN, channel.LLR_MAX)
-            frame.staged = staged
-            buffer = staged
-            frame.result = fixed.decode(code, staged, job.max_iter, True, punct_cols, short_syms, args.nm)
-            if frame.result.status == fixed.STATUS_OK and not encoder.is_codeword(code,
-                                                                                 frame.result.decisions[-1]):
-                raise SystemExit("top_cases: model reported OK on a word that fails H c = 0")
+            frame.llr_bytes = received[mask].reshape(-1)
+
+            # Combine, write back and decode in the model
+            result = harq.decode(code, frame.llr_bytes, buffer, combine, punct_cols, short_syms,
+                                 job.max_iter, True, args.nm)
+            frame.staged = result.staged
+            frame.harq_out = result.harq_out
+            frame.result = result.result
+            buffer = result.harq_out
             frames.append(frame)
         log(f"harq pair {pair}: punct_cols {punct_cols}, short_syms {short_syms}, statuses "
             f"{frames[-2].result.status} then {frames[-1].result.status}")
@@ -134,7 +134,7 @@ def main(argv=None):
     if args.command == "loopback":
         loopback(args)
     else:
-        harq(args)
+        harq_pairs(args)
     return 0
 
 
