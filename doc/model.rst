@@ -30,6 +30,8 @@ Package
      - BPSK over AWGN and the 6-bit demapper
    * - ``fixed``
      - the fixed-point layered relaxed Min-max decoder and its per-function interface
+   * - ``harq``
+     - HARQ combining, the write-back and a DECODE with a HARQ buffer
    * - ``floatmm``
      - the floating-point layered Min-max decoder on full vectors
    * - ``schedule``
@@ -53,8 +55,8 @@ Commands
      - writes replay frames in the case format (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
    * - ``schedule [--p1 16 --p2 20 --basis 44 --lanes 8 --orders]``
      - prints the edge orders and the predicted cycles of a code
-   * - ``accuracy [--ebn0 ...] [--frames 5000] [--models float fixed] [--punct 1] [--max-errors N]``
-     - runs the accuracy comparison on 8 processes
+   * - ``accuracy [--ebn0 ...] [--frames 5000] [--models float fixed] [--punct 1] [--short 40] [--max-errors N] [--processes N]``
+     - runs the accuracy comparison, on one process per core unless ``--processes`` is given
    * - ``python3 -m pytest dv/model/tests -q``
      - runs the tests of the model itself
 
@@ -150,6 +152,28 @@ clipped to -32 to 31. The scale of 1.5 gave the lowest fixed-point FER among
 the scales tried (0.5 to 2.0, see below). It belongs to the demapper, so you
 can change it without touching the stored 6-bit format.
 
+HARQ
+----
+
+``harq.decode`` runs one DECODE with a HARQ buffer as the interface chapter
+(section Memory buffers) defines it. The LLR buffer holds the transmitted
+symbols only, and every symbol that is not transmitted gets a new LLR of 0.
+With ``combine`` set, each bit LLR is the sum of the new LLR and the low 6
+bits of the HARQ byte, saturated to -32 to 31. With ``combine`` clear the
+HARQ buffer is not read, which is how a first attempt starts. The combined
+LLRs of all N symbols are written back sign-extended to 8 bits, and they are
+also the staged LLRs that the decoder reads. Punctured and shortened symbols
+therefore keep the value of the HARQ buffer in the write-back, while the
+decoder gives them their fixed channel vectors whatever that value is.
+
+The generators of the staging cases (``dv/tb/stage/stage_cases.py``) and of
+the top-level ``harq`` stream (``dv/tb/top/top_cases.py``) call
+``harq.decode`` for every job and write the buffer after each DECODE to
+``harq_out.hex``, one byte per line in buffer order. Both testbenches compare
+the write-back with that file when a case has it. For the committed cases,
+whose jobs never combine, they compare it with the staged LLRs sign-extended,
+which is the same value.
+
 Per-function interface
 ----------------------
 
@@ -202,7 +226,12 @@ same chapter in the check domain, which agrees bit for bit on every frame
 tried, and they recompute four committed cases. Hand-checked cases cover a
 check row of rank below p, ties on min1, own-edge exclusion, an edge that owns
 two basis elements, ties at 0 in the variable domain, the fill value and the
-saturation-aware subtraction. One more test compares the second values on
+saturation-aware subtraction. The HARQ tests check saturation, the high bits
+that the block ignores, a first attempt with a buffer full of other data,
+punctured and shortened symbols in the buffer, and four pairs of attempts on
+g64_z21 at 1.0 dB (two with punct_cols = 1 and short_syms = 10) in which each
+attempt fails alone and the combined second attempt ends OK on the
+transmitted word, checked with galois. One more test compares the second values on
 random rows at GF(16), GF(32) and GF(64) with the plain search over every
 delta that the model ran for this rule while it was an option.
 
@@ -584,6 +613,95 @@ generic Yosys synthesis (not mapped to ASAP7) this grows ``nbl_basis`` from
 9,266 to 13,310 cells per lane, of which about 220 are flops. The pass adds 9
 cycles at GF_PMAX = 6, so the basis latency that the specification allows is
 44 cycles instead of 40 (Design chapter, section Pipeline depths).
+
+Punctured and shortened decoding
+--------------------------------
+
+With one punctured block column (``--punct 1``) the specification as it
+stands failed 127 of 200 frames of the default code at 4.25 dB (FER 0.635),
+against 26 of 400 (0.065) for the floating-point decoder in the earlier run
+above. The causes were separated on g64_z21, whose frames decode about ten
+times faster, at 4.0 dB with ``--punct 1``, 200 frames, seed 5 and the same
+frames for every row::
+
+   PYTHONPATH=dv/model python3 -c "from nblmodel import accuracy; \
+       print(accuracy.run_chunk(('g64_z21', 'fixed', 4.0, [5, 0, 0], 200, 10, 1, 1.5, 16, 0)))"
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - change from the specification
+     - frame errors of 200
+   * - float
+     - full-vector Min-max
+     - 7
+   * - ``fixed``
+     - none
+     - 89
+   * - ``fixed`` at NM = 64
+     - no truncation anywhere
+     - 17
+   * - ``fixed:131072`` (``VARIANT_DIAG_PUNCT_FULL``)
+     - the APP vectors of punctured symbols kept whole, every other vector at NM = 16
+     - 19
+   * - ``fixed:16384`` at NM = 64 (``VARIANT_DIAG_CNU16``)
+     - APP vectors whole, the check node fed NM = 16 entries per edge
+     - 20
+   * - ``fixed:32768`` (``VARIANT_DIAG_CNU_FULL``)
+     - APP vectors at NM = 16, the check node fed all q entries per edge
+     - 87
+   * - ``fixed:16`` at NM = 64
+     - no truncation, basis rebuilt without the own edge
+     - 12
+   * - ``fixed:16``
+     - basis rebuilt without the own edge
+     - 47
+   * - ``fixed:1``
+     - saturated sums renormalized (the rule before the present one)
+     - 89
+   * - ``fixed`` at demapper scale 1.0, 1.25 and 2.0
+     - channel scaling
+     - 107, 97 and 86
+   * - ``fixed:4096`` (``VARIANT_FILL_PLUS``)
+     - unstored symbols read as F + 1
+     - 98
+   * - ``fixed:8192`` (``VARIANT_FILL_DOUBLE``)
+     - unstored symbols read as 2F
+     - 137
+   * - ``fixed:4`` (``VARIANT_UNSTORED_SAT``)
+     - unstored symbols read as SAT
+     - 199
+   * - ``fixed:262144`` (``VARIANT_PUNCT_FILL_SAT``)
+     - unstored symbols of punctured symbols only read as SAT
+     - 199
+   * - ``fixed:2048`` (``VARIANT_UNSTORED_SUB``)
+     - the old message subtracted from unstored symbols too
+     - 200
+   * - ``fixed:65536`` (``VARIANT_UNSTORED_FLOOR``)
+     - as ``fixed:2048``, but never below the largest stored u
+     - 164
+
+The loss comes from truncating the APP vectors of the punctured symbols to NM
+entries. A punctured symbol has no channel vector, so its APP is the sum of
+the relaxed check messages alone. Those messages take few distinct values
+with many ties, and each layer's truncation drops information that the next
+layer cannot recover. Keeping only those 21 vectors whole removes almost all
+of the loss (19 errors against 17 with no truncation at all), while the
+truncation of the check-node input costs little (20). The fill value is not
+the cause, because every change to it, up or down, made the decoder worse. The
+saturated-sum rule and the demapper scale do not matter here. The own-edge
+rule costs the rest, because an erased edge owns every basis element of its
+rows in the first iteration (12 errors with the rebuilt basis and no
+truncation, against 7 for float).
+
+No rule of the specification was changed, because no rule that keeps the
+stored format closes the gap. A fix needs wider APP vectors for the punctured
+symbols, which changes the APP memory and the design. Whole vectors of the one
+punctured column of the default code (63 symbols of 384 bits instead of 158)
+add 14,238 bits, which takes the SRAM total to 388,830 bits, over the
+380,000-bit limit of the specification. The options above are experiments of
+the model only, and the committed cases do not use them.
 
 Stall prediction
 ----------------

@@ -23,6 +23,16 @@ VARIANT_REPLACE_TOP = 128
 VARIANT_REPLACE_ANY_EDGE = 256
 VARIANT_BOUNDED = 512
 VARIANT_OWN_MIN2 = 1024
+VARIANT_UNSTORED_SUB = 2048
+VARIANT_FILL_PLUS = 4096
+VARIANT_FILL_DOUBLE = 8192
+VARIANT_DIAG_CNU16 = 16384
+VARIANT_DIAG_CNU_FULL = 32768
+VARIANT_UNSTORED_FLOOR = 65536
+VARIANT_DIAG_PUNCT_FULL = 131072
+VARIANT_PUNCT_FILL_SAT = 262144
+VARIANT_PUNCT_NM24 = 524288
+VARIANT_PUNCT_NM32 = 1048576
 VARIANT_SECOND = VARIANT_REPLACE_TOP | VARIANT_REPLACE_ANY_EDGE | VARIANT_BOUNDED | VARIANT_OWN_MIN2
 
 STATUS_OK = 0
@@ -247,6 +257,13 @@ def vnu_u_k(app_stored, app_val, c2v_old, rot_e, q, variant=0):
     """Phase 1 steps 1 and 2 in the variable domain: returns full u.
     c2v_old is indexed by check-domain symbol."""
     a, unstored = read_full_k(app_stored, app_val, q)
+    if variant & (VARIANT_FILL_PLUS | VARIANT_FILL_DOUBLE):
+        for i in range(q):
+            if unstored[i]:
+                if variant & VARIANT_FILL_PLUS:
+                    a[i] = min(SAT, a[i] + 1)
+                else:
+                    a[i] = min(SAT, 2 * a[i])
     if variant & VARIANT_UNSTORED_SAT:
         for i in range(q):
             if unstored[i] and a[i] > 0:
@@ -254,12 +271,20 @@ def vnu_u_k(app_stored, app_val, c2v_old, rot_e, q, variant=0):
     u_raw = np.empty(q, np.int64)
     for i in range(q):
         old = c2v_old[rot_e[i]]
-        if unstored[i] or a[i] == SAT:
+        if (unstored[i] and not (variant & VARIANT_UNSTORED_SUB)) or a[i] == SAT:
             u_raw[i] = a[i]
         elif (variant & VARIANT_NO_NEG_SUB) and a[i] < old:
             u_raw[i] = a[i]
         else:
             u_raw[i] = a[i] - old
+    if variant & VARIANT_UNSTORED_FLOOR:
+        floor = -SAT
+        for i in range(q):
+            if not unstored[i] and u_raw[i] > floor:
+                floor = u_raw[i]
+        for i in range(q):
+            if unstored[i] and a[i] < SAT:
+                u_raw[i] = max(a[i] - c2v_old[rot_e[i]], floor)
     m = u_raw.min()
     u = np.empty(q, np.int64)
     for i in range(q):
@@ -466,7 +491,7 @@ def channel_k(llr_bits, kind, nm, p, q, poly_of, identity):
 
 @njit(cache=True)
 def decode_k(app_stored, app_val, app_dec, lay_dc, lay_col, lay_shift, lay_exp,
-             z, p, q, nm, max_iter, et, rot, poly_of, variant):
+             z, p, q, nm, max_iter, et, rot, poly_of, variant, punct_syms=0):
     """Run the layered decoder in place on the APP arrays.
     Returns status, iterations and per-iteration decisions."""
     rows = lay_dc.shape[0]
@@ -520,8 +545,18 @@ def decode_k(app_stored, app_val, app_dec, lay_dc, lay_col, lay_shift, lay_exp,
                                                 p, q, poly_of)
                     else:
                         c2v_old = zero_c2v
-                    u = vnu_u_k(app_stored[sym], app_val[sym], c2v_old, rot_e, q, variant)
-                    stored, y_var = select_k(u, identity, nm, q)
+                    sym_variant = variant
+                    if sym >= punct_syms:
+                        sym_variant &= ~VARIANT_PUNCT_FILL_SAT
+                    elif variant & VARIANT_PUNCT_FILL_SAT:
+                        sym_variant |= VARIANT_UNSTORED_SAT
+                    u = vnu_u_k(app_stored[sym], app_val[sym], c2v_old, rot_e, q, sym_variant)
+                    nm_cnu = nm
+                    if variant & VARIANT_DIAG_CNU16:
+                        nm_cnu = 16
+                    if variant & VARIANT_DIAG_CNU_FULL:
+                        nm_cnu = q
+                    stored, y_var = select_k(u, identity, nm_cnu, q)
                     ufull[n] = u
                     for i in range(q):
                         ustored[n, rot_e[i]] = stored[i]
@@ -549,7 +584,15 @@ def decode_k(app_stored, app_val, app_dec, lay_dc, lay_col, lay_shift, lay_exp,
                     c2v_new = recover_row_k(variant, syn, rank, coord, m1, m2, eg, t1, t2, te, rc,
                                             rv, poly_of[ycheck[n]], n, p, q, poly_of)
                     app = vnu_app_k(ufull[n], c2v_new, rot_e, q, variant)
-                    stored, dec = select_k(app, identity, nm, q)
+                    nm_app = nm
+                    if sym < punct_syms:
+                        if variant & VARIANT_DIAG_PUNCT_FULL:
+                            nm_app = q
+                        elif variant & VARIANT_PUNCT_NM32:
+                            nm_app = min(32, q)
+                        elif variant & VARIANT_PUNCT_NM24:
+                            nm_app = min(24, q)
+                    stored, dec = select_k(app, identity, nm_app, q)
                     if dec != app_dec[sym]:
                         clean = False
                     app_dec[sym] = dec
@@ -656,7 +699,8 @@ def decode(code, staged, max_iter=10, et=True, punct_cols=0, short_syms=0, nm=NM
     channel_dec = dec.copy()
     status, iterations, decisions = decode_k(
         stored, val, dec, arrays.dc, arrays.col, arrays.shift, arrays.exp,
-        code.z, code.p, code.q, nm, max_iter, 1 if et else 0, gf.rot, gf.poly_of, variant)
+        code.z, code.p, code.q, nm, max_iter, 1 if et else 0, gf.rot, gf.poly_of, variant,
+        punct_cols * code.z)
     unshortened = code.k - short_syms
     output = gf.poly_of[dec[:unshortened]]
     changed = int(np.count_nonzero(dec[:unshortened] != channel_dec[:unshortened]))
