@@ -107,10 +107,23 @@ coverage:
 
 # Replay frames that the model makes, for example
 # make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
-sim: top_build
+# The model writes the frames before the build, so that a missing Python package fails within seconds.
+sim:
+	@test "$(TEST)" = awgn_decode \
+	  || { echo "sim: FAILED, TEST=$(TEST) does not replay frames, only awgn_decode does"; exit 1; }
 	@mkdir -p $(SIM_DIR)
-	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(SIM_DIR)
-	@echo "sim: $(TEST) on $(SIM_DIR)"
+	@echo "sim: model writes $(FRAMES) frames of $(CODE) at $(EBN0) dB with seed $(SEED) into $(SIM_DIR)"
+	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(SIM_DIR) \
+	  || { echo "sim: FAILED, the model wrote no frames (it needs the packages of dv/model/requirements.txt)"; \
+	       exit 1; }
+	@echo "sim: build of tb_top, several minutes on first use, log in $(TOPTB_BUILD)/build.log"
+	@$(MAKE) --no-print-directory top_build
+	@echo "sim: $(TEST) replays $(SIM_DIR), log in $(SIM_DIR)/$(TEST).log"
 	@set -o pipefail; $(TOPTB_BUILD)/obj/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
 	  +WORK=$(TOPTB_BUILD)/cases +FRAMES=$(FRAMES) +WATCHDOG=$$(( $(FRAMES) * 200000 + 2000000 )) \
-	  +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/sim/$(TEST).log
+	  +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(SIM_DIR)/coverage.dat \
+	  2>&1 | tee $(SIM_DIR)/$(TEST).log \
+	  || { echo "sim: FAILED, see $(SIM_DIR)/$(TEST).log"; exit 1; }
+	@grep -q "^sim: [0-9]* frames run" $(SIM_DIR)/$(TEST).log \
+	  || { echo "sim: FAILED, the run printed no frame summary"; exit 1; }
+	@echo "sim: passed"

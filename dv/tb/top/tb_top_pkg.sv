@@ -73,6 +73,8 @@ package tb_top_pkg;
     int unsigned out_bytes;
     longint unsigned submit_cycle;
     longint unsigned done_cycle;
+    int unsigned got_status;
+    bit exact;
   } expect_t;
 
   // Read a hex file with comment lines, one value per line
@@ -515,6 +517,8 @@ package tb_top_pkg;
                     entry.done_cycle
                     ));
       end
+      entry.got_status = status;
+      entry.exact = problems == "";
       finished.push_back(entry);
     endfunction
 

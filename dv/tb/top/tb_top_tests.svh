@@ -1106,11 +1106,49 @@ task automatic test_regs();
   end_checks();
 endtask
 
+// Summarize a replay of make sim: frames, bit-exact frames and frame error rates
+task automatic replay_summary();
+  int c;
+  int unsigned frames;
+  int unsigned exact;
+  int unsigned rtl_errors;
+  int unsigned model_errors;
+  int unsigned wanted;
+  c = -1;
+  foreach (sb.cases[i]) if (sb.cases[i].dir == replay_dir) c = i;
+  if (c < 0) begin
+    check(1'b0, $sformatf("replay case %s was not read", replay_dir));
+    return;
+  end
+  frames = 0;
+  exact = 0;
+  rtl_errors = 0;
+  model_errors = 0;
+  foreach (sb.finished[i]) begin
+    if (sb.finished[i].job < 0 || sb.finished[i].op != DECODE) continue;
+    if (sb.job_case[sb.finished[i].job] != c) continue;
+    frames++;
+    if (sb.finished[i].exact) exact++;
+    if (sb.finished[i].got_status != OK) rtl_errors++;
+    if (sb.finished[i].status != OK) model_errors++;
+  end
+  wanted = sb.cases[c].jobs;
+  if (frames_limit != 0 && frames_limit < wanted) wanted = frames_limit;
+  check(frames == wanted, $sformatf("%0d of the %0d frames completed", frames, wanted));
+  $display("sim: %0d frames run, %0d bit-exact with the model", frames, exact);
+  $display("sim: FER %0.4f RTL (%0d of %0d), %0.4f model (%0d of %0d), counting every frame not OK",
+           frames == 0 ? 0.0 : real'(rtl_errors) / real'(frames), rtl_errors, frames,
+           frames == 0 ? 0.0 : real'(model_errors) / real'(frames), model_errors, frames);
+endtask
+
 task automatic run_test(input string name);
   // Present AW and W together outside regs, which alone checks that the slave takes them in one cycle
   if (name != "regs") lite.skew_max = 0;
   case (name)
-    "awgn_decode": test_awgn_decode();
+    "awgn_decode": begin
+      test_awgn_decode();
+      if (replay_dir != "") replay_summary();
+    end
     "back_to_back": test_back_to_back();
     "small_codes": test_small_codes();
     "encode": test_encode();
