@@ -214,6 +214,47 @@ Tests
        between good jobs. Commits are refused with each reason from FIELD to
        DIAGONAL, with the reported index, and leave the slot unchanged
      -
+   * - ``layer_hazard``
+     - every job of the one-layer codes with Z = LANES (GF(16) with dc = 4
+       and GF(64) with dc = 12) and of the two-layer GF(32) and GF(64) codes,
+       with the tie and early-termination cases of the same codes. Each code
+       runs alone first, with its jobs back to back, and then all four are
+       interleaved. A layer of these codes reads variables that the previous
+       layer is still writing, so under the interlock rule its phase 1 waits
+       at every layer boundary
+     - 2
+   * - ``early_stop_next``
+     - 32 jobs, 24 of them with ``et`` set and ending OK after 1 to 13
+       iterations, on the default code, the one-layer GF(64) code and the
+       GF(64) code with Z = 21, each followed at once by a job on another
+       slot and at the end by jobs on the same code. The memory has no
+       stalls, and at least one early stop must find the next job's LLRs
+       read before its own output is written
+     - 7
+   * - ``init_lengths``
+     - codes of 1,512, 1,504, 279 and 32 symbols alternating behind one
+       doorbell without AXI stalls, so that every APP init follows a decode
+       of another length and often another field at once, with puncturing,
+       shortening, ties and an early stop among the jobs
+     -
+   * - ``mixed_fields``
+     - GF(16) and GF(32) jobs between GF(64) jobs, the field changing at
+       every job and the default code at every other job. Slots 1 to 3 are
+       reloaded between two rounds, which cover Z of 15, 31, 21, 47, 32
+       and 8
+     -
+   * - ``handover_bubble``
+     - with write responses 3,000 to 4,000 cycles late, a decode finishes
+       while the job before it is still in retirement, and then a decode
+       that fails at beat 2 of its LLR fetch, or an encode, passes before
+       the next decode. The finished decode must still write its own output
+     -
+   * - ``init_slow_output``
+     - default-code decodes whose output write beats are taken 5% of the
+       time, each followed by a job with a punctured block column, a
+       shortened GF(32) job or a small GF(16) job, so that the next init
+       runs while the output still reads the APP
+     -
    * - ``throughput``
      - three default-code jobs, 10 iterations, no early termination and no
        AXI stalls. The cycles between the second and the third completion

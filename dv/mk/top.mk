@@ -17,8 +17,9 @@ TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 0 -Wno-fatal -
 TOPTB_COV_FLAGS := --coverage-line
 
 # Tests of the integrated design, each a separate run, the longest first so that make -j finishes early
-TOPTB_TESTS := small_codes throughput awgn_decode back_to_back encode short_after_long dec_enc_dec axi_err_llr \
-	commit_behind_full reset_mid harq axi_err_out load_cpl_full fetch_err axi_err_aw cpl_err bad_code regs
+TOPTB_TESTS := small_codes throughput awgn_decode mixed_fields init_lengths back_to_back encode short_after_long \
+	dec_enc_dec early_stop_next init_slow_output axi_err_llr commit_behind_full reset_mid layer_hazard \
+	handover_bubble harq axi_err_out load_cpl_full fetch_err axi_err_aw cpl_err bad_code regs
 TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 
 # Tests that fail on the design for a listed reason: they run and are reported, and their failure does not fail

@@ -1141,6 +1141,394 @@ task automatic replay_summary();
            frames == 0 ? 0.0 : real'(model_errors) / real'(frames), model_errors, frames);
 endtask
 
+// Submit jobs in batches behind one doorbell each, and take every record of a batch before the next
+task automatic run_batches(input int unsigned jobs[$], input int unsigned slots[$],
+                           input int unsigned size, output expect_t launched[$]);
+  launched.delete();
+  for (int unsigned first = 0; first < jobs.size(); first += size) begin
+    int unsigned last;
+    last = first + size < jobs.size() ? first + size : jobs.size();
+    note($sformatf("jobs %0d to %0d of %0d behind one doorbell", first, last - 1, jobs.size()));
+    for (int unsigned i = first; i < last; i++) begin
+      expect_t entry;
+      entry = sb.prepare_job(jobs[i], slots[i]);
+      launched.push_back(entry);
+      launch(entry, i == last - 1);
+    end
+    nbl_drain();
+  end
+endtask
+
+// One and two layers with Z = LANES, where a layer reads the variables that the layer before it still writes
+task automatic test_layer_hazard();
+  string names[4];
+  int c[4];
+  int ties_gf16;
+  int ties_gf32;
+  int early_gf64;
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  int unsigned order[$];
+  int unsigned mixed_jobs[$];
+  int unsigned mixed_slots[$];
+  expect_t launched[$];
+  nbl_init();
+  names = '{"core_g16_z8_r1", "core_g64_z8_r1", "core_g32_z8_r2", "core_g64_z8_r2"};
+  foreach (names[s]) begin
+    c[s] = committed(names[s]);
+    if (!case_fits(c[s])) return;
+    load_case_code(c[s], s);
+  end
+
+  // Add ties on the GF(16) and GF(32) codes and early stops on the one-layer GF(64) code
+  ties_gf16  = committed("tie_g16_z8_r1");
+  ties_gf32  = committed("tie_g32_z8_r2");
+  early_gf64 = committed("et1_g64_z8_r1");
+  if (!case_fits(ties_gf16) || !case_fits(ties_gf32) || !case_fits(early_gf64)) return;
+  check(same_code(ties_gf16, c[0]) && same_code(early_gf64, c[1]) && same_code(ties_gf32, c[2]),
+        "the cases of a slot share the code");
+
+  // Run each code alone, so job k+1 follows job k on the same rows
+  for (int unsigned s = 0; s < 4; s++) begin
+    jobs.delete();
+    slots.delete();
+    case_jobs(c[s], 0, jobs, slots, s);
+    if (s == 0) case_jobs(ties_gf16, 0, jobs, slots, 0);
+    if (s == 1) case_jobs(early_gf64, 0, jobs, slots, 1);
+    if (s == 2) case_jobs(ties_gf32, 0, jobs, slots, 2);
+    note($sformatf("%s: %0d jobs back to back", names[s], jobs.size()));
+    run_batches(jobs, slots, 8, launched);
+  end
+
+  // Interleave the four codes in a random order
+  jobs.delete();
+  slots.delete();
+  foreach (c[s]) case_jobs(c[s], 0, jobs, slots, s);
+  foreach (jobs[i]) order.push_back(i);
+  order.shuffle();
+  foreach (order[i]) begin
+    mixed_jobs.push_back(jobs[order[i]]);
+    mixed_slots.push_back(slots[order[i]]);
+  end
+  note($sformatf("%0d jobs of the four codes interleaved", mixed_jobs.size()));
+  run_batches(mixed_jobs, mixed_slots, 8, launched);
+  end_checks();
+endtask
+
+// Early termination with the next iteration started, followed at once by another job
+task automatic test_early_stop_next();
+  int hi_default;
+  int mid_default;
+  int one_layer;
+  int hi_small;
+  int mid_small;
+  int follower;
+  int unsigned queues[4][$];
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  int unsigned staged_before;
+  int unsigned early_stops;
+  expect_t launched[$];
+  nbl_init();
+  hi_default = committed("et1_hi_g64_r56");
+  mid_default = committed("et1_g64_r56");
+  one_layer = committed("et1_g64_z8_r1");
+  hi_small = committed("et1_hi_g64_z21");
+  mid_small = committed("et1_g64_z21");
+  follower = committed("core_g16_z8_r1");
+  if (!case_fits(
+          hi_default
+      ) || !case_fits(
+          mid_default
+      ) || !case_fits(
+          one_layer
+      ) || !case_fits(
+          hi_small
+      ) || !case_fits(
+          mid_small
+      ) || !case_fits(
+          follower
+      ))
+    return;
+  load_case_code(hi_default, 0);
+  load_case_code(one_layer, 1);
+  load_case_code(hi_small, 2);
+  load_case_code(follower, 3);
+  check(same_code(hi_default, mid_default) && same_code(hi_small, mid_small),
+        "the cases of a slot share the code");
+
+  // Take the jobs of the four slots in turn, then the rest of slot 2 on one code
+  for (int unsigned j = 0; j < sb.cases[hi_default].jobs; j++)
+    queues[0].push_back(sb.job_of(hi_default, j));
+  for (int unsigned j = 0; j < sb.cases[mid_default].jobs; j++)
+    queues[0].push_back(sb.job_of(mid_default, j));
+  for (int unsigned j = 0; j < sb.cases[one_layer].jobs; j++)
+    queues[1].push_back(sb.job_of(one_layer, j));
+  for (int unsigned j = 0; j < sb.cases[hi_small].jobs; j++)
+    queues[2].push_back(sb.job_of(hi_small, j));
+  for (int unsigned j = 0; j < sb.cases[mid_small].jobs; j++)
+    queues[2].push_back(sb.job_of(mid_small, j));
+  for (int unsigned j = 0; j < sb.cases[follower].jobs; j++)
+    queues[3].push_back(sb.job_of(follower, j));
+  while (queues[0].size() + queues[1].size() + queues[2].size() + queues[3].size() > 0) begin
+    for (int unsigned s = 0; s < 4; s++) begin
+      if (queues[s].size() == 0) continue;
+      jobs.push_back(queues[s].pop_front());
+      slots.push_back(s);
+    end
+  end
+
+  // Keep staging ahead of the core, so the next job is ready when a decode stops early
+  mem.set_stalls(1'b0);
+  note($sformatf("%0d jobs with et = 1, the slots taken in turn", jobs.size()));
+  run_batches(jobs, slots, 8, launched);
+  mem.set_stalls(stalls);
+
+  // Count early stops whose successor in the batch was staged before the stop
+  staged_before = 0;
+  early_stops   = 0;
+  for (int unsigned k = 0; k + 1 < launched.size(); k++) begin
+    longint staged_done;
+    longint output_start;
+    if (k % 8 == 7 || !launched[k].et || launched[k].status != OK ||
+        launched[k].iterations >= launched[k].max_iter)
+      continue;
+    early_stops++;
+    staged_done = mem.store.last_read_done(launched[k+1].in_addr,
+                                           launched[k+1].in_addr + launched[k+1].in_bytes - 1);
+    output_start = mem.store.first_write(launched[k].out_addr,
+                                         launched[k].out_addr + launched[k].out_bytes - 1);
+    if (staged_done > 0 && staged_done < output_start) staged_before++;
+  end
+  note($sformatf(
+       "%0d of %0d early stops had the next job staged before their output",
+       staged_before,
+       early_stops
+       ));
+  check(staged_before > 0, "at least one early stop found the next job staged");
+  end_checks();
+endtask
+
+// APP init of a short job right after a long decode, and of a long job right after a short one
+task automatic test_init_lengths();
+  int long_default;
+  int quick_default;
+  int punct_default;
+  int long_gf16;
+  int short_gf32;
+  int tiny;
+  int tiny_ties;
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  expect_t launched[$];
+  nbl_init();
+  long_default = committed("awgn_g64_r56_3p5");
+  quick_default = committed("et1_hi_g64_r56");
+  punct_default = committed("punct_g64_r56");
+  long_gf16 = committed("core_g16_c32");
+  short_gf32 = committed("short_g32_z31");
+  tiny = committed("core_g16_z8_r1");
+  tiny_ties = committed("tie_g16_z8_r1");
+  if (!case_fits(
+          long_default
+      ) || !case_fits(
+          quick_default
+      ) || !case_fits(
+          punct_default
+      ) || !case_fits(
+          long_gf16
+      ) || !case_fits(
+          short_gf32
+      ) || !case_fits(
+          tiny
+      ) || !case_fits(
+          tiny_ties
+      ))
+    return;
+  check(same_code(long_default, quick_default) && same_code(long_default, punct_default
+        ) && same_code(tiny, tiny_ties), "the cases of a slot share the code");
+  load_case_code(long_default, 0);
+  load_case_code(long_gf16, 1);
+  load_case_code(short_gf32, 2);
+  load_case_code(tiny, 3);
+
+  // Alternate codes of 1,512, 1,504, 279 and 32 symbols, with puncturing, shortening and ties
+  jobs = '{
+      sb.job_of(long_default, 0),
+      sb.job_of(tiny, 0),
+      sb.job_of(long_gf16, 0),
+      sb.job_of(short_gf32, 3),
+      sb.job_of(quick_default, 0),
+      sb.job_of(tiny_ties, 0),
+      sb.job_of(punct_default, 0),
+      sb.job_of(tiny, 7),
+      sb.job_of(long_gf16, 3),
+      sb.job_of(short_gf32, 0),
+      sb.job_of(long_default, 1),
+      sb.job_of(tiny_ties, 1)
+  };
+  slots = '{0, 3, 1, 2, 0, 3, 0, 3, 1, 2, 0, 3};
+
+  // Keep staging ahead of the core, so every init follows the previous decode at once
+  mem.set_stalls(1'b0);
+  note("long and short jobs alternating behind one doorbell");
+  run_batches(jobs, slots, 12, launched);
+  mem.set_stalls(stalls);
+  end_checks();
+endtask
+
+// GF(16) and GF(32) jobs between GF(64) jobs, the field changing at every job
+task automatic test_mixed_fields();
+  string names[2][3];
+  int quick;
+  int slow;
+  int middle;
+  int default_cases[2][2];
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  expect_t launched[$];
+  nbl_init();
+  names = '{
+      '{"core_g16_z15", "core_g32_z31", "core_g64_z21"},
+      '{"core_g16_c32", "core_g32_r8", "core_g64_z8_r2"}
+  };
+  quick = committed("et1_hi_g64_r56");
+  slow = committed("awgn_g64_r56_3p0");
+  middle = committed("et1_g64_r56");
+  if (!case_fits(quick) || !case_fits(slow) || !case_fits(middle)) return;
+  check(same_code(quick, slow) && same_code(quick, middle),
+        "the default-code cases share the code");
+  default_cases = '{'{quick, slow}, '{middle, quick}};
+  load_case_code(quick, 0);
+  for (int unsigned round = 0; round < 2; round++) begin
+    int c[3];
+    for (int unsigned s = 0; s < 3; s++) begin
+      c[s] = committed(names[round][s]);
+      if (!case_fits(c[s])) return;
+      load_case_code(c[s], s + 1);
+    end
+
+    // Change the field at every job, with the default code at every other job
+    jobs.delete();
+    slots.delete();
+    for (int unsigned j = 0; j < 2; j++) begin
+      jobs.push_back(sb.job_of(default_cases[round][j], 0));
+      slots.push_back(0);
+      jobs.push_back(sb.job_of(c[0], j));
+      slots.push_back(1);
+      jobs.push_back(sb.job_of(c[2], j));
+      slots.push_back(3);
+      jobs.push_back(sb.job_of(c[1], j));
+      slots.push_back(2);
+    end
+    note($sformatf(
+         "round %0d: default code, %s, %s and %s in turn",
+         round,
+         names[round][0],
+         names[round][2],
+         names[round][1]
+         ));
+    run_batches(jobs, slots, 8, launched);
+  end
+  end_checks();
+endtask
+
+// A finished decode waits for the retirement of the job before it while a failed job or an encode passes
+task automatic test_handover_bubble();
+  int decodes;
+  int mixed;
+  expect_t batch[$];
+  nbl_init();
+  decodes = committed("core_g64_z21");
+  mixed   = committed("mixed_g64_z21");
+  if (!case_fits(decodes) || !case_fits(mixed)) return;
+  check(same_code(decodes, mixed), "both cases use the same code");
+  load_case_code(decodes, 0);
+
+  // Answer writes late, so job 0 stays in retirement while job 1 has finished its decode
+  mem.write_latency_min = 3000;
+  mem.write_latency_max = 4000;
+
+  // Decode, decode, decode with SLVERR at beat 2 of its LLR fetch, decode
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 0), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 1), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 2), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 3), 0));
+  mem.store.add_fault(batch[2].in_addr + 32, batch[2].in_addr + 32, RESP_SLVERR, 1'b0);
+  batch[2].status = AXI_ERR;
+  note("decode, decode, decode failing in its LLR fetch, decode, with write responses late");
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  mem.store.clear_faults();
+
+  // Decode, decode, encode, decode
+  batch.delete();
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 4), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 5), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(mixed, 1), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(decodes, 6), 0));
+  note("decode, decode, encode, decode, with write responses late");
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  mem.set_stalls(stalls);
+  end_checks();
+endtask
+
+// The init of the next job against an output that reads the APP slowly, with rows that need no staged LLRs
+task automatic test_init_slow_output();
+  int long_default;
+  int punct_default;
+  int short_gf32;
+  int tiny;
+  int partial_gf16;
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  expect_t launched[$];
+  nbl_init();
+  long_default = committed("awgn_g64_r56_3p5");
+  punct_default = committed("punct_g64_r56");
+  short_gf32 = committed("short_g32_z31");
+  tiny = committed("core_g16_z8_r1");
+  partial_gf16 = committed("core_g16_z15");
+  if (!case_fits(
+          long_default
+      ) || !case_fits(
+          punct_default
+      ) || !case_fits(
+          short_gf32
+      ) || !case_fits(
+          tiny
+      ) || !case_fits(
+          partial_gf16
+      ))
+    return;
+  check(same_code(long_default, punct_default), "both default-code cases share the code");
+  load_case_code(long_default, 0);
+  load_case_code(short_gf32, 1);
+  load_case_code(tiny, 2);
+  load_case_code(partial_gf16, 3);
+
+  // Take W beats rarely, so the output of each decode still reads the APP while the next init runs
+  mem.w_ready_pct = 5;
+
+  // Follow each default-code decode by a punctured, a shortened or a smaller code of another field
+  jobs = '{
+      sb.job_of(long_default, 2),
+      sb.job_of(punct_default, 1),
+      sb.job_of(long_default, 3),
+      sb.job_of(short_gf32, 4),
+      sb.job_of(long_default, 4),
+      sb.job_of(tiny, 3),
+      sb.job_of(punct_default, 2),
+      sb.job_of(partial_gf16, 2)
+  };
+  slots = '{0, 0, 0, 1, 0, 2, 0, 3};
+  note("default-code decodes followed by punctured, shortened and small jobs, W beats taken at 5%");
+  run_batches(jobs, slots, 8, launched);
+  mem.set_stalls(stalls);
+  end_checks();
+endtask
+
 task automatic run_test(input string name);
   // Present AW and W together outside regs, which alone checks that the slave takes them in one cycle
   if (name != "regs") lite.skew_max = 0;
@@ -1166,6 +1554,12 @@ task automatic run_test(input string name);
     "regs": test_regs();
     "short_after_long": test_short_after_long();
     "fetch_err": test_fetch_err();
+    "layer_hazard": test_layer_hazard();
+    "early_stop_next": test_early_stop_next();
+    "init_lengths": test_init_lengths();
+    "mixed_fields": test_mixed_fields();
+    "handover_bubble": test_handover_bubble();
+    "init_slow_output": test_init_slow_output();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
