@@ -112,11 +112,7 @@ coverage:
 sim:
 	@test "$(TEST)" = awgn_decode \
 	  || { echo "sim: FAILED, TEST=$(TEST) does not replay frames, only awgn_decode does"; exit 1; }
-	@mkdir -p $(SIM_DIR)
-	@echo "sim: model writes $(FRAMES) frames of $(CODE) at $(EBN0) dB with seed $(SEED) into $(SIM_DIR)"
-	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(SIM_DIR) \
-	  || { echo "sim: FAILED, the model wrote no frames (it needs the packages of dv/model/requirements.txt)"; \
-	       exit 1; }
+	@$(MAKE) --no-print-directory $(SIM_DIR)/frames.done
 	@echo "sim: build of tb_top, several minutes on first use, log in $(TOPTB_BUILD)/build.log"
 	@$(MAKE) --no-print-directory top_build
 	@echo "sim: $(TEST) replays $(SIM_DIR), log in $(SIM_DIR)/$(TEST).log"
@@ -128,3 +124,13 @@ sim:
 	@grep -q "^sim: [0-9]* frames run" $(SIM_DIR)/$(TEST).log \
 	  || { echo "sim: FAILED, the run printed no frame summary"; exit 1; }
 	@echo "sim: passed"
+
+# Frames of one setting, written again only when the model changes
+$(BUILD)/sim/%/frames.done: $(wildcard dv/model/nblmodel/*.py)
+	@rm -f $@
+	@mkdir -p $(@D)
+	@echo "sim: model writes $(FRAMES) frames of $(CODE) at $(EBN0) dB with seed $(SEED) into $(@D)"
+	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(@D) \
+	  || { echo "sim: FAILED, the model wrote no frames (it needs the packages of dv/model/requirements.txt)"; \
+	       exit 1; }
+	@touch $@
