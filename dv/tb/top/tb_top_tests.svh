@@ -1280,7 +1280,7 @@ task automatic test_early_stop_next();
 
   // Keep staging ahead of the core, so the next job is ready when a decode stops early
   mem.set_stalls(1'b0);
-  note($sformatf("%0d jobs with et = 1, the slots taken in turn", jobs.size()));
+  note($sformatf("%0d jobs, most with et = 1, the slots taken in turn", jobs.size()));
   run_batches(jobs, slots, 8, launched);
   mem.set_stalls(stalls);
 
