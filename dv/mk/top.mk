@@ -25,8 +25,9 @@ TOPTB_FAST_FLAGS := -CFLAGS -O1
 # Tests of the integrated design, each a separate run, the longest first so that make -j finishes early. The long
 # replays run on the fast build and the others on the coverage build.
 TOPTB_FAST_TESTS := small_codes throughput awgn_decode
-TOPTB_COV_TESTS := back_to_back encode short_after_long dec_enc_dec axi_err_llr commit_behind_full reset_mid harq \
-	axi_err_out load_cpl_full fetch_err axi_err_aw cpl_err bad_code regs
+TOPTB_COV_TESTS := mixed_fields init_lengths back_to_back encode short_after_long dec_enc_dec early_stop_next \
+	init_slow_output axi_err_llr commit_behind_full reset_mid layer_hazard handover_bubble harq axi_err_out \
+	load_cpl_full fetch_err axi_err_aw cpl_err bad_code regs
 TOPTB_TESTS := $(TOPTB_FAST_TESTS) $(TOPTB_COV_TESTS)
 TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 
@@ -135,10 +136,29 @@ coverage:
 
 # Replay frames that the model makes, for example
 # make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
-sim: $(TOPTB_BUILD)/obj_fast/tb_top
-	@mkdir -p $(SIM_DIR)
-	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(SIM_DIR)
-	@echo "sim: $(TEST) on $(SIM_DIR)"
+# The model writes the frames before the build, so that a missing Python package fails within seconds.
+sim:
+	@test "$(TEST)" = awgn_decode \
+	  || { echo "sim: FAILED, TEST=$(TEST) does not replay frames, only awgn_decode does"; exit 1; }
+	@$(MAKE) --no-print-directory $(SIM_DIR)/frames.done
+	@echo "sim: build of tb_top, several minutes on first use, log in $(TOPTB_BUILD)/build_fast.log"
+	@$(MAKE) --no-print-directory $(TOPTB_BUILD)/obj_fast/tb_top
+	@echo "sim: $(TEST) replays $(SIM_DIR), log in $(SIM_DIR)/$(TEST).log"
 	@set -o pipefail; $(TOPTB_BUILD)/obj_fast/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
 	  +WORK=$(TOPTB_BUILD)/cases +FRAMES=$(FRAMES) +WATCHDOG=$$(( $(FRAMES) * 200000 + 2000000 )) \
-	  +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/sim/$(TEST).log
+	  +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(SIM_DIR)/coverage.dat \
+	  2>&1 | tee $(SIM_DIR)/$(TEST).log \
+	  || { echo "sim: FAILED, see $(SIM_DIR)/$(TEST).log"; exit 1; }
+	@grep -q "^sim: [0-9]* frames run" $(SIM_DIR)/$(TEST).log \
+	  || { echo "sim: FAILED, the run printed no frame summary"; exit 1; }
+	@echo "sim: passed"
+
+# Frames of one setting, written again only when the model changes
+$(BUILD)/sim/%/frames.done: $(wildcard dv/model/nblmodel/*.py)
+	@rm -f $@
+	@mkdir -p $(@D)
+	@echo "sim: model writes $(FRAMES) frames of $(CODE) at $(EBN0) dB with seed $(SEED) into $(@D)"
+	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(@D) \
+	  || { echo "sim: FAILED, the model wrote no frames (it needs the packages of dv/model/requirements.txt)"; \
+	       exit 1; }
+	@touch $@
