@@ -18,3 +18,11 @@ export PLACE_DENSITY = 0.5
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export SKIP_LAST_GASP = 1
+
+# RAM macros for layout, where the wrappers of syn/asap7 replace the behavioural ones
+ifeq ($(NBL_FLOW),pnr)
+NBL_MACROS = fakeram7_64x28 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(NBL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(NBL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export POST_FINAL_REPORT_TCL = $(SYN_ROOT)/syn/corners.tcl
+endif

@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Layout summary from the reports of the OpenROAD flow."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+STEP_TIME = re.compile(
+    r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. CPU time: .* Peak memory: (\d+)KB\.$"
+)
+
+
+def fail(message):
+    print(f"pnr: {message}")
+    sys.exit(1)
+
+
+def metric(path, key):
+    if not path.exists():
+        fail(f"{path} missing")
+    metrics = json.loads(path.read_text())
+    if key not in metrics:
+        fail(f"{key} missing from {path}")
+    return metrics[key]
+
+
+# Read the slack of every corner and the unrouted nets
+def read_corners(path, corners):
+    if not path.exists():
+        fail(f"{path} missing")
+    slack = {}
+    unrouted = None
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 4 and fields[0] == "corner" and fields[2] in ("setup", "hold"):
+            if fields[3] == "none":
+                fail(f"no {fields[2]} path at corner {fields[1]} in {path}")
+            slack[fields[1], fields[2]] = float(fields[3])
+        elif len(fields) == 2 and fields[0] == "unrouted":
+            unrouted = int(fields[1])
+        else:
+            fail(f"unparsed line in {path}: {line}")
+    for corner in corners:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slack:
+                fail(f"no {check} slack at corner {corner} in {path}")
+    if unrouted is None:
+        fail(f"no unrouted-net count in {path}")
+    return slack, unrouted
+
+
+# Sum the wall time and take the peak memory over the steps
+def read_steps(logs):
+    seconds = 0.0
+    peak = 0
+    steps = 0
+    for log in sorted(logs.glob("[0-9]_*.log")):
+        times = [STEP_TIME.match(line) for line in log.read_text().splitlines()]
+        times = [match for match in times if match]
+        if not times:
+            fail(f"no elapsed time in {log}")
+        for match in times:
+            hours = int(match.group(1) or 0)
+            seconds += hours * 3600 + int(match.group(2)) * 60 + float(match.group(3))
+            peak = max(peak, int(match.group(4)))
+        steps += 1
+    if steps == 0:
+        fail(f"no step logs in {logs}")
+    return seconds, peak, steps
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--logs", required=True, type=Path)
+    parser.add_argument("--reports", required=True, type=Path)
+    parser.add_argument("--corners", default="WC BC")
+    args = parser.parse_args()
+    corners = args.corners.split()
+
+    # Size
+    final = args.logs / "6_report.json"
+    cells = int(metric(final, "finish__design__instance__count"))
+    area = float(metric(final, "finish__design__instance__area"))
+    utilization = float(metric(final, "finish__design__instance__utilization"))
+
+    # Routing
+    drc = int(metric(args.logs / "5_2_route.json", "detailedroute__route__drc_errors"))
+    slack, unrouted = read_corners(args.reports / "6_corners.rpt", corners)
+    seconds, peak, steps = read_steps(args.logs)
+
+    print(f"cells        {cells}")
+    print(f"area         {area:.1f} um2")
+    print(f"utilization  {utilization * 100:.1f} %")
+    for corner in corners:
+        print(f"{corner} setup     {slack[corner, 'setup']:.1f} ps")
+        print(f"{corner} hold      {slack[corner, 'hold']:.1f} ps")
+    print(f"DRC          {drc}")
+    print(f"unrouted     {unrouted}")
+    print(f"runtime      {seconds / 60:.1f} min over {steps} steps")
+    print(f"peak memory  {peak / 1024 / 1024:.2f} GB")
+
+    # Judge
+    failures = []
+    if drc:
+        failures.append(f"{drc} DRC violations")
+    if unrouted:
+        failures.append(f"{unrouted} unrouted nets")
+    for (corner, check), value in sorted(slack.items()):
+        if value < 0:
+            failures.append(f"negative {check} slack at {corner}")
+    for failure in failures:
+        print(f"pnr: FAIL {failure}")
+    print(f"pnr: {'failed' if failures else 'passed'}")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
