@@ -50,6 +50,18 @@ module tb_top;
   nbl_pkg::axi_rsp_t axi_rsp;
   logic irq;
 
+`ifdef NBL_GATE
+  // The synthesized netlist has no parameters and is built at the default configuration
+  nbl_top dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lite_req(lite_req),
+      .lite_rsp(lite_rsp),
+      .axi_req (axi_req),
+      .axi_rsp (axi_rsp),
+      .irq     (irq)
+  );
+`else
   nbl_top #(
       .CFG(CFG)
   ) dut (
@@ -61,6 +73,7 @@ module tb_top;
       .axi_rsp (axi_rsp),
       .irq     (irq)
   );
+`endif
 
   nbl_axil_master_bfm lite (
       .clk     (clk),
@@ -112,6 +125,9 @@ module tb_top;
   `include "tb_top_fw.svh"
   `include "tb_top_sb.svh"
   `include "tb_top_tests.svh"
+`ifdef NBL_GATE
+  `include "tb_gate_tests.svh"
+`endif
 
   // Irq stays low while the block is in reset
   logic [1:0] reset_age;
@@ -224,7 +240,12 @@ module tb_top;
              PMAX);
     read_options();
     apply_reset(8);
+`ifdef NBL_GATE
+    if (test_name == "gate") test_gate();
+    else run_test(test_name);
+`else
     run_test(test_name);
+`endif
     finish_test();
   end
 

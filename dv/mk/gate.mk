@@ -1,0 +1,65 @@
+# Gate-level simulation of the synthesized top, outside CI
+
+GATE_WORK := $(BUILD)/gate
+GATE_SYN := $(BUILD)/syn/nbl_top
+GATE_NETLIST ?= $(GATE_SYN)/results/asap7/nbl_top/base/1_2_yosys.v
+GATE_RAM_LIST ?= $(GATE_SYN)/objects/asap7/nbl_top/base/rams.json
+GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
+GATE_MODELS := dv/tb/gate/nbl_gate_ram_1p.sv dv/tb/gate/nbl_gate_ram_2p.sv
+GATE_TIMEOUT ?= 14400
+GATE_JOBS ?= 3
+
+# Unit delays and timing checks are off, so the cells act as zero-delay logic
+GATE_VFLAGS := --binary --timing --timescale 1ns/1ps --build-jobs $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	-Wno-MULTIDRIVEN -Irtl -Idv/tb/top -Idv/tb/gate -DNBL_GATE --x-assign unique --x-initial unique -CFLAGS -O0
+
+.PHONY: gatesim gate_check gate_reset gate_test
+
+gatesim: gate_reset gate_test
+
+# Fail at once on a missing netlist, RAM list, cell model or simulator
+gate_check:
+	@test -f $(GATE_NETLIST) || { echo "gate: netlist $(GATE_NETLIST) missing, run make synth first"; exit 1; }
+	@test -f $(GATE_RAM_LIST) || { echo "gate: RAM list $(GATE_RAM_LIST) missing"; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@command -v iverilog > /dev/null || { echo "gate: iverilog not found"; exit 1; }
+	@command -v $(VERILATOR) > /dev/null || { echo "gate: verilator not found"; exit 1; }
+	@echo "gate: netlist $(GATE_NETLIST), $(words $(GATE_CELLS)) cell model files"
+
+# Shells that put the RAM models under the black-boxed wrappers
+$(GATE_WORK)/rams.sv: $(GATE_RAM_LIST) dv/tb/gate/gate_rams.py
+	@mkdir -p $(GATE_WORK)
+	@$(PYTHON) dv/tb/gate/gate_rams.py $< $@
+
+# Port widths and control bits from the package, for the Icarus testbench
+$(GATE_WORK)/gate_fields.svh: dv/tb/gate/gate_fields.sv rtl/nbl_pkg.sv
+	@mkdir -p $(GATE_WORK)
+	@$(VERILATOR) --binary -Wno-fatal rtl/nbl_pkg.sv $< --top-module gate_fields -Mdir $(GATE_WORK)/obj_fields \
+	  -o gate_fields > $(GATE_WORK)/fields.build.log 2>&1 \
+	  || { tail -20 $(GATE_WORK)/fields.build.log; echo "gate: field build failed"; exit 1; }
+	@$(GATE_WORK)/obj_fields/gate_fields | grep '^localparam' > $@
+	@test $$(wc -l < $@) -eq 6 || { echo "gate: port fields not written"; rm -f $@; exit 1; }
+
+# Reset from unknown state in Icarus
+gate_reset: gate_check $(GATE_WORK)/rams.sv $(GATE_WORK)/gate_fields.svh
+	@echo "gate_reset: iverilog build"
+	@iverilog -g2012 -DSYNTHESIS -I$(GATE_WORK) -s tb_gate_reset -o $(GATE_WORK)/reset.vvp \
+	  dv/tb/gate/tb_gate_reset.sv $(GATE_NETLIST) $(GATE_WORK)/rams.sv $(GATE_MODELS) $(GATE_CELLS) \
+	  > $(GATE_WORK)/reset.build.log 2>&1 \
+	  || { grep -v "sorry: ifnone" $(GATE_WORK)/reset.build.log | tail -20; echo "gate_reset: build failed"; exit 1; }
+	@echo "gate_reset: run"
+	@set -o pipefail; vvp -n $(GATE_WORK)/reset.vvp 2>&1 | tee $(GATE_WORK)/reset.log
+	@grep -q "^gate_reset: passed$$" $(GATE_WORK)/reset.log
+
+# One top-level test on the netlist in Verilator
+gate_test: gate_check $(GATE_WORK)/rams.sv top_cases
+	@echo "gate_test: verilator build, log in $(GATE_WORK)/test.build.log"
+	@$(VERILATOR) $(GATE_VFLAGS) rtl/nbl_pkg.sv $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv \
+	  $(GATE_NETLIST) $(GATE_WORK)/rams.sv $(GATE_MODELS) $(GATE_CELLS) --top-module tb_top \
+	  -Mdir $(GATE_WORK)/obj -o tb_gate > $(GATE_WORK)/test.build.log 2>&1 \
+	  || { tail -30 $(GATE_WORK)/test.build.log; echo "gate_test: build failed"; exit 1; }
+	@echo "gate_test: run"
+	@set -o pipefail; timeout $(GATE_TIMEOUT) $(GATE_WORK)/obj/tb_gate +TEST=gate +SEED=$(TOPTB_SEED) \
+	  +CASES=$(TOPTB_CASES) +WORK=$(TOPTB_BUILD)/cases +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 \
+	  2>&1 | tee $(GATE_WORK)/test.log
+	@grep -qE "^[0-9]+ passed, 0 failed$$" $(GATE_WORK)/test.log

@@ -1,0 +1,86 @@
+// Gate-level reset from unknown state
+
+`timescale 1ns / 1ps
+
+module tb_gate_reset;
+
+  `include "gate_fields.svh"
+
+  localparam int RESET_CYCLES = 8;
+  localparam int CHECK_CYCLES = 200;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [LITE_REQ_W-1:0] lite_req = '0;
+  logic [AXI_RSP_W-1:0] axi_rsp = '0;
+  wire [LITE_RSP_W-1:0] lite_rsp;
+  wire [AXI_REQ_W-1:0] axi_req;
+  wire irq;
+  int failures = 0;
+  int unknown_data = 0;
+
+  always #1.25 clk = !clk;
+
+  nbl_top dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lite_req(lite_req),
+      .lite_rsp(lite_rsp),
+      .axi_req (axi_req),
+      .axi_rsp (axi_rsp),
+      .irq     (irq)
+  );
+
+  // Check the valid, ready and interrupt outputs on every cycle
+  task automatic check_control(input string phase, input int cycle);
+    if ($isunknown(
+            lite_rsp & LITE_RSP_CONTROL
+        ) || $isunknown(
+            axi_req & AXI_REQ_CONTROL
+        ) || $isunknown(
+            irq
+        )) begin
+      if (failures < 10)
+        $display(
+            "gate_reset: FAIL %s cycle %0d: lite_rsp %b, axi_req control %b, irq %b",
+            phase,
+            cycle,
+            lite_rsp & LITE_RSP_CONTROL,
+            $isunknown(
+                axi_req & AXI_REQ_CONTROL
+            ),
+            irq
+        );
+      failures++;
+    end
+  endtask
+
+  initial begin
+    $display("gate_reset: flops and RAMs start unknown, inputs idle, reset unknown for 2 cycles");
+    repeat (2) @(negedge clk);
+    rst_n = 1'b0;
+
+    // Reset, checked from its second cycle on
+    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle > 0) check_control("in reset", cycle);
+    end
+    rst_n = 1'b1;
+    $display("gate_reset: reset released after %0d cycles", RESET_CYCLES);
+
+    // Idle after reset
+    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
+      @(negedge clk);
+      check_control("after reset", cycle);
+    end
+
+    // Count the data bits still unknown, which the check allows
+    for (int b = 0; b < AXI_REQ_W; b++) if ($isunknown(axi_req[b])) unknown_data++;
+    for (int b = 0; b < LITE_RSP_W; b++) if ($isunknown(lite_rsp[b])) unknown_data++;
+    $display("gate_reset: %0d control checks failed, %0d data output bits unknown after %0d cycles",
+             failures, unknown_data, CHECK_CYCLES);
+    $display("gate_reset: %s", failures == 0 ? "passed" : "failed");
+    $finish;
+  end
+
+endmodule
