@@ -6,14 +6,21 @@ set io_max 500
 set io_min 50
 
 create_clock -name core_clock -period $clk_period [get_ports clk]
-set_clock_uncertainty 100 [get_clocks core_clock]
 
-# Port delays, separate minimum and maximum
+# Keep 100 ps of setup margin for jitter and parasitic estimates. Hold is checked on one edge, where jitter does not
+# count, so it keeps 20 ps.
+set_clock_uncertainty -setup 100 [get_clocks core_clock]
+set_clock_uncertainty -hold 20 [get_clocks core_clock]
+
+# Port delays, separate minimum and maximum. They count from the clock at a register of the unit, because the
+# registers beyond the ports hang on the same clock tree. Counted from the clock root, every input would need about
+# 250 ps of hold delay once the tree is built.
+set clock_pin [lindex [all_registers -clock_pins] 0]
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $io_min -clock core_clock $data_inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+set_input_delay -max $io_max -clock core_clock -reference_pin $clock_pin $data_inputs
+set_input_delay -min $io_min -clock core_clock -reference_pin $clock_pin $data_inputs
+set_output_delay -max $io_max -clock core_clock -reference_pin $clock_pin [all_outputs]
+set_output_delay -min $io_min -clock core_clock -reference_pin $clock_pin [all_outputs]
 
 # Reset is asynchronous and released through the synchronizer
 set_false_path -from [get_ports rst_n]
