@@ -81,7 +81,8 @@ def main():
 
     # Size
     final = args.logs / "6_report.json"
-    cells = int(metric(final, "finish__design__instance__count"))
+    cells = int(metric(final, "finish__design__instance__count__stdcell"))
+    macros = int(metric(final, "finish__design__instance__count__macros"))
     area = float(metric(final, "finish__design__instance__area"))
     utilization = float(metric(final, "finish__design__instance__utilization"))
 
@@ -91,6 +92,7 @@ def main():
     seconds, peak, steps = read_steps(args.logs)
 
     print(f"cells        {cells}")
+    print(f"macros       {macros}")
     print(f"area         {area:.1f} um2")
     print(f"utilization  {utilization * 100:.1f} %")
     for corner in corners:
