@@ -17,10 +17,11 @@ TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TOPTB_JOBS) 
 	-Irtl -Idv/tb/top --x-assign unique --x-initial unique --coverage-user
 
 # Two builds of the same sources. The coverage build collects line and branch coverage and is compiled without C++
-# optimization, because single files of it took over 15 minutes at -O1. The fast build has no line coverage and is
-# compiled at -O1 for the long replays.
+# optimization, because single files of it took over 15 minutes at -O1. The fast build has no line coverage, which
+# shortens the long replays. It is compiled without optimization as well, because the inlined test tasks form one
+# coroutine of over 100,000 lines that did not compile within an hour at -O1.
 TOPTB_COV_FLAGS := --coverage-line -CFLAGS -O0
-TOPTB_FAST_FLAGS := -CFLAGS -O1
+TOPTB_FAST_FLAGS := -CFLAGS -O0
 
 # Tests of the integrated design, each a separate run, the longest first so that make -j finishes early. The long
 # replays run on the fast build and the others on the coverage build.
