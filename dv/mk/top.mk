@@ -19,7 +19,7 @@ TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TOPTB_JOBS) 
 # Two builds of the same sources. The coverage build collects line and branch coverage and is compiled without C++
 # optimization, because single files of it took over 15 minutes at -O1. The fast build has no line coverage, which
 # shortens the long replays. It is compiled without optimization as well, because the inlined test tasks form one
-# coroutine of over 100,000 lines that did not compile within an hour at -O1.
+# coroutine of over 100,000 lines whose compile at -O1 was stopped after an hour.
 TOPTB_COV_FLAGS := --coverage-line -CFLAGS -O0
 TOPTB_FAST_FLAGS := -CFLAGS -O0
 
