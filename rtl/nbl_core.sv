@@ -615,7 +615,7 @@ module nbl_core #(
   // Keep the lanes of a row in step: every lane holds its vector of the row being written
   for (genvar lane = 0; lane < LANES - 1; lane++) begin : gen_row_check
     assert property (@(posedge clk) disable iff (!rst_n)
-        init_valid |-> vnu_out_side[lane] == vnu_out_side[LANES-1])
+        init_valid |-> vnu_out_side[lane][VNU_SIDE_W-1:1] == init_row)
     else $error("nbl_core: lane %0d does not hold init row %0d", lane, init_row);
   end
 

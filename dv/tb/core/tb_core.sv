@@ -523,7 +523,8 @@ module tb_core;
         failed++;
       end
       for (int lane = 0; lane < LANES; lane++) begin
-        int s = row * LANES + lane;
+        int s;
+        s = row * LANES + lane;
         if (s < code_n && (dut.init_vec[lane] !== vec_t'(app0_words[init_app_at+s][VEC_W-1:0])
             || dut.init_chdec[lane] !== 6'(chdec_words[init_chdec_at+s]))) begin
           if (mismatches == 0)
