@@ -602,11 +602,11 @@ about 1.6 ns of logic.
      - 0.764
      - 1.495
    * - ``nbl_symllr``
-     - 63,180
-     - 7,992
-     - 5,533
-     - 1.754
-     - 0.533
+     - 8,459
+     - 1,252
+     - 1,238
+     - 0.686
+     - 1.565
    * - ``nbl_enc``
      - 21,772
      - 2,027
@@ -626,28 +626,35 @@ about 1.6 ns of logic.
      -
      -
 
-Every listed unit meets the 2.5 ns clock. Four stages of the variable-node
-unit exceed the 1.6 ns logic budget.
+The ``nbl_symllr`` row is for the converter that hands full channel vectors
+to the lanes. Before the lanes took over the select and the pack, the unit
+measured 7,992 um2, with the 1.754 ns path of its packer.
+
+The ``nbl_vnu`` row is still the lane with separate phase-1 and phase-2
+datapaths. ``make synth SYN_TOP=nbl_vnu`` measured it again at 111,170 cells,
+12,891 um2 and 4,219 flop bits, with these stages over the 1.6 ns logic
+budget (the phase-2 renormalization, from ``sum`` to ``app_value``, measured
+1.456 ns).
 
 .. list-table::
    :header-rows: 1
 
-   * - stage of ``nbl_vnu``
+   * - stage of the replaced ``nbl_vnu``
      - path
      - logic (ns)
      - slack (ns)
    * - ``nbl_vec_pack`` (phase 1 and 2)
      - ``out_mask`` of the select, gap prefix count, six compaction steps, ``out_vec``
-     - 1.699 and 1.754
-     - 0.590 and 0.534
+     - 1.699 and 1.819
+     - 0.590 and 0.470
    * - ``nbl_vnu_front`` (phase 1 and 2)
      - ``reduce_chunk``, running minimum, symbols at the minimum, rotated first, ``out_y``
-     - 1.651 and 1.661
-     - 0.641 and 0.632
-   * - ``nbl_rsel`` (phase 2)
-     - ``s2_field``, tie prefix counts, ``out_mask``
-     - 1.479
-     - 0.814
+     - 1.678 and 1.678
+     - 0.614 and 0.614
 
-``nbl_symllr`` uses the same ``nbl_vec_pack`` and shows the same 1.754 ns
-path.
+``nbl_vec_pack`` now takes two cycles. It registers the positions that the
+last compaction step can still move below NM, so the first cycle holds the
+gap prefix count and five steps, and the second the last step and the drop
+of the decision. Synthesized alone (``make synth SYN_TOP=nbl_vec_pack``) it
+has 10,382 cells, 1,129 um2 and 486 flop bits. Its first cycle measures
+1.640 ns of logic from the mask input and its second 0.284 ns.
