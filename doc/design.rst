@@ -548,11 +548,11 @@ about 1.6 ns of logic.
      - worst path, logic (ns)
      - slack (ns)
    * - ``nbl_vnu`` (one lane)
-     - 111,969
-     - 12,990
-     - 4,219
-     - 1.754
-     - 0.534
+     - 77,160
+     - 9,005
+     - 3,208
+     - 2.234
+     - 0.059
    * - ``nbl_cnu`` (one lane)
      - 30,690
      - 3,921
@@ -620,9 +620,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,574,614
-     - 189,061
-     - 111,177
+     - 1,241,421
+     - 150,441
+     - 98,794
      -
      -
 
@@ -630,11 +630,22 @@ The ``nbl_symllr`` row is for the converter that hands full channel vectors
 to the lanes. Before the lanes took over the select and the pack, the unit
 measured 7,992 um2, with the 1.754 ns path of its packer.
 
-The ``nbl_vnu`` row is still the lane with separate phase-1 and phase-2
-datapaths. ``make synth SYN_TOP=nbl_vnu`` measured it again at 111,170 cells,
-12,891 um2 and 4,219 flop bits, with these stages over the 1.6 ns logic
-budget (the phase-2 renormalization, from ``sum`` to ``app_value``, measured
-1.456 ns).
+The ``nbl_vnu`` row is the lane with one shared datapath, measured with a
+single-cycle ``nbl_vec_pack`` before the pack was split as described below,
+so the split adds about 180 um2 and about 300 flop bits that the row does
+not contain. Its parts are the front end (3,319 um2), the select (1,600 um2),
+the pack (960 um2), the recovery of c2v_new (1,073 um2) and the rest of the
+lane (2,054 um2). The specification's goal of 7,000 um2 a lane is not met.
+Two stages exceed the 1.6 ns logic budget: the half-vector step of the front
+end (2.234 ns, from the half select through the unpack, the recovery and
+the subtraction) and the single-cycle pack (1.758 ns). The update, from the
+new edge position through the recovery and the add, measures 1.235 ns, and
+the select 1.445 ns.
+
+The lane with separate phase-1 and phase-2 datapaths measured 111,170 cells,
+12,891 um2 and 4,219 flop bits in the same flow, with these stages over the
+1.6 ns logic budget (its phase-2 renormalization, from ``sum`` to
+``app_value``, measured 1.456 ns).
 
 .. list-table::
    :header-rows: 1
