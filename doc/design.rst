@@ -565,11 +565,11 @@ about 1.6 ns of logic.
      - worst path, logic (ns)
      - slack (ns)
    * - ``nbl_vnu`` (one lane)
-     - 111,969
-     - 12,990
-     - 4,219
-     - 1.754
-     - 0.534
+     - 77,160
+     - 9,005
+     - 3,208
+     - 2.234
+     - 0.059
    * - ``nbl_cnu`` (one lane)
      - 30,690
      - 3,921
@@ -619,11 +619,11 @@ about 1.6 ns of logic.
      - 0.764
      - 1.495
    * - ``nbl_symllr``
-     - 63,180
-     - 7,992
-     - 5,533
-     - 1.754
-     - 0.533
+     - 8,459
+     - 1,252
+     - 1,238
+     - 0.686
+     - 1.565
    * - ``nbl_enc``
      - 21,772
      - 2,027
@@ -637,34 +637,52 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,574,614
-     - 189,061
-     - 111,177
+     - 1,241,421
+     - 150,441
+     - 98,794
      -
      -
 
-Every listed unit meets the 2.5 ns clock. Four stages of the variable-node
-unit exceed the 1.6 ns logic budget.
+The ``nbl_symllr`` row is for the converter that hands full channel vectors
+to the lanes. Before the lanes took over the select and the pack, the unit
+measured 7,992 um2, with the 1.754 ns path of its packer.
+
+The ``nbl_vnu`` row is the lane with one shared datapath, measured with a
+single-cycle ``nbl_vec_pack`` before the pack was split as described below,
+so the split adds about 180 um2 and about 300 flop bits that the row does
+not contain. Its parts are the front end (3,319 um2), the select (1,600 um2),
+the pack (960 um2), the recovery of c2v_new (1,073 um2) and the rest of the
+lane (2,054 um2). The specification's goal of 7,000 um2 a lane is not met.
+Two stages exceed the 1.6 ns logic budget: the half-vector step of the front
+end (2.234 ns, from the half select through the unpack, the recovery and
+the subtraction) and the single-cycle pack (1.758 ns). The update, from the
+new edge position through the recovery and the add, measures 1.235 ns, and
+the select 1.445 ns.
+
+The lane with separate phase-1 and phase-2 datapaths measured 111,170 cells,
+12,891 um2 and 4,219 flop bits in the same flow, with these stages over the
+1.6 ns logic budget (its phase-2 renormalization, from ``sum`` to
+``app_value``, measured 1.456 ns).
 
 .. list-table::
    :header-rows: 1
 
-   * - stage of ``nbl_vnu``
+   * - stage of the replaced ``nbl_vnu``
      - path
      - logic (ns)
      - slack (ns)
    * - ``nbl_vec_pack`` (phase 1 and 2)
      - ``out_mask`` of the select, gap prefix count, six compaction steps, ``out_vec``
-     - 1.699 and 1.754
-     - 0.590 and 0.534
+     - 1.699 and 1.819
+     - 0.590 and 0.470
    * - ``nbl_vnu_front`` (phase 1 and 2)
      - ``reduce_chunk``, running minimum, symbols at the minimum, rotated first, ``out_y``
-     - 1.651 and 1.661
-     - 0.641 and 0.632
-   * - ``nbl_rsel`` (phase 2)
-     - ``s2_field``, tie prefix counts, ``out_mask``
-     - 1.479
-     - 0.814
+     - 1.678 and 1.678
+     - 0.614 and 0.614
 
-``nbl_symllr`` uses the same ``nbl_vec_pack`` and shows the same 1.754 ns
-path.
+``nbl_vec_pack`` now takes two cycles. It registers the positions that the
+last compaction step can still move below NM, so the first cycle holds the
+gap prefix count and five steps, and the second the last step and the drop
+of the decision. Synthesized alone (``make synth SYN_TOP=nbl_vec_pack``) it
+has 10,382 cells, 1,129 um2 and 486 flop bits. Its first cycle measures
+1.640 ns of logic from the mask input and its second 0.284 ns.
