@@ -473,11 +473,11 @@ about 1.6 ns of logic.
      - 1.754
      - 0.533
    * - ``nbl_enc``
-     - 21,772
-     - 2,027
-     - 555
-     - 0.874
-     - 1.405
+     - 4,800
+     - 630
+     - 574
+     - 0.945
+     - 1.340
    * - ``nbl_out``
      - 1,685
      - 237
@@ -485,11 +485,16 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,574,614
-     - 189,061
-     - 111,177
+     - 1,521,976
+     - 183,419
+     - 108,588
      -
      -
+
+The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
+``nbl_top``, so its area is part of the glue and not of the ``nbl_enc`` row.
+The rows of ``nbl_dma`` and ``nbl_ratemat`` were measured before their burst
+issue, burst walk, geometry and beat packing moved into shared modules.
 
 Every listed unit meets the 2.5 ns clock. Four stages of the variable-node
 unit exceed the 1.6 ns logic budget.
