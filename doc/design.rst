@@ -625,11 +625,11 @@ about 1.6 ns of logic.
      - 0.686
      - 1.565
    * - ``nbl_enc``
-     - 21,772
-     - 2,027
-     - 555
-     - 0.874
-     - 1.405
+     - 4,800
+     - 630
+     - 574
+     - 0.945
+     - 1.340
    * - ``nbl_out``
      - 1,685
      - 237
@@ -637,9 +637,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,241,421
-     - 150,441
-     - 98,794
+     - 1,188,783
+     - 144,799
+     - 96,205
      -
      -
 
@@ -663,6 +663,12 @@ The lane with separate phase-1 and phase-2 datapaths measured 111,170 cells,
 12,891 um2 and 4,219 flop bits in the same flow, with these stages over the
 1.6 ns logic budget (its phase-2 renormalization, from ``sum`` to
 ``app_value``, measured 1.456 ns).
+
+The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
+``nbl_top``, so its area is part of the glue and not of the ``nbl_enc`` row.
+The rows of ``nbl_dma`` and ``nbl_ratemat`` were measured before their burst
+issue, burst walk, geometry and beat packing moved into shared modules. The
+sum adds the rows as listed, each measured alone.
 
 .. list-table::
    :header-rows: 1
