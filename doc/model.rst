@@ -243,6 +243,53 @@ code, BPSK over AWGN, at most 10 iterations with early termination. A frame is
 in error when any information symbol is wrong. The Eb/N0 at FER 1e-2 is found
 by linear interpolation of log10(FER) between the two points around it.
 
+``make accuracy`` runs the comparison with 5,000 frames per point and no stop
+at an error count. It splits each point into chunks of 25 frames with fixed
+seeds and spreads every chunk of every point over one process per core. Set
+``ACC_PROCESSES`` to use fewer, ``ACC_EBN0`` and ``ACC_MODELS`` to choose the
+points and decoders, and ``ACC_OPTIONS`` for any other option of the
+``accuracy`` command (``--punct 1``, ``--short 40``, ``--out FILE``). The
+result of a chunk does not depend on the number of processes.
+
+The points were planned from the time per frame measured on a free core
+(0.74 s for float and 0.29 s for the fixed point at 3.75 dB), with the fixed
+point at 3.75 and 3.875 dB and float at 3.6875 and 3.8125 dB. The machine was
+shared with other work, and for most of the run each of the three processes
+got between a sixth and a third of a core, so only the fixed-point run was
+made::
+
+   make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875" ACC_PROCESSES=3
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - Eb/N0 (dB)
+     - frames
+     - frame errors
+     - FER
+     - mean iterations
+   * - ``fixed``
+     - 3.75
+     - 5,000
+     - 117
+     - 0.0234
+     - 5.10
+   * - ``fixed``
+     - 3.875
+     - 5,000
+     - 3
+     - 0.0006
+     - 4.17
+
+The fixed point reaches FER 1e-2 at 3.779 dB. The floating-point decoder was
+not run at 5,000 frames per point, so its crossing is still the 3.741 dB of
+the runs below, with at most 2,000 frames per point, and the gap of 0.038 dB
+therefore rests on those float runs. From the times per frame above, the float
+run takes about 16 minutes on a free 8-core machine::
+
+   make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"
+
 The own-edge rule that the specification first gave, in which an element
 found on edge n gives edge n the min2 of its own delta, made the fixed-point
 decoder fail every frame of the default code between 3.25 and 4.25 dB that
@@ -645,6 +692,12 @@ frames for every row::
    * - ``fixed:131072`` (``VARIANT_DIAG_PUNCT_FULL``)
      - the APP vectors of punctured symbols kept whole, every other vector at NM = 16
      - 19
+   * - ``fixed:1048576`` (``VARIANT_PUNCT_NM32``)
+     - the APP vectors of punctured symbols kept at 32 entries
+     - 63
+   * - ``fixed:524288`` (``VARIANT_PUNCT_NM24``)
+     - the APP vectors of punctured symbols kept at 24 entries
+     - 75
    * - ``fixed:16384`` at NM = 64 (``VARIANT_DIAG_CNU16``)
      - APP vectors whole, the check node fed NM = 16 entries per edge
      - 20
@@ -689,7 +742,9 @@ with many ties, and each layer's truncation drops information that the next
 layer cannot recover. Keeping only those 21 vectors whole removes almost all
 of the loss (19 errors against 17 with no truncation at all), while the
 truncation of the check-node input costs little (20). The fill value is not
-the cause, because every change to it, up or down, made the decoder worse. The
+the cause, because every change to it, up or down, made the decoder worse.
+Keeping 24 or 32 entries for the punctured symbols recovers only part of the
+loss (75 and 63 errors). The
 saturated-sum rule and the demapper scale do not matter here. The own-edge
 rule costs the rest, because an erased edge owns every basis element of its
 rows in the first iteration (12 errors with the rebuilt basis and no
@@ -702,6 +757,12 @@ punctured column of the default code (63 symbols of 384 bits instead of 158)
 add 14,238 bits, which takes the SRAM total to 388,830 bits, over the
 380,000-bit limit of the specification. The options above are experiments of
 the model only, and the committed cases do not use them.
+
+With 40 shortened symbols (``--short 40``) the default code was run at
+3.75 dB, 200 frames and seed 5, where the fixed point failed 1 frame and float
+none. Shortened symbols enter the decoder as known zeros, and these figures
+show no loss like that of puncturing, but one point of 200 frames does not
+bracket FER 1e-2, so the 0.3 dB target has not been checked for shortening.
 
 Stall prediction
 ----------------
