@@ -750,6 +750,13 @@ rule costs the rest, because an erased edge owns every basis element of its
 rows in the first iteration (12 errors with the rebuilt basis and no
 truncation, against 7 for float).
 
+On the default code at 4.25 dB (200 frames, seed 5) the same two changes
+were checked together and apart. Keeping the punctured APP vectors whole
+(``fixed:131072``) gave 57 frame errors (FER 0.285), and adding the rebuilt
+basis (``fixed:131088``) gave 25 (0.125), against 127 for the specification
+and 0.065 for float. With 24 block columns the rows are longer, so the own-edge
+rule costs more here than on g64_z21, and neither change alone comes close.
+
 No rule of the specification was changed, because no rule that keeps the
 stored format closes the gap. A fix needs wider APP vectors for the punctured
 symbols, which changes the APP memory and the design. Whole vectors of the one
