@@ -368,7 +368,7 @@ OpenROAD flow with its ASAP7 platform in ``FLOW_HOME`` and OpenSTA (``sta``).
 The flow's own Yosys step reads the design with ``read_slang`` and maps it to
 the RVT cells of the slow-corner NLDM libraries (0.63 V, 100 C). OpenSTA then
 times the netlist at the 2.5 ns clock of ``syn/constraint.sdc`` with 100 ps of
-clock uncertainty. ``SYN_TOP`` selects the top (``nbl_top`` by default), and
+setup uncertainty. ``SYN_TOP`` selects the top (``nbl_top`` by default), and
 any unit can be synthesized alone. The target fails on a missing flow,
 library, tool, report or unparsed result, and on a path with negative slack.
 
@@ -499,3 +499,112 @@ unit exceed the 1.6 ns logic budget.
 
 ``nbl_symllr`` uses the same ``nbl_vec_pack`` and shows the same 1.754 ns
 path.
+
+Layout
+------
+
+You lay out one unit at a time with ``make pnr PNR_TOP=<unit>``, which runs
+the OpenROAD flow from synthesis to the routed design. It uses the
+configuration of ``make synth`` (``syn/config.mk``) and the same constraints
+(``syn/constraint.sdc``): a 2.5 ns clock with 100 ps of setup and 20 ps of
+hold uncertainty, and 500 ps of maximum and 50 ps of minimum delay on every
+input and output except the clock and reset. Hold keeps a smaller margin
+because it is checked on one clock edge, where jitter does not count. The
+port delays count from the clock at a register of the unit, because the
+registers beyond the ports hang on the same clock tree. Counted from the
+clock root, with 100 ps of hold uncertainty, the first run of ``nbl_ctrl``
+asked for up to 285 ps of hold delay on 2,576 endpoints after clock tree
+synthesis and stopped at the flow's buffer limit. The design is timed at two
+corners, WC (the slow NLDM libraries, 0.63 V, 100 C) and BC (the fast ones),
+and hold is repaired at both. Each run takes three threads (``PNR_THREADS``).
+
+The whole block is far larger than the flow can route in a working day, so
+it is laid out unit by unit. A unit that is still too large alone is built
+smaller through the configuration struct (``PNR_LANES``, ``PNR_NM``,
+``PNR_GF_PMAX``) or through its own integer parameters (``PNR_PARAMS``, as
+name and value pairs). The table below gives the build of every run.
+
+For layout, the RAM wrappers of ``syn/asap7`` replace the behavioural ones
+of ``rtl``. A one-port wrapper is tiled from ``fakeram7_64x28`` or
+``fakeram7_256x32``, and a two-port wrapper from ``fakeregfile_64x64`` or
+``fakeregfile_128x64``, whichever gives the least macro area. The write mask
+of the register files is tied high. A registered row select picks the read
+data of the tiles. The platform's Verilog models of these macros cannot be
+used, so ``dv/tb/gate`` holds models of its own. They assume that a macro
+holds its read data until the next read, and that a register file returns the
+old word when one address is read and written in the same cycle. ``make
+pnr_rams`` checks the tiled wrappers at the sizes of the design against plain
+arrays under random traffic, and ``make pnr`` runs it first.
+
+A run passes when every net is routed, the detailed router reports no DRC
+violation, and no setup or hold slack is negative at either corner.
+``syn/pnr_report.py`` reads the flow's reports, prints the figures and fails
+on a missing report or a line it cannot parse. The only timing exception is
+a false path from ``rst_n``, because the reset is asynchronous and is released
+through ``nbl_sync_reset`` at the top.
+
+The figures below come from the first ``make pnr`` run with the present
+constraints. Its detailed routing had not finished when they were taken, so
+they are those after global routing: the instances and area of the flow's
+global-route metrics, and the slack that OpenSTA gives at each corner on the
+global-routed database with placement parasitics. DRC, unrouted nets and the
+timing of the extracted, routed design are not yet measured. Runtime is the
+wall time of the flow's steps up to global routing on a shared, heavily
+loaded machine, and peak memory is that of the largest step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - instances
+     - area (um2)
+     - setup slack WC / BC (ps)
+     - hold slack WC / BC (ps)
+     - DRC
+     - runtime
+     - peak memory
+   * - ``nbl_ctrl``
+     - LANES 8, NM 16, GF_PMAX 6
+     - 23,670
+     - 2,894.5
+     - +1,003 / +1,213
+     - +2.8 / +4.4
+     - not yet measured
+     - 75 min
+     - 0.85 GB
+
+The other units have not been laid out. ``nbl_cnu`` (one lane), ``nbl_app``
+(its 48 register-file macros at LANES 8), ``nbl_code``, ``nbl_host`` and
+``nbl_dma`` are the next runs, the last three at reduced sizes because each
+is past 40,000 cells alone. ``nbl_vnu``, ``nbl_symllr``, ``nbl_perm`` and
+``nbl_enc`` wait for their rewrites.
+
+Unit layouts leave two things untimed. The reset of a unit is a false path at
+its port, so the recovery and removal of the synchronized reset across the
+block is not checked. The ports are constrained by the same 500 ps and 50 ps
+on every unit, which is not yet a budget split between neighbouring units.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` simulates the netlist that ``make synth`` writes for
+``nbl_top`` (``GATE_NETLIST`` names another). It uses the platform's Verilog
+models of the ASAP7 cells, without delays, and puts a plain RAM model of
+``dv/tb/gate`` under each black-boxed RAM wrapper of the netlist. It runs two
+checks, and fails if either cannot be built or run:
+
+* ``make gate_reset`` starts the netlist from X in Icarus Verilog, with idle
+  inputs and an unknown reset for two cycles, then asserts reset for eight
+  cycles and releases it. Every valid and ready output and ``irq`` must be
+  known from the second reset cycle on and for 200 cycles after the release.
+  Data outputs may stay unknown, and their unknown bits are counted.
+* ``make gate_test`` builds the top-level testbench on the netlist in
+  Verilator (``NBL_GATE`` defined) and runs its test ``gate``: one decode and
+  one encode of ``g16_z8_r1``, checked against the reference model as in the
+  RTL runs.
+
+Neither check has yet run on a netlist of the whole block, because no
+synthesis of ``nbl_top`` had finished. Their testbenches were built against
+stand-ins only: the Verilator build with the RTL top in place of the
+netlist, and the Icarus testbench with a port-compatible stub.
