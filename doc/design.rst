@@ -605,6 +605,6 @@ checks, and fails if either cannot be built or run:
   RTL runs.
 
 Neither check has yet run on a netlist of the whole block, because no
-synthesis of ``nbl_top`` had finished. Their testbenches were built against
-stand-ins only: the Verilator build with the RTL top in place of the
+synthesis of ``nbl_top`` had finished. Their testbenches were tried on
+stand-ins only: a Verilator lint with the RTL top in place of the
 netlist, and the Icarus testbench with a port-compatible stub.
