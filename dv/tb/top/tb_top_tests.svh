@@ -1470,6 +1470,9 @@ task automatic test_handover_bubble();
   note("decode, decode, encode, decode, with write responses late");
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
   nbl_drain();
+
+  // Wait for the late responses, because the last record is in memory before its write response
+  for (int unsigned i = 0; i < 10000 && mem.open_transfers() != 0; i++) @(posedge clk);
   mem.set_stalls(stalls);
   end_checks();
 endtask
