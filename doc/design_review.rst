@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added rows 13 to 15.
-Each row gives the failing case, its severity, the fix now in the design and
+Rows 18 to 25 come from the review of the shared variable-node datapath and
+the APP init through the lanes, made on the design chapter and the
+requirements alone. Each row gives the failing case, its severity, the fix now in the design and
 the test or run that covers it. The README lists which tests fail today.
 
 .. list-table::
@@ -185,3 +187,76 @@ the test or run that covers it. The README lists which tests fail today.
        early termination on converging frames, and the default-code cases
        with early termination off in ``make test_core`` and the top-level
        tests.
+   * - 18
+     - Job 1's decode is done and its output waits behind job 0's writes.
+       Job 2 fails in its LLR fetch and passes execute as a bubble, or is an
+       ENCODE. If the init gate waits only on the job just before it, job 3's
+       init overwrites the APP and the channel decisions before job 1's
+       output reads them.
+     - high
+     - The gate follows the owner of the APP, the decode whose output has
+       not yet read every row. Bubbles and encodes never own the APP. The
+       chapter now states the rule that the RTL already kept.
+     - ``handover_bubble`` in the top-level testbench, and ``dec_enc_dec``,
+       ``axi_err_llr`` and ``short_after_long``.
+   * - 19
+     - N is not a multiple of LANES (for example odd N at LANES = 2). If a
+       row is written only when lane LANES - 1 delivers, a partial last row
+       is never written and the init hangs.
+     - high
+     - Init rows are padded to whole rows, so every lane delivers for every
+       row. The chapter now says so.
+     - ``init_lengths`` and ``mixed_fields`` (N = 180 and 279) and
+       ``small_codes``. No code of the model's family has a last row of one
+       symbol.
+   * - 20
+     - At a layer boundary the next group's new check state is valid before
+       the last phase-2 vector of the previous group has entered the lane. A
+       lane with one new-state register would subtract with the wrong state.
+     - medium
+     - The chapter now states how the check state is handed over from the
+       check-node unit to the lane, as the RTL does.
+     - Every default-code decode of ``make test_core`` and the top-level
+       tests, bit-exact with the model.
+   * - 21
+     - With P1 = 16 the phase-2 lag grows by one slot, so groups before the
+       last group of a layer may still write columns that the next layer
+       reads first, and the boundary stall is not shown to fit the budget.
+     - medium
+     - The cycles per codeword are measured on the default code.
+     - ``make test_core`` (30,475 cycles per codeword) and the top-level
+       ``throughput`` test against 32,000 and the model's prediction.
+   * - 22
+     - Early termination with phase-2 work of the next iteration in flight.
+       The datapath has no back pressure, so a write cannot be held back, and
+       a drain that ends when the lanes are empty misses writes still in the
+       write path.
+     - medium
+     - The phase-2 re-read waits for the verdict, and the drain ends when the
+       lanes and the write path are empty. The chapter now states both.
+     - ``early_stop_next`` in the top-level testbench.
+   * - 23
+     - The timing and area tables of the chapter described the replaced
+       datapath.
+     - medium
+     - ``make synth`` was run on the new lane and on ``nbl_symllr``, and the
+       tables give those figures.
+     - ``make synth SYN_TOP=nbl_vnu`` and ``SYN_TOP=nbl_symllr``.
+   * - 24
+     - The chapter's register accounting of the lane contradicted itself on
+       where the old and new check states are held.
+     - low
+     - The chapter was corrected.
+     - None, the text only.
+   * - 25
+     - The chapter left twelve rules undefined that verification needs,
+       among them the tie priority and its modulus below GF(64), the fill
+       value, the cycle in which a pending mark clears, the channel-decision
+       RAM arbitration between init and output, and the throttle of phase 1
+       when 4 x dc is below the basis time.
+     - low
+     - Most are defined in the chapter "Decoding algorithm" or the interface
+       chapter. They have not been checked against the design chapter one by
+       one.
+     - ``init_slow_output``, ``early_stop_next``, ``layer_hazard`` and
+       ``axi_err_out`` in the top-level testbench reach several of them.
