@@ -304,17 +304,6 @@ core.
 two-run wrap) and multiplies each vector by its coefficient by rotating the
 truncated form. It applies the inverse on the write path.
 
-The read and write paths share one multiplier per lane and two rotators, one
-for each run. A read enters ``nbl_perm`` in an even cycle of the slot (phase 2
-in cycle 0, phase 1 in cycle 2), and its two runs are rotated into lane order
-in that cycle. A write enters in an odd cycle, because the phase-2 latency of
-``nbl_vnu`` is odd, and its product is rotated into the bank order of both runs
-as it leaves the multipliers two cycles later, again in an odd cycle. The
-multipliers and rotators therefore serve at most one vector a cycle.
-``nbl_perm`` asserts that a read never enters together with a write or with a
-write rotation, so a change of the phase-2 latency to an even number of cycles
-is caught by the core tests.
-
 Check state and edge memories
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -589,11 +578,11 @@ about 1.6 ns of logic.
      - 0.699
      - 1.591
    * - ``nbl_perm``
-     - 52,042
-     - 5,653
-     - 2,628
-     - 1.424
-     - 0.898
+     - 87,708
+     - 9,898
+     - 5,236
+     - 0.870
+     - 1.422
    * - ``nbl_app``
      - 373
      - 45
@@ -637,9 +626,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,188,783
-     - 144,799
-     - 96,205
+     - 1,224,449
+     - 149,044
+     - 98,813
      -
      -
 
@@ -669,6 +658,13 @@ The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
 The rows of ``nbl_dma`` and ``nbl_ratemat`` were measured before their burst
 issue, burst walk, geometry and beat packing moved into shared modules. The
 sum adds the rows as listed, each measured alone.
+
+Sharing the multipliers and rotators of ``nbl_perm`` between reads and writes
+measured 52,042 cells, 5,653 um2 and 2,628 flop bits, but it needs writes in
+the other parity of cycles than reads, so an odd latency of ``nbl_vnu``. The
+shared datapath has a latency of 12 cycles, and with it the core test stopped
+on the assertion of ``nbl_perm`` that a read and a write never meet. The
+design therefore keeps separate read and write paths in ``nbl_perm``.
 
 .. list-table::
    :header-rows: 1

@@ -72,85 +72,61 @@ module nbl_perm #(
   output logic [SIDE_W-1:0] wr_out_side;
 
   logic [LANE_W-1:0] rd_run2_amount;
+  logic [LANES-1:0][VEC_W-1:0] rd_run1_lanes;
+  logic [LANES-1:0][VEC_W-1:0] rd_run2_lanes;
   vec_t [LANES-1:0] rd_vec;
   logic [RD_LAT-1:0] rd_valid_q;
   logic [RD_LAT-1:0][SIDE_W-1:0] rd_side_q;
 
   logic [5:0] order;
   logic [P-1:0] wr_inverse;
+  vec_t [LANES-1:0] wr_product;
   logic [WR_LAT-1:0][LANE_W-1:0] wr_run1_amount_q;
   logic [WR_LAT-1:0][LANE_W-1:0] wr_run2_amount_q;
   logic [WR_LAT-1:0] wr_valid_q;
   logic [WR_LAT-1:0][SIDE_W-1:0] wr_side_q;
 
-  // Shared rotators and multipliers
-  logic rotate_write;
-  logic [LANE_W-1:0] run1_amount;
-  logic [LANE_W-1:0] run2_amount;
-  logic [LANES-1:0][VEC_W-1:0] run1_in;
-  logic [LANES-1:0][VEC_W-1:0] run2_in;
-  logic [LANES-1:0][VEC_W-1:0] run1_out;
-  logic [LANES-1:0][VEC_W-1:0] run2_out;
-  logic [P-1:0] mul_exponent;
-  vec_t [LANES-1:0] mul_in;
-  vec_t [LANES-1:0] product;
-
-  // Rotate reads in their request cycle and write products as they leave the multipliers. Reads
-  // come in even slot cycles and writes in odd ones, so the two never meet here.
-  assign rotate_write = wr_valid_q[WR_LAT-1];
+  // Rotate both runs from bank order to lane order
   assign rd_run2_amount = rd_rot2 - rd_split[LANE_W-1:0];
-  assign run1_amount = rotate_write ? wr_run1_amount_q[WR_LAT-1] : rd_rot1;
-  assign run2_amount = rotate_write ? wr_run2_amount_q[WR_LAT-1] : rd_run2_amount;
-  assign run1_in = rotate_write ? product : rd_run1;
-  assign run2_in = rotate_write ? product : rd_run2;
 
   nbl_perm_rotate #(
       .COUNT(LANES),
       .WIDTH(VEC_W)
-  ) u_rotate1 (
-      .amount  (run1_amount),
-      .in_data (run1_in),
-      .out_data(run1_out)
+  ) u_rd_rotate1 (
+      .amount  (rd_rot1),
+      .in_data (rd_run1),
+      .out_data(rd_run1_lanes)
   );
 
   nbl_perm_rotate #(
       .COUNT(LANES),
       .WIDTH(VEC_W)
-  ) u_rotate2 (
-      .amount  (run2_amount),
-      .in_data (run2_in),
-      .out_data(run2_out)
+  ) u_rd_rotate2 (
+      .amount  (rd_run2_amount),
+      .in_data (rd_run2),
+      .out_data(rd_run2_lanes)
   );
 
   // Take lanes below the split from run 1
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if ((LANE_W + 1)'(lane) < rd_split) rd_vec[lane] = run1_out[lane];
-      else rd_vec[lane] = run2_out[lane];
+      if ((LANE_W + 1)'(lane) < rd_split) rd_vec[lane] = rd_run1_lanes[lane];
+      else rd_vec[lane] = rd_run2_lanes[lane];
     end
   end
 
-  // Divide by alpha^e as a multiply by alpha^(q-1-e)
-  assign order = 6'((7'd1 << field_p) - 7'd1);
-  assign wr_inverse = P'(order) - wr_exponent[P-1:0];
-
-  // Multiply a read into the check domain or a write back out of it
-  assign mul_exponent = wr_valid ? wr_inverse : rd_exponent[P-1:0];
-  assign mul_in = wr_valid ? wr_lane : rd_vec;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+  // Multiply into the check domain
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_rd_lane
     nbl_perm_mul #(
         .CFG(CFG)
     ) u_mul (
         .clk        (clk),
         .field_p    (field_p),
-        .in_exponent(mul_exponent),
-        .in_vec     (mul_in[lane]),
-        .out_vec    (product[lane])
+        .in_exponent(rd_exponent[P-1:0]),
+        .in_vec     (rd_vec[lane]),
+        .out_vec    (rd_lane[lane])
     );
   end
-
-  assign rd_lane = product;
 
   // Track read requests
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,7 +139,23 @@ module nbl_perm #(
   end
 
   assign rd_out_valid = rd_valid_q[RD_LAT-1];
-  assign rd_out_side  = rd_side_q[RD_LAT-1];
+  assign rd_out_side = rd_side_q[RD_LAT-1];
+
+  // Divide by alpha^e as a multiply by alpha^(q-1-e)
+  assign order = 6'((7'd1 << field_p) - 7'd1);
+  assign wr_inverse = P'(order) - wr_exponent[P-1:0];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_wr_lane
+    nbl_perm_mul #(
+        .CFG(CFG)
+    ) u_mul (
+        .clk        (clk),
+        .field_p    (field_p),
+        .in_exponent(wr_inverse),
+        .in_vec     (wr_lane[lane]),
+        .out_vec    (wr_product[lane])
+    );
+  end
 
   // Track write requests and their bank rotations
   always_ff @(posedge clk or negedge rst_n) begin
@@ -178,12 +170,27 @@ module nbl_perm #(
   end
 
   assign wr_out_valid = wr_valid_q[WR_LAT-1];
-  assign wr_out_side = wr_side_q[WR_LAT-1];
+  assign wr_out_side  = wr_side_q[WR_LAT-1];
 
-  // The write rotation follows the last register, so wr_run1 and wr_run2 carry the rotator and
-  // its input select into the RAM write ports.
-  assign wr_run1 = run1_out;
-  assign wr_run2 = run2_out;
+  // Rotate the products from lane order to bank order of each run. This follows the last
+  // register, so wr_run1 and wr_run2 carry log2(LANES) mux levels into the RAM write ports.
+  nbl_perm_rotate #(
+      .COUNT(LANES),
+      .WIDTH(VEC_W)
+  ) u_wr_rotate1 (
+      .amount  (wr_run1_amount_q[WR_LAT-1]),
+      .in_data (wr_product),
+      .out_data(wr_run1)
+  );
+
+  nbl_perm_rotate #(
+      .COUNT(LANES),
+      .WIDTH(VEC_W)
+  ) u_wr_rotate2 (
+      .amount  (wr_run2_amount_q[WR_LAT-1]),
+      .in_data (wr_product),
+      .out_data(wr_run2)
+  );
 
 `ifndef SYNTHESIS
   // Check that a vector is stored correctly for the run-time field
@@ -212,7 +219,7 @@ module nbl_perm #(
       rd_out_formed[lane] =
           well_formed(rd_field_q[RD_LAT-1], rd_lane[lane].mask, rd_lane[lane].dec);
       wr_out_formed[lane] =
-          well_formed(wr_field_q[WR_LAT-1], product[lane].mask, product[lane].dec);
+          well_formed(wr_field_q[WR_LAT-1], wr_product[lane].mask, wr_product[lane].dec);
     end
   end
 
@@ -229,12 +236,6 @@ module nbl_perm #(
       wr_field_q  <= {wr_field_q[WR_LAT-2:0], field_p};
     end
   end
-
-  // Keep reads and writes apart on the shared multipliers and rotators
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && wr_valid))
-  else $error("nbl_perm: read and write requests in one cycle");
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && wr_out_valid))
-  else $error("nbl_perm: read request met a write rotation");
 
   // Check request fields
   assert property (@(posedge clk) disable iff (!rst_n)

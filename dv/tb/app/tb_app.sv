@@ -534,8 +534,6 @@ module tb_app #(
 
       // Reset in mid-traffic when asked
       if (abort_after != 0 && issued == abort_after) begin
-        @(negedge clk);
-        rd_valid = 1'b0;
         wr_valid = 1'b1;
         wr_lane  = '0;
         @(negedge clk);
@@ -557,125 +555,6 @@ module tb_app #(
     app_rd_valid = 1'b0;
     @(negedge clk);
     if (rd_out_valid) error($sformatf("%s: read output after the last request", name));
-    if (compared - compared_before != Z) begin
-      error($sformatf("%s: %0d lanes compared, expected %0d", name, compared - compared_before, Z));
-    end
-    finish_test(name, errors_before);
-  endtask
-
-  // Bank-order data of one run, garbage in the banks it does not cover
-  function automatic vec_t [LANES-1:0] run_data(int unsigned start, int unsigned count);
-    vec_t [LANES-1:0] data;
-    int unsigned offset;
-    for (int unsigned bank = 0; bank < LANES; bank++) begin
-      offset = (bank + LANES - start % LANES) % LANES;
-      data[bank] = (offset < count) ? image[start+offset] : garbage();
-    end
-    return data;
-  endfunction
-
-  // Alternate reads and writes of every group cycle by cycle, as the slot schedule does. The
-  // writes carry the vectors already in the memory, so the reads see the same image.
-  task automatic interleave_groups(string name);
-    int unsigned errors_before = errors;
-    int unsigned compared_before = compared;
-    int unsigned read_sent = 0;
-    int unsigned write_sent = 0;
-    int unsigned read_checked = 0;
-    int unsigned write_checked = 0;
-    int unsigned read_group[$];
-    int unsigned write_group[$];
-    int unsigned group;
-    int unsigned offset;
-    runs_t runs;
-    bit write_turn = 1'b0;
-
-    while (read_checked < GROUPS || write_checked < GROUPS) begin
-      // Compare read products
-      if (rd_out_valid) begin
-        group = read_group.pop_front();
-        for (int unsigned l = 0; l < LANES; l++) begin
-          if (!active[group][l]) continue;
-          compared++;
-          if (rd_lane[l] !== read_vec[group][l]) begin
-            error($sformatf(
-                  "%s: group %0d lane %0d read %h, expected %h",
-                  name,
-                  group,
-                  l,
-                  rd_lane[l],
-                  read_vec[group][l]
-                  ));
-          end
-        end
-        read_checked++;
-      end
-
-      // Compare both runs of write products in bank order
-      if (wr_out_valid) begin
-        group = write_group.pop_front();
-        runs  = group_runs(group);
-        for (int unsigned bank = 0; bank < LANES; bank++) begin
-          offset = (bank + LANES - runs.start1 % LANES) % LANES;
-          if (offset < runs.count1 && wr_run1[bank] !== stored_vec[group][offset]) begin
-            error($sformatf(
-                  "%s: group %0d run 1 bank %0d wrote %h, expected %h",
-                  name,
-                  group,
-                  bank,
-                  wr_run1[bank],
-                  stored_vec[group][offset]
-                  ));
-          end
-          offset = (bank + LANES - runs.start2 % LANES) % LANES;
-          if (offset < runs.count2 && wr_run2[bank] !== stored_vec[group][runs.count1+offset]) begin
-            error($sformatf(
-                  "%s: group %0d run 2 bank %0d wrote %h, expected %h",
-                  name,
-                  group,
-                  bank,
-                  wr_run2[bank],
-                  stored_vec[group][runs.count1+offset]
-                  ));
-          end
-        end
-        write_checked++;
-      end
-
-      // Issue a read in one cycle and a write in the next
-      rd_valid = 1'b0;
-      wr_valid = 1'b0;
-      if (!write_turn && read_sent < GROUPS) begin
-        runs = group_runs(read_sent);
-        rd_valid = 1'b1;
-        rd_run1 = run_data(runs.start1, runs.count1);
-        rd_run2 = run_data(runs.start2, runs.count2);
-        rd_rot1 = LANE_W'(runs.start1 % LANES);
-        rd_rot2 = LANE_W'(runs.start2 % LANES);
-        rd_split = (LANE_W + 1)'(runs.split);
-        rd_exponent = 6'(e_read[read_sent]);
-        read_group.push_back(read_sent);
-        read_sent++;
-      end else if (write_turn && write_sent < GROUPS) begin
-        runs = group_runs(write_sent);
-        wr_valid = 1'b1;
-        wr_rot1 = LANE_W'(runs.start1 % LANES);
-        wr_rot2 = LANE_W'(runs.start2 % LANES);
-        wr_split = (LANE_W + 1)'(runs.split);
-        wr_exponent = 6'(e_write[write_sent]);
-        for (int unsigned l = 0; l < LANES; l++) begin
-          wr_lane[l] = active[write_sent][l] ? check_vec[write_sent][l] : garbage();
-        end
-        write_group.push_back(write_sent);
-        write_sent++;
-      end
-      write_turn = !write_turn;
-      @(negedge clk);
-    end
-    rd_valid = 1'b0;
-    wr_valid = 1'b0;
-    @(negedge clk);
-    if (rd_out_valid || wr_out_valid) error($sformatf("%s: output after the last request", name));
     if (compared - compared_before != Z) begin
       error($sformatf("%s: %0d lanes compared, expected %0d", name, compared - compared_before, Z));
     end
@@ -740,7 +619,6 @@ module tb_app #(
       write_groups({name, " write"});
       check_image({name, " image"});
       read_groups({name, " read"}, 0);
-      interleave_groups({name, " interleaved"});
       rounds++;
       if (round_shift % 16 == 15) begin
         $display("tb_app: GF(%0d) shift %0d done, %0d passed, %0d failed", 1 << round_p,
