@@ -61,8 +61,9 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     info = os.path.join(args.out, "rtl.info")
     print(f"coverage: merging {len(runs)} runs")
-    # Keep line and branch points, leaving out the counts of cover properties
-    subprocess.run(["verilator_coverage", "--filter-type", "^(line|branch)$", "--write-info", info] + runs,
+    # Keep line and branch points, leaving out the counts of cover properties. The type filter is a wildcard
+    # pattern, not a regular expression, and *n* matches line and branch but not user.
+    subprocess.run(["verilator_coverage", "--filter-type", "*n*", "--write-info", info] + runs,
                    check=True)
     files = parse_info(info, args.prefix)
     if not files:
