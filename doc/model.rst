@@ -253,12 +253,12 @@ result of a chunk does not depend on the number of processes.
 
 The points were planned from the time per frame measured on a free core
 (0.74 s for float and 0.29 s for the fixed point at 3.75 dB), with the fixed
-point at 3.75 and 3.875 dB and float at 3.6875 and 3.8125 dB. The machine was
-shared with other work, and for most of the run each of the three processes
-got between a sixth and a third of a core, so only the fixed-point run was
-made::
+point at 3.75 and 3.875 dB and float at 3.6875 and 3.8125 dB. Both runs were
+made on a machine shared with other work, the fixed point on three processes
+and float on four::
 
    make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875" ACC_PROCESSES=3
+   make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125" ACC_PROCESSES=4
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +269,18 @@ made::
      - frame errors
      - FER
      - mean iterations
+   * - ``float``
+     - 3.6875
+     - 5,000
+     - 146
+     - 0.0292
+     - 4.17
+   * - ``float``
+     - 3.8125
+     - 5,000
+     - 9
+     - 0.0018
+     - 3.17
    * - ``fixed``
      - 3.75
      - 5,000
@@ -282,13 +294,8 @@ made::
      - 0.0006
      - 4.17
 
-The fixed point reaches FER 1e-2 at 3.779 dB. The floating-point decoder was
-not run at 5,000 frames per point, so its crossing is still the 3.741 dB of
-the runs below, with at most 2,000 frames per point, and the gap of 0.038 dB
-therefore rests on those float runs. From the times per frame above, the float
-run takes about 16 minutes on a free 8-core machine::
-
-   make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"
+Floating-point Min-max reaches FER 1e-2 at 3.736 dB and the fixed point at
+3.779 dB, a gap of 0.043 dB against the 0.3 dB of the requirement.
 
 The own-edge rule that the specification first gave, in which an element
 found on edge n gives edge n the min2 of its own delta, made the fixed-point
