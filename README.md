@@ -13,9 +13,10 @@ symbols are loaded at run time into four code slots.
  AXI4 <------> nbl_dma --- read engine (8 bursts outstanding), write engine
                  |  ^ LLR and HARQ streams        ^ output, HARQ write-back,
                  v  |                             | codewords, completions
-             nbl_ratemat --> staging RAM --+--> nbl_symllr --> APP init
+             nbl_ratemat --> staging RAM --+--> nbl_symllr --> channel vectors
                                            +--> nbl_enc --> codeword stream
  decode core (nbl_core):
+   channel vectors --> nbl_vnu x LANES --> APP init rows
    nbl_code --> nbl_ctrl --> nbl_app (LANES banks) <--> nbl_perm
                                 <--> nbl_vnu x LANES <--> nbl_cnu x LANES
                 check-state RAM, edge RAM, channel-decision RAM
@@ -27,11 +28,19 @@ Every unit is built and wired into `nbl_top`, and each has its own testbench
 that compares it with the Python reference model. The decode core is bit-exact
 with the model on every test frame. The top-level testbench runs jobs from
 descriptor through DMA, staging, decode, output and completion, with random
-bus latency, backpressure, errors and reset, and runs in CI. The own-edge rule
-of basis recovery is the second value r_k of the specification, with which
-the model comes within 0.051 dB of floating-point Min-max (see Measured
-results). Each unit has been synthesized alone for ASAP7, but the whole block
-has not been synthesized or laid out (see Known issues).
+bus latency, backpressure, errors and reset, and runs in CI.
+
+Each lane has one variable-node datapath that serves phase 1 and phase 2 of
+its slot and also truncates the channel vectors of the APP init, in place of
+the two datapaths per lane and the separate select and pack of `nbl_symllr`.
+A lane measures 9,005 um2 against the goal of 7,000, and its front end has
+more logic per stage than the 1.6 ns budget (see Known issues). The model now
+implements HARQ combining, and the HARQ expectations of the staging and
+top-level tests come from it. The fixed point as specified reaches FER 1e-2
+within 0.043 dB of floating-point Min-max with 5,000 frames per point. `make
+pnr` lays out one unit at a time and `make gatesim` simulates the netlist of
+the whole block, but no layout has finished and no gate-level run has been
+made (see Known issues).
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -52,9 +61,10 @@ their tests).
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its scripts |
 | `formal/` | SymbiYosys proofs |
 | `doc/` | the specification (reStructuredText) |
-| `syn/` | elaboration check and synthesis set-up |
+| `syn/` | elaboration check, synthesis and layout set-up, RAM wrappers on ASAP7 macros (`syn/asap7`) |
 | `dv/lint/` | the wrapper that lints the supported builds other than the default |
 | `dv/cov/` | the coverage report |
+| `dv/tb/gate/` | gate-level testbenches and RAM macro models |
 
 ## Building and testing
 
@@ -74,14 +84,17 @@ It runs `make lint`, `make test`, `make coverage`, `make elab` and
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX) |
 | `make test` | every unit test, the top-level tests and the tests of the model |
-| `make test_top` | the top-level tests alone, one build, each test a parallel run |
+| `make test_top` | the top-level tests alone, each a parallel run, the long replays on a build without line coverage |
 | `make coverage` | line and branch coverage of the RTL over the top-level runs, after `make test_top` |
 | `make elab` | Yosys `read_slang`, no latch, loop, undriven or multiply driven net |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
 | `make mutants` | the mutants of the units whose tests pass |
-| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level |
+| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level and ends with the frames run, the frames bit-exact with the model, and the FER of the RTL and of the model |
 | `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner, outside CI |
-| `make accuracy` | fixed point against floating point, outside CI |
+| `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX` and `PNR_PARAMS` set a reduced build), outside CI |
+| `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays, outside CI |
+| `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus and one decode and encode in Verilator, after `make synth`, outside CI |
+| `make accuracy` | fixed point against floating point, 5,000 frames per point on one process per core, outside CI |
 | `make cases` | regenerates `dv/tests/cases` from the model |
 
 ## Measured results
@@ -91,23 +104,27 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
-| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 30,291 (steady state, jobs 1 to 2 of 3) | at most 32,000 | top-level test `throughput` (`make test_top`) |
-| decode only, last init row to done | 29,786 (2,978 per iteration) | | `make test_core` |
-| model prediction at the measured depths | 30,197 per codeword | | `nblmodel schedule --p1 13 --p2 18 --basis 44` |
-| phase-1 depth P1, APP read to check-node input | 13 cycles | at most 16 | `make test_core` |
-| phase-2 depth P2, re-read to APP write | 18 cycles | at most 20 | `make test_core` |
-| basis latency, last vector to check state | 44 cycles | at most 44 (first 40, see the design chapter) | `make test_cnu`, `make test_core` |
-| channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 769 cycles | at least LANES/4 per cycle | `make test_stage` |
-| encode of the default code | 8,713 cycles | | `make test_stage` |
+| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 30,420 (steady state, jobs 1 to 2 of 3) | at most 32,000 | top-level test `throughput` (`make test_top`) |
+| decode only, last init row to done | 30,475 (3,047 per iteration) | | `make test_core` |
+| model prediction at the measured depths | 30,321 per codeword (29,565 decode) | | `nblmodel schedule --p1 16 --p2 19 --basis 44` |
+| phase-1 depth P1, APP read to check-node input | 16 cycles | at most 16 | `make test_core` |
+| phase-2 depth P2, re-read to APP write | 19 cycles | at most 20 | `make test_core` |
+| basis latency, last vector to check state | 44 cycles on the default code, up to 57 on codes with rows of degree 8 or less (see Known issues) | at most 44 (first 40, see the design chapter) | `make test_core` |
+| channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 cycles | at least LANES/4 per cycle | `make test_stage` |
+| encode of the default code | 8,711 cycles | | `make test_stage` |
 | DMA throughput, zero memory latency | 1 beat per cycle each direction | | `make test_dma` |
-| worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.533 ns (`nbl_symllr`, `nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| longest stage logic in the decode core, slow corner | 1.754 ns (`nbl_vec_pack` in `nbl_vnu`) | about 1.6 ns | `make synth SYN_TOP=nbl_vnu` |
-| standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 189,061 um2, 1,574,614 cells, 111,177 flop bits (see Known issues) | least area | `make synth SYN_TOP=<unit>` |
+| one `nbl_vnu` lane | 77,160 cells, 9,005 um2, 3,208 flop bits (before: 111,170 cells, 12,891 um2, 4,219 flop bits) | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
+| `nbl_symllr` | 8,459 cells, 1,252 um2 (before: 63,180 cells, 7,992 um2) | | `make synth SYN_TOP=nbl_symllr` |
+| `nbl_enc` | 4,800 cells, 630 um2 (before: 21,772 cells, 2,027 um2; its table select moved to `nbl_top`) | | `make synth SYN_TOP=nbl_enc` |
+| worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.059 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
+| longest stage logic, slow corner | 2.234 ns (front end of `nbl_vnu`) | about 1.6 ns | `make synth SYN_TOP=nbl_vnu` |
+| standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 149,044 um2, 1,224,449 cells, 98,813 flop bits (before: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
 | DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
-| Eb/N0 at FER 1e-2, floating-point Min-max | 3.741 dB | | `make accuracy ACC_MODELS=float` (at most 2,000 frames per point) |
-| Eb/N0 at FER 1e-2, fixed point as specified | 3.792 dB, gap 0.051 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed` (at most 2,000 frames per point) |
-| RTL line coverage over the top-level runs (Verilator line points) | 97.9% (3,182 of 3,251) | 90% | `make coverage` |
-| RTL branch coverage over the top-level runs | 98.0% (1,354 of 1,382) | 90% | `make coverage` |
+| Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
+| Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
+| RTL line coverage over the top-level runs of the coverage build | 97.9% (3,161 of 3,229) | 90% | `make coverage` |
+| RTL branch coverage over the same runs | 97.9% (1,280 of 1,307) | 90% | `make coverage` |
+| `make ci` wall time on a clean clone, 8 cores | XXCI | at most 30 minutes (aim) | `.ci/run` |
 
 ## Memory
 
@@ -131,49 +148,77 @@ registers (11,036 bits).
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
-- The punctured point (punct_cols = 1, 4.25 dB) missed the accuracy target
-  with every option measured (FER 0.685 with the second values r_k, before
-  saturated sums were kept at SAT, against 0.065 for floating point). The
-  specification as it stands has not been run there.
-- The accuracy figures come from runs of at most 2,000 frames per point with a
-  stop at 50 frame errors, not the required 5,000 frames per point.
-- Two stages of `nbl_vec_pack` (in `nbl_vnu` and `nbl_symllr`) have 1.75 ns of
-  logic at the slow corner, over the budget of about 1.6 ns, although every
-  unit meets 400 MHz with positive slack. A second register stage would cost
-  about 14,000 flops over 8 lanes. The comparison that keeps saturated sums at
-  SAT in the phase-2 renormalization of `nbl_vnu` was added after the unit was
-  synthesized and has not been timed.
-- The whole block has not been synthesized (`make synth` was run unit by unit
-  only, and the glue of `nbl_core` and `nbl_top` is untimed), and no layout
-  (`make pnr`) exists. The synthesis figures of `nbl_dma` and `nbl_cnu` were
-  taken before the DMA buffers were reduced and before the second-value pass
-  was added to `nbl_basis`.
-- Flops dominate the area: the units hold about 111,000 flop bits, 4,200 per
-  VNU lane and 3,500 per CNU lane.
-- Coverage is measured over the top-level runs only (see Measured results);
-  the unit tests are not merged into it.
+- One `nbl_vnu` lane measures 9,005 um2 by `make synth SYN_TOP=nbl_vnu`,
+  against the goal of 7,000 um2. One attempt was synthesized. The figure was
+  taken with a single-cycle pack, before the pack was split into two cycles,
+  which adds about 180 um2 and 300 flop bits that it does not contain.
+- The half-vector step of the lane's front end has 2.234 ns of logic at the
+  slow corner (slack +0.059 ns at 400 MHz), and the pack 1.640 ns after its
+  split, over the stage budget of about 1.6 ns.
+- Sharing the multipliers and rotators of `nbl_perm` between reads and writes
+  (5,653 um2 against 9,898) needs an odd lane latency, and the shared lane has
+  12 cycles, so `nbl_perm` keeps separate read and write paths.
+- The whole block has not been synthesized: two runs of `make synth` on
+  `nbl_top` were stopped (one by the machine's memory limit) before their
+  netlist was written. The glue of `nbl_core` and `nbl_top` is untimed. The
+  synthesis figures of `nbl_dma` and `nbl_ratemat` were taken before their
+  shared modules were factored out.
+- No layout has finished. The one `make pnr` run, of `nbl_ctrl`, reached
+  global routing with no hold violation and positive setup slack at both
+  corners, and stopped in detailed routing. No other unit has been laid out.
+  `make gatesim` has not been run on a netlist of the whole block.
+- With one punctured block column the fixed point misses the accuracy
+  target: the default code failed 127 of 200 frames at 4.25 dB against 0.065
+  for floating point. The loss comes from truncating the APP vectors of
+  punctured symbols to NM entries and from the own-edge rule in rows with an
+  erased edge (model chapter, section Punctured and shortened decoding).
+  Closing it needs wider APP vectors for punctured symbols, about 14 kbit
+  more SRAM than the 380 kbit limit allows. None of these punctured figures
+  reached 5,000 frames per point.
+- Shortening (short_syms = 40) has been run at one point only (3.75 dB, 200
+  frames), so its accuracy target is unchecked.
+- The basis latency is 44 cycles on the default code, but up to 57 cycles in
+  `make test_core` on codes with rows of degree 8 or less (core_g32_z8_r2 at
+  LANES = 4, the Z = 21 cases), whose rows give the basis constructor less
+  than its 37 busy cycles per row, so a row waits. The specification allows
+  such rows to stall the lane.
+- The `make sim` replay counts a frame as an error when it does not end with
+  OK, because the frame folders hold no information symbols to compare the
+  output with. The README's replay of 200 frames of the default code was
+  started on a clean clone and printed its progress, but it was stopped after
+  4 of 200 jobs: on the shared machine it simulated about 220 cycles a
+  second, so the 200 frames would take hours. Its closing summary has not
+  been seen on this replay.
+- Two new top-level tests reach a review finding only in part: no code of the
+  model's family has an init row of a single symbol, and a layer-hazard stall
+  cannot be seen at the ports.
+- Flops dominate the area: the units hold about 99,000 flop bits.
+- Coverage is measured over the top-level runs of the coverage build only;
+  the unit tests and the three long replays of the fast build are not merged
+  into it.
 - The DMA reaches 5 reads outstanding in the top-level tests, not its limit
   of 8, which only `make test_dma` reaches. No top-level test sees a write
-  beat with WSTRB clear after an error.
-- The DMA proof is bounded (depth 20 and 22), takes about 15 minutes and
-  proves the outstanding-read limit at 3, not 8. The host proof leaves out
-  the code slots, register reads and the interrupt, and its helper invariants
-  name internal signals of `nbl_host_jobs`, `nbl_host_fetch` and
-  `nbl_host_regs`.
-- Two mutants (M15, M17) are waived as equivalent by reasoning. eqy proved
-  neither: M15's partitioning did not finish in 25 minutes, and M17's
-  partitions start from states the design cannot reach.
-- CI takes longer than its aim of half an hour: a full `make ci` on a clean
-  clone took 74 minutes on an 8-core machine. Most of it is the top-level runs
-  on the unoptimized coverage build (34 minutes from first start to last end)
-  and the Verilator builds of the decode core for the test and its mutants.
+  beat with WSTRB clear after an error. The two DMA cover properties are not
+  counted by `make test_dma`.
+- The DMA proof is bounded (depth 20 and 22) and sets the read limit to 3.
+  The test plan explains why this covers the logic built at 8, and 8 itself
+  is checked by simulation only. The host proof leaves out the code slots,
+  register reads and the interrupt, and its helper invariants name internal
+  signals of `nbl_host_jobs`, `nbl_host_fetch` and `nbl_host_regs`.
+- Two mutants (M15, M17) are waived as equivalent by reasoning. Neither eqy
+  nor `dv/mutants/equiv.sh` (abc pdr on the changed module alone) decided
+  them. One row (M31) was retired because its line left `nbl_vnu_front`, and
+  M32 was drawn in its place. The test column still names each unit's test
+  rather than the shortest test that kills each row.
+- CI_TIME_LINE
 - A descriptor-fetch error has no tag, so the block fetches the same
   descriptor again after the error is cleared rather than completing it.
 - The core testbench reads internal signals of `nbl_ctrl` and `nbl_code` by
   hierarchical name for its stall and depth figures.
-- `nbl_enc` reads the whole code-slot table through a wide multiplexer.
-- Code is repeated between `nbl_enc` and `nbl_ratemat`, between `nbl_out`
-  and `nbl_ratemat`, and between the DMA read and write engines, where one
-  shared module could serve.
-- The reference model does not implement HARQ combining. The combining tests
-  of `nbl_ratemat` take the rule from the interface chapter.
+- The code-slot entry that `nbl_enc` reads each cycle is selected in
+  `nbl_top` from the whole table, so the wide multiplexer moved out of
+  `nbl_enc` rather than away. Sharing the one-entry read of `nbl_code` would
+  remove it.
+- `duplicates` finds 286 pairs of repeated code in `rtl/` (284 before the
+  DMA, geometry and beat packing were factored out). What the targeted pairs
+  still share is mostly port lists, instance blocks and assertion shapes.
