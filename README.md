@@ -124,7 +124,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
 | RTL line coverage over the top-level runs of the coverage build | 97.9% (3,161 of 3,229) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 97.9% (1,280 of 1,307) | 90% | `make coverage` |
-| `make ci` wall time on a clean clone, 8 cores | XXCI | at most 30 minutes (aim) | `.ci/run` |
+| `make ci` wall time on a clean clone, 8 cores | not timed to the end: lint, test, coverage and elab took 42 minutes, and the mutant step was still running after 40 more (shared machine) | at most 30 minutes (aim) | `.ci/run` |
 
 ## Memory
 
@@ -210,7 +210,12 @@ or a weakness found by a probe.
   them. One row (M31) was retired because its line left `nbl_vnu_front`, and
   M32 was drawn in its place. The test column still names each unit's test
   rather than the shortest test that kills each row.
-- CI_TIME_LINE
+- CI is over its aim of half an hour. One `.ci/run` on a clean clone of this
+  design, on a machine shared with other runs, took 42 minutes to reach the
+  mutant step, and the mutant step, whose core builds run eight at a time,
+  was still running 40 minutes later. The coverage step of that run failed on
+  a wrong type filter, which was fixed and checked on that run's data, and
+  the full run was not repeated. No run has been timed on 2 cores.
 - A descriptor-fetch error has no tag, so the block fetches the same
   descriptor again after the error is cleared rather than completing it.
 - The core testbench reads internal signals of `nbl_ctrl` and `nbl_code` by
