@@ -29,14 +29,15 @@ TESTS :=
 .PHONY: all ci lint test elab mutants accuracy cases test_model clean
 all: lint test elab
 
-CI_STEPS ?= lint test coverage elab mutants
-CI_BACKGROUND ?= formal
+CI_STEPS ?= test coverage mutants
+CI_BACKGROUND ?= formal lint elab
 CI_JOBS ?= -j$(NPROC)
 
-# Run every CI step and report each, the proofs alongside the others because they are single-threaded, fail if any
-# step failed
+# Run every CI step and report each, fail if any step failed. The proofs, lint and elaboration run alongside the
+# others, because they are mostly single-threaded and nothing else waits for them.
 ci:
-	@mkdir -p $(BUILD); \
+	@mkdir -p $(BUILD); start=$$(date +%s); \
+	echo "ci: $(NPROC) cores, make $(CI_JOBS)"; \
 	for step in $(CI_BACKGROUND); do \
 	  echo "ci: step $$step started alongside the others, log in $(BUILD)/ci_$$step.log"; \
 	  rm -f $(BUILD)/ci_$$step.status; \
@@ -45,18 +46,20 @@ ci:
 	done; \
 	passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
-	  echo "ci: step $$step"; \
+	  echo "ci: step $$step"; step_start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory $(CI_JOBS) $$step; then passed=$$((passed + 1)); \
 	  else echo "ci: step $$step FAILED"; failed=$$((failed + 1)); fi; \
+	  echo "ci: step $$step ended after $$(( $$(date +%s) - step_start )) s"; \
 	done; \
 	wait; \
+	echo "ci: steps alongside ended after $$(( $$(date +%s) - start )) s"; \
 	for step in $(CI_BACKGROUND); do \
 	  echo "ci: step $$step"; \
 	  cat $(BUILD)/ci_$$step.log; \
 	  if [ "$$(cat $(BUILD)/ci_$$step.status 2>/dev/null)" = 0 ]; then passed=$$((passed + 1)); \
 	  else echo "ci: step $$step FAILED"; failed=$$((failed + 1)); fi; \
 	done; \
-	echo "ci: $$passed passed, $$failed failed"; \
+	echo "ci: $$passed passed, $$failed failed in $$(( $$(date +%s) - start )) s"; \
 	test $$failed -eq 0
 
 include $(sort $(wildcard dv/mk/*.mk))

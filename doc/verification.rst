@@ -70,14 +70,14 @@ Each test is selected with the plusarg ``TEST`` and ends with the line
 
    make -j8 test_top
 
-which builds ``tb_top`` twice, writes the model streams with ``make
+which builds ``tb_top`` once, writes the model streams with ``make
 top_cases``, and runs every test as its own simulation, as many at once as
-``make -j`` allows. The coverage build collects line and branch coverage and
-is compiled without C++ optimization. The fast build has no line or branch
-coverage and is compiled at ``-O1``. The long replays (``small_codes``,
-``throughput`` and ``awgn_decode``, listed in ``TOPTB_FAST_TESTS``) run on the
-fast build and every other test on the coverage build. Both builds count the
-cover properties of the design. Each run prints its wall time when it ends. The summary
+``make -j`` allows. The build collects line and branch coverage and counts
+the cover properties of the design. Its design files are compiled at ``-O1``
+with Verilator's functions split at 1,000 statements, while the files that
+hold the test coroutines are compiled at ``-O0``, because the inlined test
+tasks form one coroutine of over 100,000 lines that ``-O1`` does not compile
+in reasonable time (``dv/tb/top/tb_compile.sh``). Each run prints its wall time when it ends. The summary
 then lists every test with its result, wall time and simulated cycles, sums
 the cover points over the runs that passed, and ends with ``N passed, M
 failed``, where M counts failed tests and cover points never hit. The
@@ -95,7 +95,7 @@ the model makes with::
 
    make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
 
-which runs on the fast build. The plusargs are ``TEST``, ``SEED``, ``FRAMES`` (limit on the frames per
+which runs on the same build. The plusargs are ``TEST``, ``SEED``, ``FRAMES`` (limit on the frames per
 case), ``CASE`` (a case folder to replay), ``CASES`` (the committed cases,
 ``dv/tests/cases`` by default), ``WORK`` (the streams of ``make top_cases``),
 ``WATCHDOG`` (the cycle limit of a run) and ``NO_STALLS``.
@@ -397,16 +397,16 @@ write beats with WSTRB clear, which no test is required to reach.
 Code coverage
 -------------
 
-The coverage build of the top-level testbench has Verilator's line
-coverage, and every run on it writes its own coverage file. ``make coverage``
+The top-level testbench is built with Verilator's line coverage, and every
+run writes its own coverage file. ``make coverage``
 merges them and reports, for the files under ``rtl/``, the share of lines and
 of branches (each arm of an ``if`` or ``case``) that the runs executed, and it
 fails when either is below the requirement of 90%. The per-file table goes to
 ``build/coverage/report.txt``. Nothing is excluded. The counts of the cover
 properties, which the same files hold, are left out of the line and branch
-figures. The long replays on the fast build and the unit testbenches are not
-merged into the figure, so logic that only they reach counts as not covered,
-and the figure holds for the default build only.
+figures. The unit testbenches are not merged into the figure, so logic that
+only they reach counts as not covered, and the figure holds for the default
+build only.
 
 Formal proofs
 -------------

@@ -8,28 +8,24 @@ TOPTB_CASES := dv/tests/cases
 TOPTB_BFM := dv/bfm/nbl_bfm_pkg.sv dv/bfm/nbl_axil_master_bfm.sv dv/bfm/nbl_axi_mem_bfm.sv dv/bfm/nbl_axi_checker.sv
 TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_sb.svh dv/tb/top/tb_top_tests.svh
 
-# Compile each top-level build with every core, because the runs wait for it
+# Compile the top-level build with every core, because the runs wait for it
 TOPTB_JOBS ?= $(NPROC)
 
-# Testbench warnings are not fatal here because make lint checks the RTL with -Wall. Both builds count the cover
-# properties of the design, whose action blocks run only with --coverage-user.
-TOPTB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(TOPTB_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	-Irtl -Idv/tb/top --x-assign unique --x-initial unique --coverage-user
+# Testbench warnings are not fatal here because make lint checks the RTL with -Wall. The build counts the cover
+# properties of the design, whose action blocks run only with --coverage-user, and collects line and branch
+# coverage.
+TOPTB_VFLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	-Irtl -Idv/tb/top --x-assign unique --x-initial unique --coverage-user --coverage-line
 
-# Two builds of the same sources. The coverage build collects line and branch coverage and is compiled without C++
-# optimization, because single files of it took over 15 minutes at -O1. The fast build has no line coverage, which
-# shortens the long replays. It is compiled without optimization as well, because the inlined test tasks form one
-# coroutine of over 100,000 lines whose compile at -O1 was stopped after an hour.
-TOPTB_COV_FLAGS := --coverage-line -CFLAGS -O0
-TOPTB_FAST_FLAGS := -CFLAGS -O0
+# One build for every test. The design is compiled at -O1 with its functions split at 1,000 statements, which
+# took about 12 minutes of CPU time against 49 at -O2 unsplit, and runs at about 830 cycles a second.
+TOPTB_OPT ?= -O1
+TOPTB_SPLIT := --output-split-cfuncs 1000
 
-# Tests of the integrated design, each a separate run, the longest first so that make -j finishes early. The long
-# replays run on the fast build and the others on the coverage build.
-TOPTB_FAST_TESTS := small_codes throughput awgn_decode
-TOPTB_COV_TESTS := mixed_fields init_lengths back_to_back encode short_after_long dec_enc_dec early_stop_next \
-	init_slow_output axi_err_llr commit_behind_full reset_mid layer_hazard handover_bubble harq axi_err_out \
-	load_cpl_full fetch_err axi_err_aw cpl_err bad_code regs
-TOPTB_TESTS := $(TOPTB_FAST_TESTS) $(TOPTB_COV_TESTS)
+# Tests of the integrated design, each a separate run, the longest first so that make -j finishes early
+TOPTB_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_codes awgn_decode back_to_back \
+	early_stop_next throughput commit_behind_full dec_enc_dec encode short_after_long reset_mid axi_err_llr \
+	axi_err_out handover_bubble load_cpl_full fetch_err cpl_err axi_err_aw bad_code harq regs
 TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 
 # Tests that fail on the design for a listed reason: they run and are reported, and their failure does not fail
@@ -37,7 +33,7 @@ TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 TOPTB_KNOWN ?=
 
 # Wall-clock guard for a simulation that stops advancing time, where the cycle watchdog cannot fire. The longest
-# run, small_codes, takes about 900 s of the unoptimized coverage build on one core.
+# run, mixed_fields, takes about 250 s on one core.
 TOPTB_TIMEOUT ?= 3600
 
 # Replay settings of make sim
@@ -51,10 +47,13 @@ SIM_DIR := $(BUILD)/sim/$(CODE)_$(EBN0)_$(FRAMES)_$(SEED)
 .PHONY: test_bfm test_top test_top_wip top_build top_cases sim coverage $(TOPTB_RUNS)
 
 # Bus models against each other
+TOPTB_BFM_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(VERILATOR_JOBS) -Wno-fatal -Wno-lint \
+	-Wno-style -Irtl -Idv/tb/top --x-assign unique --x-initial unique
+
 test_bfm:
 	@mkdir -p $(TOPTB_BUILD)
 	@echo "test_bfm: build"
-	@$(VERILATOR) $(TOPTB_VFLAGS) rtl/nbl_pkg.sv $(TOPTB_BFM) dv/tb/top/tb_bfm.sv --top-module tb_bfm \
+	@$(VERILATOR) $(TOPTB_BFM_VFLAGS) rtl/nbl_pkg.sv $(TOPTB_BFM) dv/tb/top/tb_bfm.sv --top-module tb_bfm \
 	  -Mdir $(TOPTB_BUILD)/obj_bfm -o tb_bfm > $(TOPTB_BUILD)/bfm.build.log 2>&1 \
 	  || { tail -20 $(TOPTB_BUILD)/bfm.build.log; echo "test_bfm: build failed"; echo "0 passed, 1 failed"; exit 1; }
 	@echo "test_bfm: run (seed $(TOPTB_SEED))"
@@ -78,42 +77,32 @@ $(TOPTB_BUILD)/cases/streams.done: dv/tb/top/top_cases.py $(wildcard dv/model/nb
 	@echo "top_cases: model predicts $$(cat $(TOPTB_BUILD)/predicted.txt) cycles per codeword"
 	@touch $@
 
-# Coverage and fast builds of the default configuration
-top_build: $(TOPTB_BUILD)/obj/tb_top $(TOPTB_BUILD)/obj_fast/tb_top
+# Build of the default configuration
+top_build: $(TOPTB_BUILD)/obj/tb_top
 
-TOPTB_DEPS := dv/mk/top.mk $(TOPTB_SOURCES) $(TOPTB_BFM) $(shell cat $(RTL_F) 2>/dev/null) $(RTL_F)
+TOPTB_DEPS := dv/mk/top.mk dv/tb/top/tb_compile.sh $(TOPTB_SOURCES) $(TOPTB_BFM) $(shell cat $(RTL_F) 2>/dev/null) \
+	$(RTL_F)
 
 $(TOPTB_BUILD)/obj/tb_top: $(TOPTB_DEPS)
 	@mkdir -p $(TOPTB_BUILD)
-	@echo "test_top: coverage build"
-	@start=$$(date +%s); \
-	$(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_COV_FLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv \
-	  --top-module tb_top -Mdir $(TOPTB_BUILD)/obj -o tb_top > $(TOPTB_BUILD)/build.log 2>&1 \
-	  || { tail -30 $(TOPTB_BUILD)/build.log; echo "test_top: coverage build failed"; rm -f $@; exit 1; }; \
-	echo "test_top: coverage build took $$(( $$(date +%s) - start )) s"
-
-$(TOPTB_BUILD)/obj_fast/tb_top: $(TOPTB_DEPS)
-	@mkdir -p $(TOPTB_BUILD)
-	@echo "test_top: fast build"
-	@start=$$(date +%s); \
-	$(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_FAST_FLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv \
-	  dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB_BUILD)/obj_fast -o tb_top \
-	  > $(TOPTB_BUILD)/build_fast.log 2>&1 \
-	  || { tail -30 $(TOPTB_BUILD)/build_fast.log; echo "test_top: fast build failed"; rm -f $@; exit 1; }; \
-	echo "test_top: fast build took $$(( $$(date +%s) - start )) s"
+	@echo "test_top: build, log in $(TOPTB_BUILD)/build.log"
+	@start=$$(date +%s); rm -rf $(TOPTB_BUILD)/obj; \
+	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv \
+	    dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB_BUILD)/obj -o tb_top \
+	  && dv/tb/top/tb_compile.sh $(TOPTB_BUILD)/obj Vtb_top $(TOPTB_OPT) $(TOPTB_JOBS); } \
+	  > $(TOPTB_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(TOPTB_BUILD)/build.log; echo "test_top: build failed"; rm -f $@; exit 1; }; \
+	echo "test_top: build took $$(( $$(date +%s) - start )) s"
 
 # Run one test on its build and keep its log, exit status and start and end times in milliseconds
-top_run_%: TOPTB_BIN = $(if $(filter $*,$(TOPTB_FAST_TESTS)),obj_fast,obj)
-
-$(TOPTB_FAST_TESTS:%=top_run_%): $(TOPTB_BUILD)/obj_fast/tb_top top_cases
-$(TOPTB_COV_TESTS:%=top_run_%): $(TOPTB_BUILD)/obj/tb_top top_cases
+$(TOPTB_RUNS): $(TOPTB_BUILD)/obj/tb_top top_cases
 
 $(TOPTB_RUNS): top_run_%:
 	@rm -f $(TOPTB_BUILD)/$*.log $(TOPTB_BUILD)/$*.status $(TOPTB_BUILD)/$*.time $(TOPTB_BUILD)/cov/$*.dat
 	@mkdir -p $(TOPTB_BUILD)/cov
-	@echo "test_top: $* started on $(TOPTB_BIN) (seed $(TOPTB_SEED))"
+	@echo "test_top: $* started (seed $(TOPTB_SEED))"
 	@start=$$(date +%s%3N); \
-	timeout $(TOPTB_TIMEOUT) $(TOPTB_BUILD)/$(TOPTB_BIN)/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
+	timeout $(TOPTB_TIMEOUT) $(TOPTB_BUILD)/obj/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
 	  +WORK=$(TOPTB_BUILD)/cases +PREDICTED=$$(cat $(TOPTB_BUILD)/predicted.txt) \
 	  +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TOPTB_BUILD)/cov/$*.dat \
 	  > $(TOPTB_BUILD)/$*.log 2>&1; \
@@ -142,10 +131,10 @@ sim:
 	@test "$(TEST)" = awgn_decode \
 	  || { echo "sim: FAILED, TEST=$(TEST) does not replay frames, only awgn_decode does"; exit 1; }
 	@$(MAKE) --no-print-directory $(SIM_DIR)/frames.done
-	@echo "sim: build of tb_top, several minutes on first use, log in $(TOPTB_BUILD)/build_fast.log"
-	@$(MAKE) --no-print-directory $(TOPTB_BUILD)/obj_fast/tb_top
+	@echo "sim: build of tb_top, several minutes on first use, log in $(TOPTB_BUILD)/build.log"
+	@$(MAKE) --no-print-directory $(TOPTB_BUILD)/obj/tb_top
 	@echo "sim: $(TEST) replays $(SIM_DIR), log in $(SIM_DIR)/$(TEST).log"
-	@set -o pipefail; $(TOPTB_BUILD)/obj_fast/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
+	@set -o pipefail; $(TOPTB_BUILD)/obj/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
 	  +WORK=$(TOPTB_BUILD)/cases +FRAMES=$(FRAMES) +WATCHDOG=$$(( $(FRAMES) * 200000 + 2000000 )) \
 	  +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(SIM_DIR)/coverage.dat \
 	  2>&1 | tee $(SIM_DIR)/$(TEST).log \
