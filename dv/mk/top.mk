@@ -15,12 +15,17 @@ TOPTB_JOBS ?= $(NPROC)
 # properties of the design, whose action blocks run only with --coverage-user, and collects line and branch
 # coverage.
 TOPTB_VFLAGS := --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	-Irtl -Idv/tb/top --x-assign unique --x-initial unique --coverage-user --coverage-line
+	-Irtl -Idv/tb/top --x-assign unique --x-initial unique --coverage-user
+TOPTB_COVERAGE := --coverage-line
 
 # One build for every test. The design is compiled at -O1 with its functions split at 1,000 statements, which
 # took about 12 minutes of CPU time against 49 at -O2 unsplit, and runs at about 830 cycles a second.
 TOPTB_OPT ?= -O1
 TOPTB_SPLIT := --output-split-cfuncs 1000
+
+# The replays of make sim run on a build of their own without line coverage, at -O2, which simulates about two and
+# a half times as fast
+TOPTB_SIM_OPT ?= -O2
 
 # Tests of the integrated design, each a separate run, the longest first so that make -j finishes early
 TOPTB_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_codes awgn_decode back_to_back \
@@ -87,12 +92,23 @@ $(TOPTB_BUILD)/obj/tb_top: $(TOPTB_DEPS)
 	@mkdir -p $(TOPTB_BUILD)
 	@echo "test_top: build, log in $(TOPTB_BUILD)/build.log"
 	@start=$$(date +%s); rm -rf $(TOPTB_BUILD)/obj; \
-	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv \
+	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_COVERAGE) $(TOPTB_SPLIT) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv \
 	    dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB_BUILD)/obj -o tb_top \
 	  && dv/tb/top/tb_compile.sh $(TOPTB_BUILD)/obj Vtb_top $(TOPTB_OPT) $(TOPTB_JOBS); } \
 	  > $(TOPTB_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(TOPTB_BUILD)/build.log; echo "test_top: build failed"; rm -f $@; exit 1; }; \
 	echo "test_top: build took $$(( $$(date +%s) - start )) s"
+
+$(TOPTB_BUILD)/obj_sim/tb_top: $(TOPTB_DEPS)
+	@mkdir -p $(TOPTB_BUILD)
+	@echo "sim: build, log in $(TOPTB_BUILD)/build_sim.log"
+	@start=$$(date +%s); rm -rf $(TOPTB_BUILD)/obj_sim; \
+	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv \
+	    dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB_BUILD)/obj_sim -o tb_top \
+	  && dv/tb/top/tb_compile.sh $(TOPTB_BUILD)/obj_sim Vtb_top $(TOPTB_SIM_OPT) $(TOPTB_JOBS); } \
+	  > $(TOPTB_BUILD)/build_sim.log 2>&1 \
+	  || { tail -30 $(TOPTB_BUILD)/build_sim.log; echo "sim: build failed"; rm -f $@; exit 1; }; \
+	echo "sim: build took $$(( $$(date +%s) - start )) s"
 
 # Run one test on its build and keep its log, exit status and start and end times in milliseconds
 $(TOPTB_RUNS): $(TOPTB_BUILD)/obj/tb_top top_cases
@@ -131,10 +147,10 @@ sim:
 	@test "$(TEST)" = awgn_decode \
 	  || { echo "sim: FAILED, TEST=$(TEST) does not replay frames, only awgn_decode does"; exit 1; }
 	@$(MAKE) --no-print-directory $(SIM_DIR)/frames.done
-	@echo "sim: build of tb_top, several minutes on first use, log in $(TOPTB_BUILD)/build.log"
-	@$(MAKE) --no-print-directory $(TOPTB_BUILD)/obj/tb_top
+	@echo "sim: build of tb_top, several minutes on first use"
+	@$(MAKE) --no-print-directory $(TOPTB_BUILD)/obj_sim/tb_top
 	@echo "sim: $(TEST) replays $(SIM_DIR), log in $(SIM_DIR)/$(TEST).log"
-	@set -o pipefail; $(TOPTB_BUILD)/obj/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
+	@set -o pipefail; $(TOPTB_BUILD)/obj_sim/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
 	  +WORK=$(TOPTB_BUILD)/cases +FRAMES=$(FRAMES) +WATCHDOG=$$(( $(FRAMES) * 200000 + 2000000 )) \
 	  +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(SIM_DIR)/coverage.dat \
 	  2>&1 | tee $(SIM_DIR)/$(TEST).log \
