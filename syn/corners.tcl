@@ -3,7 +3,7 @@
 set file $::env(REPORTS_DIR)/6_corners.rpt
 set out [open $file w]
 
-# Report setup and hold slack at every corner
+# Report worst and total negative setup and hold slack at every corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set path [lindex [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] 0]
@@ -12,6 +12,7 @@ foreach corner $::env(CORNERS) {
     } else {
       puts $out "corner $corner $check [format %.1f [get_property $path slack]]"
     }
+    puts $out "corner $corner ${check}_tns [format %.1f [total_negative_slack -corner $corner -$delay]]"
   }
 }
 

@@ -26,7 +26,10 @@ def metric(path, key):
     return metrics[key]
 
 
-# Read the slack of every corner and the unrouted nets
+CHECKS = ("setup", "setup_tns", "hold", "hold_tns")
+
+
+# Read the worst and total negative slack of every corner and the unrouted nets
 def read_corners(path, corners):
     if not path.exists():
         fail(f"{path} missing")
@@ -34,7 +37,7 @@ def read_corners(path, corners):
     unrouted = None
     for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) == 4 and fields[0] == "corner" and fields[2] in ("setup", "hold"):
+        if len(fields) == 4 and fields[0] == "corner" and fields[2] in CHECKS:
             if fields[3] == "none":
                 fail(f"no {fields[2]} path at corner {fields[1]} in {path}")
             slack[fields[1], fields[2]] = float(fields[3])
@@ -43,7 +46,7 @@ def read_corners(path, corners):
         else:
             fail(f"unparsed line in {path}: {line}")
     for corner in corners:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if (corner, check) not in slack:
                 fail(f"no {check} slack at corner {corner} in {path}")
     if unrouted is None:
@@ -96,8 +99,8 @@ def main():
     print(f"area         {area:.1f} um2")
     print(f"utilization  {utilization * 100:.1f} %")
     for corner in corners:
-        print(f"{corner} setup     {slack[corner, 'setup']:.1f} ps")
-        print(f"{corner} hold      {slack[corner, 'hold']:.1f} ps")
+        print(f"{corner} setup     {slack[corner, 'setup']:.1f} ps, TNS {slack[corner, 'setup_tns']:.1f} ps")
+        print(f"{corner} hold      {slack[corner, 'hold']:.1f} ps, TNS {slack[corner, 'hold_tns']:.1f} ps")
     print(f"DRC          {drc}")
     print(f"unrouted     {unrouted}")
     print(f"runtime      {seconds / 60:.1f} min over {steps} steps")
@@ -110,7 +113,7 @@ def main():
     if unrouted:
         failures.append(f"{unrouted} unrouted nets")
     for (corner, check), value in sorted(slack.items()):
-        if value < 0:
+        if value < 0 and not check.endswith("_tns"):
             failures.append(f"negative {check} slack at {corner}")
     for failure in failures:
         print(f"pnr: FAIL {failure}")
