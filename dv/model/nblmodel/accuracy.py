@@ -15,13 +15,23 @@ TARGET_GAP_DB = 0.3
 
 
 def parse_model(name):
-    """'float', 'fixed' (the specification) or 'fixed:<variant>'."""
+    """'float', 'fixed' (the specification) or 'fixed:<variant>', where the
+    variant is a number or VARIANT_* names without the prefix joined by '+'
+    (fixed:ERASED_BASIS+PUNCT_FIRST_WHOLE)."""
     if name == "float":
         return "float", 0
     if name == "fixed":
         return "fixed", 0
     if name.startswith("fixed:"):
-        return "fixed", int(name.split(":", 1)[1])
+        variant = 0
+        for part in name.split(":", 1)[1].split("+"):
+            if part.isdigit():
+                variant |= int(part)
+            elif hasattr(fixed, "VARIANT_" + part):
+                variant |= getattr(fixed, "VARIANT_" + part)
+            else:
+                raise ValueError(f"unknown variant {part} in model {name}")
+        return "fixed", variant
     raise ValueError(f"unknown model {name}")
 
 
@@ -139,6 +149,8 @@ def run_indexed(item):
 def run(args, log=print):
     scale = channel.DEMAP_SCALE if args.scale is None else args.scale
     processes = args.processes or os.cpu_count()
+    for model in args.models:
+        parse_model(model)
     log(f"accuracy: {args.code}, Eb/N0 {args.ebn0}, up to {args.frames} frames per point, "
         f"max_iter {args.max_iter} with early termination, punct_cols {args.punct}, short_syms {args.short}, "
         f"demapper scale {scale}, models {args.models}, {processes} processes")

@@ -33,6 +33,21 @@ VARIANT_DIAG_PUNCT_FULL = 131072
 VARIANT_PUNCT_FILL_SAT = 262144
 VARIANT_PUNCT_NM24 = 524288
 VARIANT_PUNCT_NM32 = 1048576
+VARIANT_ERASED_BASIS = 1 << 21
+VARIANT_DIAG_PUNCT_FULL_FIRST = 1 << 22
+VARIANT_PUNCT_FIRST_WHOLE = 1 << 23
+VARIANT_PUNCT_FIRST_SKIP = 1 << 24
+VARIANT_PUNCT_LLR2 = 1 << 25
+VARIANT_PUNCT_LLR3 = 1 << 26
+VARIANT_PUNCT_LLR4 = 1 << 27
+VARIANT_PUNCT_STEP2 = 1 << 28
+VARIANT_PUNCT_STEP4 = 1 << 29
+VARIANT_PUNCT_LEVELS = 1 << 30
+VARIANT_DIAG_PUNCT_LEVELS8 = 1 << 31
+VARIANT_PUNCT_REGEN = 1 << 32
+VARIANT_DIAG_PUNCT_EXACT = 1 << 33
+VARIANT_DIAG_PUNCT_ERASED = 1 << 34
+VARIANT_PUNCT_SECOND_WHOLE = 1 << 35
 VARIANT_SECOND = VARIANT_REPLACE_TOP | VARIANT_REPLACE_ANY_EDGE | VARIANT_BOUNDED | VARIANT_OWN_MIN2
 
 STATUS_OK = 0
@@ -253,6 +268,112 @@ def check_node_k(ustored, uval, y, order, p, q, poly_of):
 
 
 @njit(cache=True)
+def erased_state_k(ustored, uval, y, order, erased, p, q, poly_of):
+    """Experimental check node for a row with uniform v-to-c vectors. The
+    basis is built from the other edges only. Every element gets min1 0 and
+    the first uniform edge as its owner, with the element's min1 among the
+    other edges as second value (SAT for the unit vectors that complete the
+    basis). That edge thus reads the message of the other edges and every
+    other edge reads 0. With two or more uniform edges every message is 0."""
+    others = np.empty(order.shape[0], np.int64)
+    count = 0
+    first = -1
+    for j in range(order.shape[0]):
+        n = order[j]
+        if erased[n]:
+            if first < 0:
+                first = n
+        else:
+            others[count] = n
+            count += 1
+    syn, rank, coord, m1, m2, eg, basis, t1, t2, te = check_node_k(
+        ustored, uval, y, others[:count], p, q, poly_of)
+    several = count < order.shape[0] - 1
+    for k in range(p):
+        if several:
+            m2[k] = 0
+        elif k >= rank:
+            m2[k] = SAT
+        else:
+            m2[k] = m1[k]
+        m1[k] = 0
+        eg[k] = first
+    return syn, p, coord, m1, m2, eg, basis, t1, t2, te
+
+
+@njit(cache=True)
+def levels_k(app, q, count):
+    """Experimental: a full vector with every nonzero entry moved to the
+    nearest of count levels, chosen for the least squared error over the
+    nonzero entries of this vector."""
+    ordered = np.sort(app)
+    nonzero = ordered[ordered > 0]
+    m = nonzero.shape[0]
+    out = app.copy()
+    if m == 0:
+        return out
+    groups = min(count, m)
+    prefix = np.zeros(m + 1, np.float64)
+    squares = np.zeros(m + 1, np.float64)
+    for i in range(m):
+        prefix[i + 1] = prefix[i] + nonzero[i]
+        squares[i + 1] = squares[i] + nonzero[i] * nonzero[i]
+    cost = np.full((groups + 1, m + 1), np.inf)
+    back = np.zeros((groups + 1, m + 1), np.int64)
+    cost[0, 0] = 0.0
+    for g in range(1, groups + 1):
+        for end in range(1, m + 1):
+            for start in range(g - 1, end):
+                if cost[g - 1, start] == np.inf:
+                    continue
+                total = prefix[end] - prefix[start]
+                spread = squares[end] - squares[start] - total * total / (end - start)
+                if cost[g - 1, start] + spread < cost[g, end]:
+                    cost[g, end] = cost[g - 1, start] + spread
+                    back[g, end] = start
+    levels = np.zeros(groups, np.int64)
+    end = m
+    for g in range(groups, 0, -1):
+        start = back[g, end]
+        levels[g - 1] = int(np.rint((prefix[end] - prefix[start]) / (end - start)))
+        end = start
+    for i in range(q):
+        if app[i] > 0:
+            best = levels[0]
+            for level in levels:
+                if abs(level - app[i]) < abs(best - app[i]):
+                    best = level
+            out[i] = best
+    return out
+
+
+@njit(cache=True)
+def position_bits_k(largest):
+    bits = 1
+    while (largest >> bits) != 0:
+        bits += 1
+    return bits
+
+
+@njit(cache=True)
+def narrow_k(app, q, bits, step, nm_build):
+    """Experimental: the most entries of bits-wide LLRs in steps of step that
+    fit in the vec_t width of a GF(64) build with NM = nm_build. The stored
+    entries of app are rounded to the step and clipped in place. Returns
+    stored flags and decision."""
+    width = 64 + position_bits_k(nm_build - 1) + W * (nm_build - 1)
+    nm = 2
+    while nm < q and 64 + position_bits_k(nm) + bits * nm <= width:
+        nm += 1
+    stored, decision = select_k(app, np.arange(q), nm, q)
+    top = (1 << bits) - 1
+    for i in range(q):
+        if stored[i]:
+            app[i] = min(top, (app[i] + step // 2) // step) * step
+    return stored, decision
+
+
+@njit(cache=True)
 def vnu_u_k(app_stored, app_val, c2v_old, rot_e, q, variant=0):
     """Phase 1 steps 1 and 2 in the variable domain: returns full u.
     c2v_old is indexed by check-domain symbol."""
@@ -458,6 +579,22 @@ def recover_row_k(variant, syndrome, rank, coord, min1, min2, edge, t1, t2, te, 
 
 
 @njit(cache=True)
+def regen_u_k(messages, layer, q):
+    """Experimental: u of a punctured symbol as the renormalized sum of the
+    latest messages of every other layer (variable domain)."""
+    total = np.zeros(q, np.int64)
+    for other in range(messages.shape[0]):
+        if other != layer:
+            for i in range(q):
+                total[i] += messages[other, i]
+    low = total.min()
+    u = np.empty(q, np.int64)
+    for i in range(q):
+        u[i] = min(SAT, total[i] - low)
+    return u
+
+
+@njit(cache=True)
 def channel_k(llr_bits, kind, nm, p, q, poly_of, identity):
     """Channel vector of one symbol. kind: 0 normal, 1 punctured, 2 shortened."""
     stored = np.zeros(q, np.bool_)
@@ -520,6 +657,23 @@ def decode_k(app_stored, app_val, app_dec, lay_dc, lay_col, lay_shift, lay_exp,
     uval = np.zeros((DC_MAX, q), np.int64)
     ufull = np.zeros((DC_MAX, q), np.int64)
     ycheck = np.zeros(DC_MAX, np.int64)
+    erased = np.zeros(DC_MAX, np.bool_)
+    message_syms = punct_syms if variant & VARIANT_PUNCT_REGEN else 1
+    messages = np.zeros((message_syms, rows, q), np.int64)
+    first_layer = np.full(DC_MAX, -1, np.int64)
+    second_layer = np.full(DC_MAX, -1, np.int64)
+    for layer in range(rows - 1, -1, -1):
+        for n in range(lay_dc[layer]):
+            second_layer[lay_col[layer, n]] = first_layer[lay_col[layer, n]]
+            first_layer[lay_col[layer, n]] = layer
+    narrow_bits = 0
+    if variant & VARIANT_PUNCT_LLR2:
+        narrow_bits = 2
+    elif variant & VARIANT_PUNCT_LLR3:
+        narrow_bits = 3
+    elif variant & VARIANT_PUNCT_LLR4:
+        narrow_bits = 4
+    narrow_step = 4 if variant & VARIANT_PUNCT_STEP4 else (2 if variant & VARIANT_PUNCT_STEP2 else 1)
     for it in range(max_iter):
         has_old = it > 0
         clean = True
@@ -545,12 +699,20 @@ def decode_k(app_stored, app_val, app_dec, lay_dc, lay_col, lay_shift, lay_exp,
                                                 p, q, poly_of)
                     else:
                         c2v_old = zero_c2v
+                    punct = sym < punct_syms
+                    skipped = punct and (variant & VARIANT_PUNCT_FIRST_SKIP) and it == 1 and \
+                        layer == first_layer[lay_col[layer, n]]
+                    if skipped:
+                        c2v_old = zero_c2v
                     sym_variant = variant
                     if sym >= punct_syms:
                         sym_variant &= ~VARIANT_PUNCT_FILL_SAT
                     elif variant & VARIANT_PUNCT_FILL_SAT:
                         sym_variant |= VARIANT_UNSTORED_SAT
-                    u = vnu_u_k(app_stored[sym], app_val[sym], c2v_old, rot_e, q, sym_variant)
+                    if punct and variant & VARIANT_PUNCT_REGEN:
+                        u = regen_u_k(messages[sym], layer, q)
+                    else:
+                        u = vnu_u_k(app_stored[sym], app_val[sym], c2v_old, rot_e, q, sym_variant)
                     nm_cnu = nm
                     if variant & VARIANT_DIAG_CNU16:
                         nm_cnu = 16
@@ -566,14 +728,30 @@ def decode_k(app_stored, app_val, app_dec, lay_dc, lay_col, lay_shift, lay_exp,
                     clean = False
 
                 # Check node
-                syn, rank, coord, m1, m2, eg, basis, t1, t2, te = check_node_k(
-                    ustored[:dc], uval[:dc], ycheck[:dc], order, p, q, poly_of)
+                any_erased = False
+                if variant & (VARIANT_ERASED_BASIS | VARIANT_DIAG_PUNCT_ERASED):
+                    for n in range(dc):
+                        sym = lay_col[layer, n] * z + (k + lay_shift[layer, n]) % z
+                        erased[n] = sym < punct_syms and (variant & VARIANT_DIAG_PUNCT_ERASED) != 0
+                        if variant & VARIANT_ERASED_BASIS:
+                            uniform = True
+                            for x in range(q):
+                                if ustored[n, x] and uval[n, x] != 0:
+                                    uniform = False
+                            erased[n] = erased[n] or uniform
+                        any_erased = any_erased or erased[n]
+                if any_erased:
+                    syn, rank, coord, m1, m2, eg, basis, t1, t2, te = erased_state_k(
+                        ustored[:dc], uval[:dc], ycheck[:dc], order, erased[:dc], p, q, poly_of)
+                else:
+                    syn, rank, coord, m1, m2, eg, basis, t1, t2, te = check_node_k(
+                        ustored[:dc], uval[:dc], ycheck[:dc], order, p, q, poly_of)
                 if variant & VARIANT_EXCHANGE:
                     rc, rv = exchange_k(rank, coord, eg, t1, t2, te, p, q)
                 else:
                     rc = zero_c2v[:p]
                     rv = zero_c2v[:p]
-                if variant & VARIANT_SECOND:
+                if (variant & VARIANT_SECOND) and not any_erased:
                     m2 = second_value_k(variant, rank, basis, coord, m1, m2, eg, t1, t2, te, p, q)
 
                 # Phase 2: APP update
@@ -581,18 +759,45 @@ def decode_k(app_stored, app_val, app_dec, lay_dc, lay_col, lay_shift, lay_exp,
                     sym = lay_col[layer, n] * z + (k + lay_shift[layer, n]) % z
                     e = lay_exp[layer, n]
                     rot_e = rot[e]
+                    punct = sym < punct_syms
+                    first = it == 0 and layer == first_layer[lay_col[layer, n]]
                     c2v_new = recover_row_k(variant, syn, rank, coord, m1, m2, eg, t1, t2, te, rc,
                                             rv, poly_of[ycheck[n]], n, p, q, poly_of)
+                    if punct and variant & VARIANT_DIAG_PUNCT_EXACT:
+                        c2v_new = recover_edge_basis_k(t1, t2, te, syn, poly_of[ycheck[n]], n, p, q,
+                                                       poly_of)
                     app = vnu_app_k(ufull[n], c2v_new, rot_e, q, variant)
+                    if punct and variant & VARIANT_PUNCT_REGEN:
+                        for i in range(q):
+                            messages[sym, layer, i] = c2v_new[rot_e[i]]
+                    if punct and first and variant & VARIANT_PUNCT_FIRST_SKIP:
+                        y_edge[layer, k, n] = ycheck[n]
+                        continue
                     nm_app = nm
-                    if sym < punct_syms:
+                    if punct:
                         if variant & VARIANT_DIAG_PUNCT_FULL:
                             nm_app = q
                         elif variant & VARIANT_PUNCT_NM32:
                             nm_app = min(32, q)
                         elif variant & VARIANT_PUNCT_NM24:
                             nm_app = min(24, q)
-                    stored, dec = select_k(app, identity, nm_app, q)
+                        if (variant & VARIANT_DIAG_PUNCT_FULL_FIRST) and it == 0:
+                            nm_app = q
+                        if (variant & VARIANT_PUNCT_FIRST_WHOLE) and first:
+                            nm_app = q
+                        if (variant & VARIANT_PUNCT_SECOND_WHOLE) and it == 0 and \
+                                layer == second_layer[lay_col[layer, n]]:
+                            nm_app = q
+                        if variant & VARIANT_PUNCT_LEVELS:
+                            app = levels_k(app, q, 3)
+                            nm_app = q
+                        elif variant & VARIANT_DIAG_PUNCT_LEVELS8:
+                            app = levels_k(app, q, 7)
+                            nm_app = q
+                    if punct and narrow_bits and nm_app < q:
+                        stored, dec = narrow_k(app, q, narrow_bits, narrow_step, nm)
+                    else:
+                        stored, dec = select_k(app, identity, nm_app, q)
                     if dec != app_dec[sym]:
                         clean = False
                     app_dec[sym] = dec
@@ -876,8 +1081,8 @@ class State:
 def check_node(vectors, p, order=None, variant=0):
     """Check node on truncated check-domain vectors u_0..u_{dc-1} (TVec).
     order: arrival order of the edge positions (table order by default).
-    variant: experimental second-value rule (VARIANT_SECOND bits), 0 for the
-    specification."""
+    variant: experimental second-value rule (VARIANT_SECOND bits) or
+    VARIANT_ERASED_BASIS, 0 for the specification."""
     gf = field(p)
     dc = len(vectors)
     ustored = np.zeros((dc, gf.q), np.bool_)
@@ -886,9 +1091,14 @@ def check_node(vectors, p, order=None, variant=0):
     for n, vector in enumerate(vectors):
         ustored[n], uval[n], y[n] = vector.expanded()
     order = np.arange(dc) if order is None else np.asarray(order, np.int64)
-    syn, rank, coord, m1, m2, eg, basis, t1, t2, te = check_node_k(
-        ustored, uval, y, order, p, gf.q, gf.poly_of)
-    if variant & VARIANT_SECOND:
+    erased = np.array([not vector.read()[0].any() for vector in vectors], np.bool_)
+    if variant & VARIANT_ERASED_BASIS and erased.any():
+        syn, rank, coord, m1, m2, eg, basis, t1, t2, te = erased_state_k(
+            ustored, uval, y, order, erased, p, gf.q, gf.poly_of)
+    else:
+        syn, rank, coord, m1, m2, eg, basis, t1, t2, te = check_node_k(
+            ustored, uval, y, order, p, gf.q, gf.poly_of)
+    if variant & VARIANT_SECOND and not (variant & VARIANT_ERASED_BASIS and erased.any()):
         m2 = second_value_k(variant, rank, basis, coord, m1, m2, eg, t1, t2, te, p, gf.q)
     eg = np.where(np.arange(p) < rank, eg, 0)
     return State(p, int(syn), int(rank), [int(c) for c in coord], [int(v) for v in m1],

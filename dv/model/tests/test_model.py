@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 import spec_ref
-from nblmodel import cases, channel, codes, encoder, fixed, schedule
+from nblmodel import accuracy, cases, channel, codes, encoder, fixed, schedule
 from nblmodel.gf import field
 
 SAT = fixed.SAT
@@ -492,3 +492,85 @@ def test_default_equals_former_replacement_option():
             edges = [state.edge[k] for k in range(state.rank)]
             owners_of_two += any(edges.count(n) >= 2 for n in set(edges))
     assert owners_of_two > 10
+
+
+# Punctured-symbol options (experimental variant bits)
+
+def test_erased_edge_reads_the_other_edges():
+    rng = np.random.default_rng(31)
+    for p, dc in ((4, 5), (5, 8), (6, 12), (6, 24)):
+        gf = field(p)
+        for _ in range(20):
+            us = _random_row(rng, p, dc)
+            erased = int(rng.integers(0, dc))
+            us[erased] = fixed.channel_vector([0] * p, p, kind=1)
+            spec = fixed.check_node(us, p)
+            state = fixed.check_node(us, p, variant=fixed.VARIANT_ERASED_BASIS)
+            assert state.rank == p and state.min1 == [0] * p and state.edge == [erased] * p
+            y = us[erased].decision()
+            exact = fixed.recover_edge_basis_k(
+                *(np.asarray(t, np.int64) for t in (spec.table_min1, spec.table_min2, spec.table_edge)),
+                spec.syndrome, gf.poly_of[y], erased, p, gf.q, gf.poly_of)
+            assert np.array_equal(fixed.recover(state, y, erased), exact)
+            for n in range(dc):
+                if n != erased:
+                    assert not fixed.recover(state, us[n].decision(), n).any()
+            assert state.pack(6) < (1 << fixed.State.pack_width(6))
+
+
+def test_two_erased_edges_give_zero_messages():
+    rng = np.random.default_rng(37)
+    us = _random_row(rng, 6, 10)
+    us[2] = us[7] = fixed.channel_vector([0] * 6, 6, kind=1)
+    state = fixed.check_node(us, 6, variant=fixed.VARIANT_ERASED_BASIS)
+    for n in range(10):
+        assert not fixed.recover(state, us[n].decision(), n).any()
+
+
+def test_narrow_punctured_formats_fit_the_vector():
+    width = fixed.TVec.pack_width(16, 64)
+    rng = np.random.default_rng(41)
+    for bits, step, nm in ((2, 4, 45), (3, 2, 30), (4, 2, 23), (4, 1, 23)):
+        assert 64 + (nm - 1).bit_length() + bits * (nm - 1) <= width
+        assert 64 + nm.bit_length() + bits * nm > width
+        values = rng.integers(0, 40, 64)
+        values[5] = 0
+        app = values.copy()
+        stored, decision = fixed.narrow_k(app, 64, bits, step, 16)
+        assert stored.sum() == nm and decision == int(np.flatnonzero(values == 0)[0])
+        kept = app[stored]
+        assert kept.max() <= ((1 << bits) - 1) * step and not (kept % step).any()
+
+
+def test_punctured_levels_keep_zeros():
+    rng = np.random.default_rng(43)
+    for count in (3, 7):
+        values = rng.integers(0, 64, 64)
+        values[[3, 9]] = 0
+        out = fixed.levels_k(values, 64, count)
+        assert np.array_equal(out == 0, values == 0)
+        assert len(set(out[out > 0].tolist())) <= count
+
+
+def test_regenerated_punctured_u_matches_whole_vectors():
+    code = codes.by_name("g64_z21")
+    for seed in range(6):
+        _, _, staged = _frame(code, 3.0, seed, punct=1)
+        whole = fixed.decode(code, staged, 10, True, 1, variant=fixed.VARIANT_DIAG_PUNCT_FULL)
+        regen = fixed.decode(code, staged, 10, True, 1, variant=fixed.VARIANT_PUNCT_REGEN)
+        assert whole.iterations == regen.iterations
+        assert np.array_equal(whole.decisions, regen.decisions)
+
+
+@pytest.mark.parametrize("variant", [
+    "ERASED_BASIS", "ERASED_BASIS+PUNCT_FIRST_WHOLE", "PUNCT_FIRST_SKIP", "PUNCT_LLR4+PUNCT_STEP2",
+    "PUNCT_LEVELS", "ERASED_BASIS+PUNCT_REGEN", "ERASED_BASIS+PUNCT_FIRST_WHOLE+PUNCT_SECOND_WHOLE"])
+def test_punctured_options_decode_clean_frames(variant):
+    code = codes.by_name("g64_z21")
+    _, number = accuracy.parse_model("fixed:" + variant)
+    for seed in range(2):
+        info, _, staged = _frame(code, 7.0, seed, punct=1)
+        result = fixed.decode(code, staged, 10, True, 1, variant=number)
+        assert result.status == fixed.STATUS_OK
+        assert encoder.is_codeword(code, result.decisions[-1])
+        assert np.array_equal(result.output, info)
