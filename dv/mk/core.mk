@@ -8,8 +8,12 @@ CORE_BUILD := $(BUILD)/core
 CORE_CASES_IN := dv/tests/cases
 CORE_TB := dv/tb/core/tb_core.sv
 CORE_THREADS ?= 1
-CORE_VFLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --threads $(CORE_THREADS) -fno-dfg -Wno-fatal -Wno-lint \
-	-Wno-style -CFLAGS -O1
+
+# Compile every generated file alone, whatever the job count, so a mutant build of a copy recompiles only the
+# files its fault changes and takes the rest from ccache. Compile the initial code without optimization, because
+# it runs once and takes as long to compile at -O1 as the model itself.
+CORE_VFLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --output-groups 0 --threads $(CORE_THREADS) \
+	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 CORE_PARALLEL ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 
 # STOP_FIRST=1 starts no further case once one has failed
