@@ -16,8 +16,9 @@ CORE_VFLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --output-groups 0
 	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 CORE_PARALLEL ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 
-# STOP_FIRST=1 starts no further case once one has failed
+# STOP_FIRST=1 ends a case at its first failed check and starts no further case
 STOP_FIRST ?= 0
+CORE_PLUSARGS := $(if $(filter 1,$(STOP_FIRST)),+stop_first=1)
 
 # Builds as LANES-NM-GF_PMAX, each with the cases it replays as case:jobs (0 for all jobs)
 CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5
@@ -82,7 +83,7 @@ $(CORE_RUNS): test_core_%: test_core_cases
 	  [ "$$case" = "$(CORE_THROUGHPUT_CASE)" ] && extra="$$extra +throughput=1"; \
 	  [ "$$case" = "$(CORE_RESET_CASE)" ] && extra="$$extra +reset_after=300 +zero_iter=1"; \
 	  log=$(CORE_BUILD)/$(*).$$case.log; \
-	  $(CORE_BUILD)/obj_$(*)/tb_core +case=$(CORE_BUILD)/cases/$$case +name=$$case $$extra 2>&1 \
+	  $(CORE_BUILD)/obj_$(*)/tb_core +case=$(CORE_BUILD)/cases/$$case +name=$$case $(CORE_PLUSARGS) $$extra 2>&1 \
 	    | sed -u "s/^/[$(*)] /" > $$log; \
 	  line=$$(grep -E "^\[[-0-9]+\] [0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
 	  [ -n "$$line" ] || line="[$(*)] 0 passed, 1 failed"; \

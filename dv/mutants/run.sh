@@ -17,6 +17,11 @@ units=" $* "
 trial="${MUTANT_TEST:-}"
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
+
+# Share the compiler cache of the test step, which make mutants exports, also when this script is run alone
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR="${CCACHE_DIR:-$PWD/build/ccache}"
+fi
 [ -f "$table" ] || { echo "mutants: no table $table"; exit 1; }
 command -v slang >/dev/null || { echo "mutants: slang not found"; exit 1; }
 if [ -z "${*}" ] && [ -z "${MUTANT_IDS:-}" ]; then

@@ -222,6 +222,18 @@ module tb_core;
     end
   endfunction
 
+  // End the run at the first failed check when +stop_first=1 is given
+  bit stop_first = 0;
+
+  initial void'($value$plusargs("stop_first=%d", stop_first));
+
+  always @(failed) begin
+    if (stop_first && failed != 0) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_core: stopped at the first failed check");
+    end
+  end
+
   // Read one value per line, skipping comments
   task automatic read_hex(input string path, output logic [255:0] words[$], input bit required = 1);
     int fd;
