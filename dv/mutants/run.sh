@@ -57,9 +57,11 @@ run_row() {
   fi
 
   # Stop the test at its first failing case, and compile with one job because MUTANT_JOBS rows run at once
-  local rc=0
-  eval "timeout $limit make -C \"$copy\" --no-print-directory $test BUILD=build STOP_FIRST=1 VERILATOR_JOBS=1" \
-    >>"$log" 2>&1 || rc=$?
+  local rc=0 TIMEFORMAT='%0U %0S'
+  { time eval "timeout $limit make -C \"$copy\" --no-print-directory $test BUILD=build STOP_FIRST=1 VERILATOR_JOBS=1" \
+    >>"$log" 2>&1 || rc=$?; } 2>"$work/$id.cpu"
+  local cpu
+  cpu=$(awk '{ print $1 + $2 }' "$work/$id.cpu")
 
   # Keep the build and run logs of the copy
   mkdir -p "$work/$id.logs"
@@ -82,9 +84,9 @@ run_row() {
   else
     result=error
   fi
-  echo "mutants: $id $result after $((SECONDS - started)) s" >&2
-  echo "$id	$unit	$result	$((SECONDS - started))"
-  rm -rf "$copy"
+  echo "mutants: $id $result after $((SECONDS - started)) s, $cpu s of CPU" >&2
+  echo "$id	$unit	$result	$((SECONDS - started))	$cpu"
+  rm -rf "$copy" "$work/$id.cpu"
 }
 export -f run_row
 export work limit
@@ -108,7 +110,7 @@ if [ "$waived" -gt 2 ]; then
 fi
 killed=$(grep -c $'\tkilled\t' "$work/results.tsv")
 other=$(grep -vc $'\tkilled\t' "$work/results.tsv")
-echo "mutants: id, unit, result, seconds"
+echo "mutants: id, unit, result, wall and CPU seconds"
 cat "$work/results.tsv"
 echo "mutants: $waived waived as equivalent (see the table)"
 echo "mutants: $((killed + other)) rows in $((SECONDS - started)) s with $jobs at a time"
