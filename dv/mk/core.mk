@@ -11,9 +11,11 @@ CORE_THREADS ?= 1
 
 # Compile every generated file alone, whatever the job count, so a mutant build of a copy recompiles only the
 # files its fault changes and takes the rest from ccache. Compile the initial code without optimization, because
-# it runs once and takes as long to compile at -O1 as the model itself.
-CORE_VFLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --output-groups 0 --threads $(CORE_THREADS) \
-	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+# it runs once and takes as long to compile at -O1 as the model itself. Split functions at 1,000 statements, because
+# the compiler spends most of the build on the largest ones.
+CORE_VFLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --output-groups 0 --output-split-cfuncs 1000 \
+	--threads $(CORE_THREADS) -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+	-MAKEFLAGS OPT_GLOBAL=-O1
 CORE_PARALLEL ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 
 # STOP_FIRST=1 ends a case at its first failed check and starts no further case
