@@ -764,13 +764,334 @@ basis (``fixed:131088``) gave 25 (0.125), against 127 for the specification
 and 0.065 for float. With 24 block columns the rows are longer, so the own-edge
 rule costs more here than on g64_z21, and neither change alone comes close.
 
-No rule of the specification was changed, because no rule that keeps the
-stored format closes the gap. A fix needs wider APP vectors for the punctured
-symbols, which changes the APP memory and the design. Whole vectors of the one
+The first attempt changed no rule of the specification, because none of its
+options that keep the stored format came close. Whole vectors of the one
 punctured column of the default code (63 symbols of 384 bits instead of 158)
 add 14,238 bits, which takes the SRAM total to 388,830 bits, over the
-380,000-bit limit of the specification. The options above are experiments of
-the model only, and the committed cases do not use them.
+380,000-bit limit of the specification.
+
+Second attempt
+~~~~~~~~~~~~~~
+
+The second attempt looked for rules that keep the 158-bit APP word and the
+SRAM total of the design chapter (section Memories). The options are
+``VARIANT_*`` bits of ``nblmodel.fixed``, and you can give them by name
+without the prefix, joined by ``+`` (``fixed:ERASED_BASIS+PUNCT_REGEN``), to
+the ``accuracy`` command and to ``run_chunk``. An option that changes an APP
+vector or a u changes only those of punctured symbols. The options marked as
+diagnostic do not fit the memory and only locate the loss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - rule
+     - punctured APP word
+   * - ``ERASED_BASIS``
+     - An edge whose v-to-c vector is uniform (every listed LLR 0) is left
+       out of the trellis. The state then holds the basis of the other edges
+       with rank p, min1 0 and that edge as owner of every element, and each
+       element's value as its second value (SAT for the unit vectors that
+       complete the basis). That edge reads the exact message of the other
+       edges, and every other edge reads 0. With two uniform edges in a row
+       every edge reads 0.
+     - as specified
+   * - ``PUNCT_FIRST_WHOLE``
+     - In iteration 0 the first layer that holds the column writes the APP
+       vector whole.
+     - one check message, which fits in 84 bits as a basis form (coordinate
+       matrix turned into the variable domain, offset, six values, decision)
+   * - ``PUNCT_SECOND_WHOLE``
+     - as ``PUNCT_FIRST_WHOLE`` for the second layer that holds the column
+     - two messages in basis form, 162 bits
+   * - ``PUNCT_FIRST_SKIP``
+     - In iteration 0 the first layer that holds the column does not write
+       the APP vector, and in iteration 1 that layer does not subtract its
+       old message.
+     - as specified
+   * - ``PUNCT_LLR2``, ``PUNCT_LLR3``, ``PUNCT_LLR4``
+     - 45, 30 or 23 entries with 2-, 3- or 4-bit LLRs in steps of 1, or of 2
+       or 4 with ``PUNCT_STEP2`` or ``PUNCT_STEP4``, rounded and clipped
+     - 158, 156 or 157 bits
+   * - ``PUNCT_LEVELS``
+     - every entry as a 2-bit code for 0 or one of three levels of the
+       vector, the levels chosen for the least squared error (a bound for
+       such formats rather than a hardware rule)
+     - 64 x 2 + 3 x 6 = 146 bits
+   * - ``DIAG_PUNCT_LEVELS8``
+     - as ``PUNCT_LEVELS`` with seven levels (diagnostic)
+     - 234 bits
+   * - ``DIAG_PUNCT_FULL_FIRST``
+     - APP vectors kept whole in iteration 0 only (diagnostic)
+     - 384 bits
+   * - ``PUNCT_REGEN``
+     - The u of a punctured edge is the renormalized sum of the latest
+       messages of the other layers that hold its column, each recovered from
+       that layer's check state, in place of the APP vector minus the old
+       message.
+     - only its decision is read
+   * - ``DIAG_PUNCT_EXACT``
+     - A punctured edge reads the message of the basis rebuilt without it,
+       as ``fixed:16`` does for every edge (diagnostic).
+     - as specified, with a second basis per row
+   * - ``DIAG_PUNCT_ERASED``
+     - Every punctured edge is treated as uniform by the rule of
+       ``ERASED_BASIS`` (diagnostic).
+     - as specified
+
+The options were first run on g64_z21 under the conditions of the first
+table (4.0 dB, 200 frames, seed 5, the same frames for every row), and the
+more promising ones on the default code at 4.25 dB (200 frames, seed 5).
+The command is that of the first table with the option in place of
+``fixed``, and with ``g64_r56`` and 4.25 for the default code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - g64_z21 frame errors of 200
+     - default code frame errors of 200
+   * - float
+     - 7
+     - not run on these frames (0.065 in the earlier run)
+   * - ``fixed`` (specification)
+     - 89
+     - 127
+   * - ``fixed:ERASED_BASIS``
+     - 85
+     - 134
+   * - ``fixed:PUNCT_FIRST_WHOLE``
+     - 51
+     - not run
+   * - ``fixed:ERASED_BASIS+PUNCT_FIRST_WHOLE``
+     - 35
+     - 113
+   * - ``fixed:ERASED_BASIS+PUNCT_FIRST_WHOLE+PUNCT_SECOND_WHOLE``
+     - not run (column of weight 2)
+     - 76
+   * - ``fixed:PUNCT_FIRST_SKIP``
+     - 100
+     - not run
+   * - ``fixed:ERASED_BASIS+PUNCT_FIRST_SKIP``
+     - 84
+     - not run
+   * - ``fixed:PUNCT_LLR2+PUNCT_STEP2``
+     - 200
+     - not run
+   * - ``fixed:PUNCT_LLR2+PUNCT_STEP4``
+     - 198
+     - not run
+   * - ``fixed:PUNCT_LLR3``
+     - 200
+     - not run
+   * - ``fixed:PUNCT_LLR3+PUNCT_STEP2``
+     - 135
+     - not run
+   * - ``fixed:PUNCT_LLR4``
+     - 137
+     - not run
+   * - ``fixed:PUNCT_LLR4+PUNCT_STEP2``
+     - 63
+     - not run
+   * - ``fixed:PUNCT_LLR4+PUNCT_STEP4``
+     - 120
+     - not run
+   * - ``fixed:ERASED_BASIS+PUNCT_LLR4+PUNCT_STEP2``
+     - 43
+     - 141
+   * - ``fixed:PUNCT_LEVELS``
+     - 158
+     - not run
+   * - ``fixed:DIAG_PUNCT_LEVELS8``
+     - 38
+     - not run
+   * - ``fixed:DIAG_PUNCT_FULL_FIRST``
+     - 32
+     - 49
+   * - ``fixed:ERASED_BASIS+DIAG_PUNCT_FULL_FIRST``
+     - not run
+     - 46
+   * - ``fixed:PUNCT_REGEN``
+     - 19
+     - 57
+   * - ``fixed:ERASED_BASIS+PUNCT_REGEN``
+     - 21
+     - 50
+   * - ``fixed:PUNCT_REGEN+DIAG_PUNCT_EXACT``
+     - 18
+     - 26
+   * - ``fixed:PUNCT_REGEN+DIAG_PUNCT_ERASED``
+     - 200
+     - not run
+
+The precision of the values matters as much as the number of entries.
+Every entry kept as one of four values fails almost every frame, and even
+seven levels chosen for each vector lose 19 frames against whole vectors (38
+against 19 errors). The relaxed messages to a punctured symbol differ by one
+or two units between many symbols, so a step of 2 or a few levels removes
+much of what the next layer needs. Of the formats that fit the APP word, only
+23 entries of 4 bits in steps of 2 (63 errors, 157 bits) did better than the
+specification on g64_z21, about as well as 32 entries at 6 bits. With
+``ERASED_BASIS`` on the default code it was worse than the specification (141
+against 127 errors).
+
+The loss happens in iteration 0. Keeping the punctured vectors whole in
+iteration 0 alone does as well as keeping them whole throughout (49 against
+57 errors on the default code). In iteration 0 a punctured APP vector is the
+sum of the messages of the layers that have run, so a layer reads the sum
+truncated after the previous one, and each truncation puts the fill value in
+place of entries that the next sum needs. The first message alone fits the
+APP word as a basis form, and ``PUNCT_FIRST_WHOLE`` with ``ERASED_BASIS``
+removes most of the loss on g64_z21, whose punctured column is in both layers.
+The punctured column of the default code is in all four layers, so the later
+sums still lose, and two messages in basis form already need 162 bits.
+Skipping the first write only delays the loss by one layer.
+
+``PUNCT_REGEN`` avoids the truncated sum without storing it. The other
+layers' check states already hold every message that a punctured symbol has
+received, so a punctured edge can recover them and add them. It gave the same
+decisions as whole vectors on every frame compared (six frames in its test,
+and the same errors and iterations in both 200-frame runs), because a whole
+APP vector minus the old message is that sum. The own-edge rule then costs the
+rest. ``ERASED_BASIS`` repairs it for an erased edge, which gives the first
+layer the exact message, while a punctured edge later owns most basis
+elements of its rows with a weak but non-uniform u. Treating that edge as
+erased in every iteration (``DIAG_PUNCT_ERASED``) cuts the only path between
+the other edges of its rows and fails every frame, and the exact message
+(``DIAG_PUNCT_EXACT``) needs a second basis of about 75 bits per row, about
+18.9 kbit for the 252 rows that hold the punctured column of the default
+code.
+
+Measured curves
+~~~~~~~~~~~~~~~
+
+Because the curves with one punctured column are steep, the FER at one
+point says little about the distance in Eb/N0. The specification, the
+floating-point decoder and ``ERASED_BASIS`` with ``PUNCT_REGEN`` were
+therefore run at points around FER 1e-2, with 3,000 frames per point, no
+stop at an error count, and 2 processes::
+
+   make accuracy ACC_PROCESSES=2 ACC_FRAMES=3000 ACC_MODELS=float \
+       ACC_EBN0="4.375 4.5" ACC_OPTIONS="--punct 1"
+   make accuracy ACC_PROCESSES=2 ACC_FRAMES=3000 ACC_MODELS=float \
+       ACC_EBN0=4.25 ACC_OPTIONS="--punct 1"
+   make accuracy ACC_PROCESSES=2 ACC_FRAMES=3000 ACC_MODELS=fixed \
+       ACC_EBN0="4.5 4.625" ACC_OPTIONS="--punct 1"
+   make accuracy ACC_PROCESSES=2 ACC_FRAMES=3000 ACC_MODELS=fixed \
+       ACC_EBN0=4.75 ACC_OPTIONS="--punct 1"
+   make accuracy ACC_PROCESSES=2 ACC_FRAMES=3000 \
+       ACC_MODELS=fixed:ERASED_BASIS+PUNCT_REGEN ACC_EBN0="4.375 4.5" \
+       ACC_OPTIONS="--punct 1"
+
+A point that was the only one of its command has the seeds of the first
+point of a two-point command, so 4.25 dB shares its noise with 4.375 dB for
+float, and 4.75 dB with 4.5 dB for ``fixed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - Eb/N0 (dB)
+     - frames
+     - frame errors
+     - FER
+     - mean iterations
+   * - ``float``
+     - 4.25
+     - 3,000
+     - 222
+     - 0.074
+     - 5.00
+   * - ``float``
+     - 4.375
+     - 3,000
+     - 24
+     - 0.0080
+     - 3.68
+   * - ``float``
+     - 4.5
+     - 3,000
+     - 0
+     - 0
+     - 3.04
+   * - ``fixed``
+     - 4.5
+     - 3,000
+     - 282
+     - 0.094
+     - 6.47
+   * - ``fixed``
+     - 4.625
+     - 3,000
+     - 44
+     - 0.0147
+     - 5.15
+   * - ``fixed``
+     - 4.75
+     - 3,000
+     - 2
+     - 0.00067
+     - 4.37
+   * - ``fixed:ERASED_BASIS+PUNCT_REGEN``
+     - 4.375
+     - 3,000
+     - 202
+     - 0.067
+     - 6.05
+   * - ``fixed:ERASED_BASIS+PUNCT_REGEN``
+     - 4.5
+     - 3,000
+     - 22
+     - 0.0073
+     - 4.80
+
+With one punctured column the floating-point decoder reaches FER 1e-2 at
+4.362 dB, the specification at 4.640 dB and ``ERASED_BASIS`` with
+``PUNCT_REGEN`` at 4.483 dB. The specification is therefore 0.278 dB from
+floating point, within the 0.3 dB of the requirement by 0.02 dB, and the
+option 0.120 dB. The margin of the specification is small against the
+spread of 3,000 frames (44 and 24 frame errors at the points next to the
+crossings), so a run of 5,000 frames per point could still put it on either
+side. The first attempt took the gap at 4.25 dB (FER 0.635 against 0.065) as
+a miss, which these curves do not confirm.
+
+Option for the design
+~~~~~~~~~~~~~~~~~~~~~
+
+``ERASED_BASIS`` with ``PUNCT_REGEN`` more than halves the gap and adds no
+SRAM bit. The check state keeps its 147 bits and the APP word its format. The
+RTL would need these changes, which have not been made:
+
+- ``nbl_cnu`` flags an edge whose u arrives with every listed LLR at 0, keeps
+  its deviations out of the trellis, and writes the state of such a row by the
+  rule of ``ERASED_BASIS``, without the second-value pass.
+- ``nbl_code`` marks the edges of punctured columns and gives, for each group,
+  the check-state and edge-RAM addresses of the rows that hold the same
+  symbols in every other layer of the column. Those rows span at most two
+  groups of each layer, so a group reads two words of each RAM per other
+  layer and rotates them across the lanes by the difference of the shifts.
+- ``nbl_vnu`` forms u of a punctured edge from those states. It recovers one
+  message per other layer (three at the default code), rotates each into the
+  domain of the edge, adds them with saturation and renormalizes. The other
+  layers' states do not change between phase 1 and phase 2 of a layer, so the
+  lane can keep the sum of phase 1 for phase 2 (384 flop bits for each of the
+  two groups in flight).
+- ``nbl_ctrl`` extends the pending marks of the check-state words to these
+  reads, because a punctured edge must not read another layer's state before
+  its write.
+
+The extra recoveries must not take slots of their own. Three more slots per
+group would add about 13% to the 30,352 predicted cycles per codeword, past
+the 32,000 of the requirement. One more recovery circuit per lane can do them
+in the slots before the punctured edge's own. By the breakdown of the lane in
+the design chapter (section Synthesis results) that is about 1,073 um2 a lane, or
+8,600 um2 for eight lanes, which is an estimate and has not been
+synthesized. The check-state and edge RAMs each get six more reads per group
+at the default code, which fit in the free cycles of their single ports, but
+the timing of those reads has not been worked out.
+
+The options of this section are experiments of the model only. The
+specification and the committed cases are unchanged.
 
 With 40 shortened symbols (``--short 40``) the default code was run at
 3.75 dB, 200 frames and seed 5, where the fixed point failed 1 frame and float
