@@ -12,10 +12,7 @@ STAGE_SEED ?= 5
 # Testbench warnings are not fatal here because make lint checks the RTL with -Wall.
 # Other modules (RAM wrapper, the variable-node lanes that truncate the channel vectors) are found in
 # rtl/ by name.
-#
-# Every generated file is compiled alone, because with one build job Verilator joins them into one compile unit,
-# which compiles far more slowly.
-STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) --output-groups 0 -Irtl -y rtl \
+STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) -Irtl -y rtl \
 	--x-assign unique --x-initial unique
 
 # Builds as LANES-NM-GF_PMAX, each with its run list (only the default build runs the long cases)
