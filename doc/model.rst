@@ -418,9 +418,9 @@ fixed-point decoder, even with the own-edge rule replaced. At 4.25 dB with
 
 An erased symbol makes every basis element of its rows come from its own edge,
 so ``fixed:32`` falls back to sequential replacement there, and truncation to
-NM = 16 with the fill value loses the most. The punctured point therefore
-misses the target with every option that was tried, and the fixed-point
-format should not be frozen on these results.
+NM = 16 with the fill value loses the most at that single point. Measured
+around FER 1e-2, the specification reaches the punctured target by a small
+margin (section Punctured and shortened decoding).
 
 The demapper scale was chosen with ``fixed:32`` at 3.75 dB, 400 frames per
 scale and seed 21:
@@ -644,8 +644,9 @@ processes only changes where a point that reaches ``--max-errors`` stops.
 
 At the punctured point (``--punct 1``, 4.25 dB, 200 frames) ``fixed:1``
 failed 137 frames (FER 0.685), the same count as ``fixed:32``, and
-``fixed:512`` failed all 200. The punctured point therefore still misses the
-target with every option.
+``fixed:512`` failed all 200. That single point overstated the punctured
+loss, because the curves are steep there. The curves measured around FER 1e-2
+are in the section Punctured and shortened decoding.
 
 ``fixed:512`` costs almost nothing in hardware. It needs the largest of up to
 p min1 values and one minimum per element, a few hundred cells per lane, and
@@ -1093,11 +1094,48 @@ the timing of those reads has not been worked out.
 The options of this section are experiments of the model only. The
 specification and the committed cases are unchanged.
 
-With 40 shortened symbols (``--short 40``) the default code was run at
-3.75 dB, 200 frames and seed 5, where the fixed point failed 1 frame and float
-none. Shortened symbols enter the decoder as known zeros, and these figures
-show no loss like that of puncturing, but one point of 200 frames does not
-bracket FER 1e-2, so the 0.3 dB target has not been checked for shortening.
+With 40 shortened symbols (``--short 40``) on the default code, each point
+was run with 1,000 frames. The 5,000-frame runs of the requirement have not
+been made for shortening.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - Eb/N0 dB
+     - frames
+     - frame errors
+     - FER
+   * - float
+     - 3.6875
+     - 1,000
+     - 15
+     - 0.015
+   * - float
+     - 3.8125
+     - 1,000
+     - 2
+     - 0.002
+   * - ``fixed``
+     - 3.625
+     - 1,000
+     - 118
+     - 0.118
+   * - ``fixed``
+     - 3.75
+     - 1,000
+     - 10
+     - 0.010
+   * - ``fixed``
+     - 3.875
+     - 1,000
+     - 0
+     - 0
+
+Interpolated on the logarithm of the FER, float reaches FER 1e-2 at
+3.713 dB and the fixed point at 3.750 dB, a gap of 0.037 dB against the
+target of 0.3 dB. The runs were made with ``make accuracy ACC_FRAMES=1000
+ACC_OPTIONS="--short 40"`` and the models and points of the table.
 
 Stall prediction
 ----------------

@@ -31,13 +31,15 @@ descriptor through DMA, staging, decode, output and completion, with random
 bus latency, backpressure, errors and reset, and runs in CI.
 
 Each lane has one variable-node datapath that serves phase 1 and phase 2 of
-its slot and also truncates the channel vectors of the APP init, in place of
-the two datapaths per lane and the separate select and pack of `nbl_symllr`.
-A lane measures 9,005 um2 against the goal of 7,000, and its front end has
-more logic per stage than the 1.6 ns budget (see Known issues). The model now
-implements HARQ combining, and the HARQ expectations of the staging and
-top-level tests come from it. The fixed point as specified reaches FER 1e-2
-within 0.043 dB of floating-point Min-max with 5,000 frames per point. `make
+its slot and also truncates the channel vectors of the APP init. Its
+recovery, front-end minimum, digit counters and compaction network are shared
+between the two cycles of a vector, so a lane measures 6,441 um2 against the
+goal of 7,000, and no stage of any unit has more than 1.6 ns of logic at the
+slow corner. The model implements HARQ combining, and the HARQ expectations of
+the staging and top-level tests come from it. The fixed point as specified
+reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
+per point, within 0.278 dB with one punctured block column and within
+0.037 dB with 40 shortened symbols (fewer frames, see Known issues). `make
 pnr` lays out one unit at a time and `make gatesim` simulates the netlist of
 the whole block, but no layout has finished and no gate-level run has been
 made (see Known issues).
@@ -77,19 +79,20 @@ mutant builds. The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make coverage`, `make elab` and
-`make mutants` in turn, with `make formal` alongside them. Other targets:
+It runs `make test`, `make coverage` and `make mutants` in turn, with
+`make formal`, `make lint` and `make elab` alongside them, and sizes its job
+counts from `nproc`. Other targets:
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX) |
 | `make test` | every unit test, the top-level tests and the tests of the model |
-| `make test_top` | the top-level tests alone, each a parallel run, the long replays on a build without line coverage |
+| `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
 | `make coverage` | line and branch coverage of the RTL over the top-level runs, after `make test_top` |
 | `make elab` | Yosys `read_slang`, no latch, loop, undriven or multiply driven net |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
 | `make mutants` | the mutants of the units whose tests pass |
-| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level and ends with the frames run, the frames bit-exact with the model, and the FER of the RTL and of the model |
+| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, and the FER of the RTL and of the model |
 | `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner, outside CI |
 | `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX` and `PNR_PARAMS` set a reduced build), outside CI |
 | `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays, outside CI |
@@ -113,17 +116,19 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 cycles | at least LANES/4 per cycle | `make test_stage` |
 | encode of the default code | 8,711 cycles | | `make test_stage` |
 | DMA throughput, zero memory latency | 1 beat per cycle each direction | | `make test_dma` |
-| one `nbl_vnu` lane | 77,160 cells, 9,005 um2, 3,208 flop bits (before: 111,170 cells, 12,891 um2, 4,219 flop bits) | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
+| one `nbl_vnu` lane | 53,184 cells, 6,441 um2, 3,357 flop bits (before the shared recovery, counters and compaction: 78,587 cells, 9,220 um2, 3,555 flop bits) | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
 | `nbl_symllr` | 8,459 cells, 1,252 um2 (before: 63,180 cells, 7,992 um2) | | `make synth SYN_TOP=nbl_symllr` |
 | `nbl_enc` | 4,800 cells, 630 um2 (before: 21,772 cells, 2,027 um2; its table select moved to `nbl_top`) | | `make synth SYN_TOP=nbl_enc` |
-| worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.059 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| longest stage logic, slow corner | 2.234 ns (front end of `nbl_vnu`) | about 1.6 ns | `make synth SYN_TOP=nbl_vnu` |
-| standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 149,044 um2, 1,224,449 cells, 98,813 flop bits (before: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
+| worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.759 ns (`nbl_dma`) | 0 or more | `make synth SYN_TOP=<unit>` |
+| longest stage logic, slow corner | 1.504 ns (`nbl_dma`), 1.474 ns in `nbl_vnu` | about 1.6 ns | `make synth SYN_TOP=<unit>` |
+| standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 128,534 um2, 1,032,641 cells, 100,005 flop bits (before the shared lane: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
 | DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
 | Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
-| RTL line coverage over the top-level runs of the coverage build | 97.9% (3,161 of 3,229) | 90% | `make coverage` |
-| RTL branch coverage over the same runs | 97.9% (1,280 of 1,307) | 90% | `make coverage` |
+| Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.362 dB and 4.640 dB, gap 0.278 dB (3,000 frames per point, three points each) | within 0.3 dB | `make accuracy ACC_FRAMES=3000 ACC_PROCESSES=2 ACC_OPTIONS="--punct 1"` with the points of the model chapter |
+| Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.713 dB and 3.750 dB, gap 0.037 dB (1,000 frames per point) | within 0.3 dB | `make accuracy ACC_FRAMES=1000 ACC_OPTIONS="--short 40"` with the points of the model chapter |
+| RTL line coverage over the top-level runs | 98.0% (3,181 of 3,245) | 90% | `make coverage` |
+| RTL branch coverage over the same runs | 97.9% (1,269 of 1,296) | 90% | `make coverage` |
 | `make ci` wall time on a clean clone, 8 cores | not timed to the end: lint, test, coverage and elab took 42 minutes, and the mutant step was still running after 40 more (shared machine) | at most 30 minutes (aim) | `.ci/run` |
 
 ## Memory
