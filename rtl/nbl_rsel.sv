@@ -3,7 +3,6 @@
 module nbl_rsel #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    parameter bit HOLD = 1'b0,
     localparam int unsigned RSEL_LAT = 3
 ) (
     clk,
@@ -16,8 +15,9 @@ module nbl_rsel #(
     out_valid,
     out_mask,
     out_dec,
-    out_value,
-    out_side
+    out_side,
+    out_half_mask,
+    out_half_value
 );
 
   localparam int unsigned P = CFG.GF_PMAX;
@@ -37,6 +37,7 @@ module nbl_rsel #(
   localparam int unsigned GROUPS = Q / GROUP;
   localparam int unsigned LOCAL_W = $clog2(GROUP) + 1;
   localparam int unsigned SIGNED_W = COUNT_W + 1;
+  localparam int unsigned HALF = Q / 2;
 
   input logic clk;
   input logic rst_n;
@@ -48,10 +49,12 @@ module nbl_rsel #(
   output logic out_valid;
   output logic [Q-1:0] out_mask;
   output logic [5:0] out_dec;
-  output full_t out_value;
   output logic [SIDE_W-1:0] out_side;
+  output logic [HALF-1:0] out_half_mask;
+  output logic [HALF-1:0][LLR_W-1:0] out_half_value;
 
   // Stage registers
+  full_t held_value;
   logic s1_valid;
   logic [2:0] s1_field;
   logic [5:0] s1_rotate;
@@ -66,29 +69,22 @@ module nbl_rsel #(
   logic [LLR_W-1:0] s2_threshold;
   logic [K_W-1:0] s2_take;
   logic [SIDE_W-1:0] s2_side;
-  full_t stage1_value;
-  full_t stage2_value;
 
-  // Stage 1 signals
+  // Digit counts, shared by the high digit in stage 1 and the low digit in stage 2
   logic [Q-1:0] in_field;
-  logic [DIGITS-1:1][COUNT_W-1:0] high_count;
-  logic [DIGITS-1:1] high_short;
+  logic [Q-1:0] s1_in_field;
+  logic [Q-1:0][DIGIT_W-1:0] digit;
+  logic [Q-1:0] counted;
+  logic [DIGITS-1:1][COUNT_W-1:0] count;
   logic [DIGIT_W-1:0] high_digit;
-  logic [DIGITS-1:1][K_W-1:0] high_left;
   logic [K_W-1:0] high_need;
+  logic [DIGIT_W-1:0] low_digit;
+  logic [K_W-1:0] low_take;
+
+  // Decision
   logic [Q-1:0] zero;
   logic zero_found;
   logic [5:0] zero_index;
-
-  // Stage 2 signals
-  logic [Q-1:0] s1_in_field;
-  logic [Q-1:0] high_match;
-  logic [DIGITS-1:1][COUNT_W-1:0] low_count;
-  logic [DIGITS-1:1] low_short;
-  logic [DIGIT_W-1:0] low_digit;
-  logic [K_W-1:0] need;
-  logic [DIGITS-1:1][K_W-1:0] low_left;
-  logic [K_W-1:0] take;
 
   // Stage 3 signals
   logic [Q-1:0] s2_in_field;
@@ -112,6 +108,8 @@ module nbl_rsel #(
   logic [Q-1:0] lower_take;
   logic [Q-1:0] chosen;
   logic [Q-1:0] mask;
+  logic [HALF-1:0] upper_mask;
+  logic [HALF-1:0][LLR_W-1:0] upper_value;
 
   // Mark the symbols of the field
   function automatic logic [Q-1:0] field_mask(logic [2:0] p);
@@ -120,37 +118,55 @@ module nbl_rsel #(
     return result;
   endfunction
 
-  // Stage 1: high digit of the threshold and the decision
-
   assign in_field = field_mask(field_p);
+  assign s1_in_field = field_mask(s1_field);
 
-  // Count the symbols below each high digit
-  for (genvar d = 1; d < DIGITS; d++) begin : gen_high
+  // Stages 1 and 2: one digit of the threshold each. Stage 1 counts the high digits of the input,
+  // stage 2 the low digits of the symbols whose high digit matches, so a vector holds the counters
+  // for two cycles and the next vector comes no earlier than the cycle after.
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++) begin
+      if (s1_valid) begin
+        digit[x]   = held_value[x][DIGIT_W-1:0];
+        counted[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] == s1_digit);
+      end else begin
+        digit[x]   = in_value[x][LLR_W-1:DIGIT_W];
+        counted[x] = in_field[x];
+      end
+    end
+  end
+
+  // Count the symbols below each digit
+  for (genvar d = 1; d < DIGITS; d++) begin : gen_digit
     logic [Q-1:0] under;
     always_comb begin
-      for (int unsigned x = 0; x < Q; x++) begin
-        under[x] = in_field[x] && (in_value[x][LLR_W-1:DIGIT_W] < DIGIT_W'(d));
-      end
+      for (int unsigned x = 0; x < Q; x++) under[x] = counted[x] && (digit[x] < DIGIT_W'(d));
     end
     nbl_vnu_count #(
         .WIDTH  (Q),
         .COUNT_W(COUNT_W)
     ) u_count (
         .bits (under),
-        .count(high_count[d])
+        .count(count[d])
     );
-    assign high_short[d] = (high_count[d] < COUNT_W'(NM));
-    assign high_left[d]  = K_W'(NM) - K_W'(high_count[d]);
   end
 
-  // Pick the highest digit that still leaves fewer than NM below
+  // Pick the highest digit that still leaves fewer than the limit below, against NM in stage 1 and
+  // against the entries still needed in stage 2. Both limits are decided apart, so stage 1 compares
+  // with a constant.
   always_comb begin
     high_digit = '0;
     high_need  = K_W'(NM);
+    low_digit  = '0;
+    low_take   = s1_need;
     for (int unsigned d = 1; d < DIGITS; d++) begin
-      if (high_short[d]) begin
+      if (count[d] < COUNT_W'(NM)) begin
         high_digit = DIGIT_W'(d);
-        high_need  = high_left[d];
+        high_need  = K_W'(NM) - K_W'(count[d]);
+      end
+      if (count[d] < COUNT_W'(s1_need)) begin
+        low_digit = DIGIT_W'(d);
+        low_take  = s1_need - K_W'(count[d]);
       end
     end
   end
@@ -170,77 +186,35 @@ module nbl_rsel #(
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s1_valid <= 1'b0;
-    else s1_valid <= in_valid;
+    if (!rst_n) begin
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      s1_valid  <= in_valid;
+      s2_valid  <= s1_valid;
+      out_valid <= s2_valid;
+    end
+  end
+
+  // Hold the values for stages 2 and 3, because the input is valid in the entry cycle only
+  always_ff @(posedge clk) begin
+    if (in_valid) held_value <= in_value;
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      s1_field <= field_p;
-      s1_rotate <= in_rotate;
-      s1_dec <= zero_index;
-      s1_digit <= high_digit;
-      s1_need <= high_need;
-      s1_side <= in_side;
-    end
-  end
-
-  // Stage 2: low digit of the threshold and the ties to take
-
-  assign s1_in_field = field_mask(s1_field);
-
-  always_comb begin
-    for (int unsigned x = 0; x < Q; x++) begin
-      high_match[x] = s1_in_field[x] && (stage1_value[x][LLR_W-1:DIGIT_W] == s1_digit);
-    end
-  end
-
-  // Count the matching symbols below each low digit
-  assign need = s1_need;
-
-  for (genvar d = 1; d < DIGITS; d++) begin : gen_low
-    logic [Q-1:0] under;
-    always_comb begin
-      for (int unsigned x = 0; x < Q; x++) begin
-        under[x] = high_match[x] && (stage1_value[x][DIGIT_W-1:0] < DIGIT_W'(d));
-      end
-    end
-    nbl_vnu_count #(
-        .WIDTH  (Q),
-        .COUNT_W(COUNT_W)
-    ) u_count (
-        .bits (under),
-        .count(low_count[d])
-    );
-    assign low_short[d] = (low_count[d] < COUNT_W'(need));
-    assign low_left[d]  = need - K_W'(low_count[d]);
-  end
-
-  always_comb begin
-    low_digit = '0;
-    take = need;
-    for (int unsigned d = 1; d < DIGITS; d++) begin
-      if (low_short[d]) begin
-        low_digit = DIGIT_W'(d);
-        take = low_left[d];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s2_valid <= 1'b0;
-    else s2_valid <= s1_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_field <= s1_field;
-      s2_rotate <= s1_rotate;
-      s2_dec <= s1_dec;
-      s2_threshold <= {s1_digit, low_digit};
-      s2_take <= take;
-      s2_side <= s1_side;
-    end
+    s1_field  <= field_p;
+    s1_rotate <= in_rotate;
+    s1_dec    <= zero_index;
+    s1_digit  <= high_digit;
+    s1_need   <= high_need;
+    s1_side   <= in_side;
+    s2_field <= s1_field;
+    s2_rotate <= s1_rotate;
+    s2_dec <= s1_dec;
+    s2_threshold <= {s1_digit, low_digit};
+    s2_take <= low_take;
+    s2_side <= s1_side;
   end
 
   // Stage 3: ties in rotated priority order
@@ -250,8 +224,8 @@ module nbl_rsel #(
   // Split the tied symbols at the rotation point
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
-      tied[x]  = s2_in_field[x] && (stage2_value[x] == s2_threshold);
-      below[x] = s2_in_field[x] && (stage2_value[x] < s2_threshold);
+      tied[x]  = s2_in_field[x] && (held_value[x] == s2_threshold);
+      below[x] = s2_in_field[x] && (held_value[x] < s2_threshold);
       upper[x] = (6'(x) > s2_rotate);
     end
     tied_upper = tied & upper;
@@ -324,47 +298,39 @@ module nbl_rsel #(
     else mask = below | chosen;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= s2_valid;
-  end
-
+  // Hand the vector on half by half: the lower half in the output cycle, the upper half in the next
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      out_mask <= mask;
-      out_dec  <= s2_dec;
+      out_dec <= s2_dec;
       out_side <= s2_side;
+      out_half_mask <= mask[HALF-1:0];
+      out_half_value <= held_value[HALF-1:0];
+      upper_mask <= mask[Q-1:HALF];
+      upper_value <= held_value[Q-1:HALF];
+    end else if (out_valid) begin
+      out_half_mask  <= upper_mask;
+      out_half_value <= upper_value;
     end
   end
 
-  // Value path: registered, or read from the input for the two cycles that it is held
-  if (HOLD) begin : gen_hold
-    always_ff @(posedge clk) begin
-      if (s1_valid) out_value <= in_value;
-    end
-    assign stage1_value = in_value;
-    assign stage2_value = out_value;
-  end else begin : gen_pipe
-    full_t s1_value;
-    full_t s2_value;
-    always_ff @(posedge clk) begin
-      if (in_valid) s1_value <= in_value;
-      if (s1_valid) s2_value <= s1_value;
-      if (s2_valid) out_value <= s2_value;
-    end
-    assign stage1_value = s1_value;
-    assign stage2_value = s2_value;
-  end
+  // The whole mask in the output cycle
+  assign out_mask = {upper_mask, out_half_mask};
 
 `ifndef SYNTHESIS
   logic [2:0] out_field;
+  full_t out_value;
   always_ff @(posedge clk) begin
     if (s2_valid) out_field <= s2_field;
   end
+  assign out_value = {upper_value, out_half_value};
 
   // Fixed latency
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##RSEL_LAT out_valid)
   else $error("nbl_rsel: output not RSEL_LAT cycles after the input");
+
+  // The digit counters serve one vector for two cycles
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
+  else $error("nbl_rsel: in_valid in consecutive cycles");
 
   // Never more ties to take than tied symbols
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -391,14 +357,6 @@ module nbl_rsel #(
   else $error("nbl_rsel: decision LLR not 0");
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> zero_found)
   else $error("nbl_rsel: input vector has no zero");
-
-  // Held input
-  if (HOLD) begin : gen_hold_check
-    assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> $stable(in_value))
-    else $error("nbl_rsel: held value changed in the cycle after in_valid");
-    assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
-    else $error("nbl_rsel: in_valid in consecutive cycles with a held value");
-  end
 `endif
 
 endmodule

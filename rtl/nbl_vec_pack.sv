@@ -3,7 +3,7 @@
 module nbl_vec_pack #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    localparam int unsigned PACK_LAT = 2
+    localparam int unsigned PACK_LAT = 3
 ) (
     clk,
     rst_n,
@@ -11,8 +11,9 @@ module nbl_vec_pack #(
     field_p,
     in_mask,
     in_dec,
-    in_value,
     in_side,
+    in_half_mask,
+    in_half_value,
     out_valid,
     out_vec,
     out_side
@@ -27,8 +28,12 @@ module nbl_vec_pack #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
-  localparam int unsigned COUNT_W = $clog2(Q + 1);
-  localparam int unsigned LAST_STEP = 1 << (P - 1);
+  localparam int unsigned HALF = Q / 2;
+  localparam int unsigned STEPS = $clog2(HALF);
+  localparam int unsigned GAP_W = $clog2(HALF + 1);
+  localparam int unsigned LIST = NM - 1;
+  localparam int unsigned LIST_COUNT_W = $clog2(LIST + 1);
+  localparam int unsigned SHIFTS = $clog2(LIST + 1);
 
   input logic clk;
   input logic rst_n;
@@ -36,68 +41,78 @@ module nbl_vec_pack #(
   input logic [2:0] field_p;
   input logic [Q-1:0] in_mask;
   input logic [5:0] in_dec;
-  input full_t in_value;
   input logic [SIDE_W-1:0] in_side;
+  input logic [HALF-1:0] in_half_mask;
+  input logic [HALF-1:0][LLR_W-1:0] in_half_value;
   output logic out_valid;
   output vec_t out_vec;
   output logic [SIDE_W-1:0] out_side;
 
-  logic [COUNT_W-1:0] unstored_total;
   logic [Q-1:0] stored_below;
-  logic [Q-1:0][COUNT_W-1:0] gap;
   logic [DEC_W-1:0] position;
-  vec_t packed_vec;
 
-  // Between the two cycles
+  // Half compaction, shared by the two halves
+  logic [HALF-1:0] half_listed;
+  logic [HALF-1:0][GAP_W-1:0] gap;
+  logic [GAP_W-1:0] gap_total;
+  logic [LIST-1:0][LLR_W-1:0] compacted;
+
+  // Between the cycles
   logic mid_valid;
-  logic [NM-1:0] mid_ok;
-  logic [NM-1:0][LLR_W-1:0] mid_value;
-  logic [NM-1:0] mid_gap;
-  logic [NM-1:0] mid_far_ok;
-  logic [NM-1:0][LLR_W-1:0] mid_far_value;
-  logic [NM-1:0] mid_far_gap;
-  logic [Q-1:0] mid_mask;
-  logic [DEC_W-1:0] mid_position;
-  logic [SIDE_W-1:0] mid_side;
-  logic [NM-1:0] last_ok;
-  logic [NM-1:0][LLR_W-1:0] last_value;
+  logic late_valid;
+  logic [LIST-1:0][LLR_W-1:0] low_list;
+  logic [LIST_COUNT_W-1:0] low_count;
+  logic [LIST-1:0][LLR_W-1:0] high_list;
+  logic [Q-1:0] late_mask;
+  logic [DEC_W-1:0] late_position;
+  logic [SIDE_W-1:0] late_side;
+  logic [LIST-1:0][LLR_W-1:0] merged;
 
-  // Count the unstored symbols below each symbol
+  // List every stored symbol of the half but the decision, the lower half in the entry cycle and
+  // the upper half in the next
+  always_comb begin
+    for (int unsigned i = 0; i < HALF; i++) begin
+      if (mid_valid) half_listed[i] = in_half_mask[i] && (6'(HALF + i) != in_dec);
+      else half_listed[i] = in_half_mask[i] && (6'(i) != in_dec);
+    end
+  end
+
+  // Count the unlisted symbols below each symbol
   nbl_vnu_prefix #(
-      .COUNT  (Q),
+      .COUNT  (HALF),
       .VALUE_W(1),
-      .SUM_W  (COUNT_W)
+      .SUM_W  (GAP_W)
   ) u_gap (
-      .values(~in_mask),
+      .values(~half_listed),
       .below (gap),
-      .total (unstored_total)
+      .total (gap_total)
   );
 
-  // Move every stored symbol down by its gap, one bit of the gap per stage, all but the last stage
-  for (genvar s = 0; s < P - 1; s++) begin : gen_stage
+  // Move every listed symbol down by its gap, one bit of the gap per step
+  for (genvar s = 0; s < STEPS; s++) begin : gen_step
     localparam int unsigned STEP = 1 << s;
-    logic [Q-1:0] source_ok;
-    logic [Q-1:0][LLR_W-1:0] source_value;
-    logic [Q-1:0][COUNT_W-1:0] source_gap;
-    // The last registered stage leaves positions and gap bits that the last stage does not read
+    logic [HALF-1:0] source_ok;
+    logic [HALF-1:0][LLR_W-1:0] source_value;
+    logic [HALF-1:0][GAP_W-1:0] source_gap;
+    // The last step leaves positions past the list and gap bits that nothing reads
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [Q-1:0] ok;
-    logic [Q-1:0][LLR_W-1:0] value;
-    logic [Q-1:0][COUNT_W-1:0] moved_gap;
+    logic [HALF-1:0] ok;
+    logic [HALF-1:0][LLR_W-1:0] value;
+    logic [HALF-1:0][GAP_W-1:0] moved_gap;
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (s == 0) begin : gen_from_input
-      assign source_ok = in_mask;
-      assign source_value = in_value;
+      assign source_ok = half_listed;
+      assign source_value = in_half_value;
       assign source_gap = gap;
-    end else begin : gen_from_stage
-      assign source_ok = gen_stage[s-1].ok;
-      assign source_value = gen_stage[s-1].value;
-      assign source_gap = gen_stage[s-1].moved_gap;
+    end else begin : gen_from_step
+      assign source_ok = gen_step[s-1].ok;
+      assign source_value = gen_step[s-1].value;
+      assign source_gap = gen_step[s-1].moved_gap;
     end
 
-    for (genvar x = 0; x < Q; x++) begin : gen_position
-      if (x + STEP < Q) begin : gen_move
+    for (genvar x = 0; x < HALF; x++) begin : gen_position
+      if (x + STEP < HALF) begin : gen_move
         logic arrive;
         assign arrive = source_ok[x+STEP] && source_gap[x+STEP][s];
         assign ok[x] = arrive || (source_ok[x] && !source_gap[x][s]);
@@ -111,7 +126,10 @@ module nbl_vec_pack #(
     end
   end
 
-  // Position of the decision among the stored symbols
+  // Every half lists at most LIST symbols, and the two lists together exactly LIST
+  assign compacted = gen_step[STEPS-1].value[LIST-1:0];
+
+  // Position of the decision among the stored symbols, from the whole mask of the entry cycle
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) stored_below[x] = in_mask[x] && (6'(x) < in_dec);
   end
@@ -124,71 +142,73 @@ module nbl_vec_pack #(
       .count(position)
   );
 
-  // Register the positions that the last stage can still bring below NM, because the gap prefix
-  // and every stage together do not fit in one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mid_valid <= 1'b0;
-      out_valid <= 1'b0;
+      mid_valid  <= 1'b0;
+      late_valid <= 1'b0;
+      out_valid  <= 1'b0;
     end else begin
-      mid_valid <= in_valid;
-      out_valid <= mid_valid;
+      mid_valid  <= in_valid;
+      late_valid <= mid_valid;
+      out_valid  <= late_valid;
     end
   end
 
+  // The lower list waits for the upper one
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      for (int unsigned j = 0; j < NM; j++) begin
-        mid_ok[j] <= gen_stage[P-2].ok[j];
-        mid_value[j] <= gen_stage[P-2].value[j];
-        mid_gap[j] <= gen_stage[P-2].moved_gap[j][P-1];
-        mid_far_ok[j] <= gen_stage[P-2].ok[j+LAST_STEP];
-        mid_far_value[j] <= gen_stage[P-2].value[j+LAST_STEP];
-        mid_far_gap[j] <= gen_stage[P-2].moved_gap[j+LAST_STEP][P-1];
+      low_list <= compacted;
+      low_count <= LIST_COUNT_W'(HALF - gap_total);
+      late_mask <= in_mask;
+      late_position <= position;
+    end
+    high_list <= compacted;
+    late_side <= in_side;
+  end
+
+  // Append the upper list to the lower one; places below low_count take the lower list, so what the
+  // shift leaves there is never read
+  for (genvar b = 0; b <= SHIFTS; b++) begin : gen_shift
+    logic [LIST-1:0][LLR_W-1:0] moved;
+    if (b == 0) begin : gen_from_list
+      assign moved = high_list;
+    end else begin : gen_from_shift
+      for (genvar j = 0; j < LIST; j++) begin : gen_entry
+        if (j >= (1 << (b - 1))) begin : gen_move
+          assign moved[j] = low_count[b-1] ? gen_shift[b-1].moved[j-(1<<(b-1))] :
+              gen_shift[b-1].moved[j];
+        end else begin : gen_keep
+          assign moved[j] = gen_shift[b-1].moved[j];
+        end
       end
-      mid_mask <= in_mask;
-      mid_position <= position;
-      mid_side <= in_side;
     end
   end
 
-  // Last stage on the first NM positions
   always_comb begin
-    for (int unsigned j = 0; j < NM; j++) begin
-      logic arrive;
-      arrive = mid_far_ok[j] && mid_far_gap[j];
-      last_ok[j] = arrive || (mid_ok[j] && !mid_gap[j]);
-      last_value[j] = arrive ? mid_far_value[j] : mid_value[j];
-    end
-  end
-
-  // Drop the decision from the compacted symbols
-  always_comb begin
-    packed_vec.mask = mid_mask;
-    packed_vec.dec  = mid_position;
-    for (int unsigned j = 0; j < NM - 1; j++) begin
-      if (DEC_W'(j) < mid_position) begin
-        packed_vec.llr[j] = last_ok[j] ? last_value[j] : '0;
-      end else begin
-        packed_vec.llr[j] = last_ok[j+1] ? last_value[j+1] : '0;
-      end
+    for (int unsigned j = 0; j < LIST; j++) begin
+      merged[j] = (LIST_COUNT_W'(j) < low_count) ? low_list[j] : gen_shift[SHIFTS].moved[j];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mid_valid) begin
-      out_vec  <= packed_vec;
-      out_side <= mid_side;
+    if (late_valid) begin
+      out_vec.mask <= late_mask;
+      out_vec.dec <= late_position;
+      out_vec.llr <= merged;
+      out_side <= late_side;
     end
   end
 
 `ifndef SYNTHESIS
-  logic [  2:0] mid_field;
-  logic [  2:0] out_field;
+  int unsigned stored_count;
+  logic [2:0] mid_field;
+  logic [2:0] late_field;
+  logic [2:0] out_field;
   logic [Q-1:0] out_field_mask;
   always_ff @(posedge clk) begin
-    if (in_valid) mid_field <= field_p;
-    if (mid_valid) out_field <= mid_field;
+    mid_field  <= field_p;
+    late_field <= mid_field;
+    if (late_valid) out_field <= late_field;
   end
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) out_field_mask[x] = (7'(x) < (7'd1 << out_field));
@@ -198,16 +218,38 @@ module nbl_vec_pack #(
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##PACK_LAT out_valid)
   else $error("nbl_vec_pack: output not PACK_LAT cycles after the input");
 
+  // The input is held for both halves
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
+  else $error("nbl_vec_pack: in_valid in consecutive cycles");
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> $stable({in_dec, in_side}))
+  else $error("nbl_vec_pack: decision or side changed in the cycle after in_valid");
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_half_mask == in_mask[HALF-1:0])
+  else $error("nbl_vec_pack: lower half of the mask not in the entry cycle");
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> in_half_mask == $past(
+      in_mask[Q-1:HALF]
+  ))
+  else $error("nbl_vec_pack: upper half of the mask not in the cycle after the entry");
+
   // Exactly NM stored symbols, or every field symbol
+  assign stored_count = $countones(in_mask);
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> 32'(unstored_total) == Q - NM || 32'(unstored_total) == Q - (1 << field_p))
+      in_valid |-> stored_count == NM || stored_count == (1 << field_p))
   else $error("nbl_vec_pack: wrong number of stored symbols");
 
   // Decision stored with LLR 0
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_mask[P'(in_dec)])
   else $error("nbl_vec_pack: decision not in the mask");
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_value[in_dec] == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && 32'(in_dec) < HALF |-> in_half_value[(P-1)'(in_dec)] == '0)
   else $error("nbl_vec_pack: decision LLR not 0");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mid_valid && 32'(in_dec) >= HALF |-> in_half_value[(P-1)'(in_dec)] == '0)
+  else $error("nbl_vec_pack: decision LLR not 0");
+
+  // Each half lists no more than the list holds
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_valid || mid_valid) |-> 32'(HALF) - 32'(gap_total) <= LIST)
+  else $error("nbl_vec_pack: half lists more symbols than the list holds");
 
   // Stored-vector invariants
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ($countones(

@@ -1,16 +1,17 @@
-// Truncated vector to full values
+// Half of a truncated vector to full values
 
 module nbl_vec_unpack #(
     parameter nbl_pkg::cfg_t CFG   = nbl_pkg::CFG_DEFAULT,
-    parameter int unsigned   WIDTH = 1 << CFG.GF_PMAX
+    parameter int unsigned   WIDTH = (1 << CFG.GF_PMAX) / 2
 ) (
-    in_vec,
-    sym_base,
+    in_mask,
     in_base,
+    in_list,
+    in_fill,
+    in_dec,
     out_value,
     out_unstored,
-    out_decision,
-    out_next_base
+    out_decision
 );
 
   localparam int unsigned P = CFG.GF_PMAX;
@@ -22,110 +23,75 @@ module nbl_vec_unpack #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
-  localparam int unsigned BLOCKS = Q / WIDTH;
-  localparam int unsigned BLOCK_W = (BLOCKS > 1) ? $clog2(BLOCKS) : 1;
-  localparam int unsigned WIDTH_W = $clog2(WIDTH);
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = WIDTH / GROUP;
+  localparam int unsigned LOCAL_W = $clog2(GROUP);
   localparam int unsigned RANK_BITS = $clog2(NM + 1);
 
-  input vec_t in_vec;
-  input logic [5:0] sym_base;
-  input logic [RANK_BITS-1:0] in_base;
+  input logic [WIDTH-1:0] in_mask;
+  input logic [GROUPS-1:0][RANK_BITS-1:0] in_base;
+  input logic [NM-1:0][LLR_W-1:0] in_list;
+  input logic [LLR_W-1:0] in_fill;
+  input logic [DEC_W-1:0] in_dec;
   output logic [WIDTH-1:0][LLR_W-1:0] out_value;
   output logic [WIDTH-1:0] out_unstored;
   output logic [WIDTH-1:0] out_decision;
-  output logic [RANK_BITS-1:0] out_next_base;
 
-  logic [NM-2:0][LLR_W-1:0] inverted;
-  logic [LLR_W-1:0] fill_inverted;
-  logic [LLR_W-1:0] fill;
-  logic [NM-1:0][LLR_W-1:0] expanded;
-  logic [NM-1:0][LLR_W-1:0] shifted;
-  logic [RANK_BITS-1:0] local_dec;
-  logic [BLOCK_W-1:0] block;
-  logic [WIDTH-1:0] local_mask;
-  logic [RANK_BITS-1:0] local_count;
-  logic [WIDTH-1:0][RANK_BITS-1:0] preceding;
+  // The stored symbols of a group of eight take consecutive list entries from the group's base, so
+  // each group shifts the list down by its base once and its symbols pick by their count within the
+  // group
+  for (genvar g = 0; g < GROUPS; g++) begin : gen_group
+    logic [GROUP-1:0][LOCAL_W-1:0] preceding;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LOCAL_W-1:0] count;
+    logic [RANK_BITS-1:0] local_dec;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Take the largest listed value as the fill
-  always_comb begin
-    for (int unsigned i = 0; i < NM - 1; i++) inverted[i] = ~in_vec.llr[i];
-  end
+    nbl_vnu_prefix #(
+        .COUNT  (GROUP),
+        .VALUE_W(1),
+        .SUM_W  (LOCAL_W)
+    ) u_preceding (
+        .values(in_mask[g*GROUP+:GROUP]),
+        .below (preceding),
+        .total (count)
+    );
 
-  nbl_vnu_min #(
-      .COUNT(NM - 1),
-      .WIDTH(LLR_W),
-      .GROUP(4)
-  ) u_fill (
-      .values (inverted),
-      .enable ('1),
-      .minimum(fill_inverted)
-  );
-
-  assign fill = ~fill_inverted;
-
-  // Insert the decision into the list
-  always_comb begin
-    for (int unsigned i = 0; i < NM; i++) begin
-      if (DEC_W'(i) == in_vec.dec) expanded[i] = '0;
-      else if (DEC_W'(i) > in_vec.dec) expanded[i] = in_vec.llr[(i>0)?i-1 : 0];
-      else expanded[i] = in_vec.llr[(i<NM-1)?i : NM-2];
-    end
-  end
-
-  // Drop the entries that belong to earlier blocks
-  always_comb begin
-    for (int unsigned k = 0; k < NM; k++) begin
-      shifted[k] = '0;
-      for (int unsigned r = k; r < NM; r++) begin
-        if (in_base == RANK_BITS'(r - k)) shifted[k] = expanded[r];
-      end
-    end
-    local_dec = RANK_BITS'(in_vec.dec) - in_base;
-  end
-
-  // Select the block
-  always_comb begin
-    block = BLOCK_W'(sym_base >> WIDTH_W);
-    local_mask = '0;
-    for (int unsigned b = 0; b < BLOCKS; b++) begin
-      if (block == BLOCK_W'(b)) local_mask = in_vec.mask[b*WIDTH+:WIDTH];
-    end
-  end
-
-  // Count the stored symbols before each symbol of the block
-  nbl_vnu_prefix #(
-      .COUNT  (WIDTH),
-      .VALUE_W(1),
-      .SUM_W  (RANK_BITS)
-  ) u_prefix (
-      .values(local_mask),
-      .below (preceding),
-      .total (local_count)
-  );
-
-  assign out_next_base = in_base + local_count;
-
-  // Read every symbol of the block
-  for (genvar i = 0; i < WIDTH; i++) begin : gen_symbol
-    logic [LLR_W-1:0] listed;
-
-    always_comb begin
-      listed = '0;
-      for (int unsigned r = 0; r < NM; r++) begin
-        if (preceding[i] == RANK_BITS'(r)) listed = shifted[r];
+    // Shift the list down by the base, one bit of the base per step
+    for (genvar b = 0; b <= RANK_BITS; b++) begin : gen_step
+      logic [NM-1:0][LLR_W-1:0] window;
+      if (b == 0) begin : gen_from_list
+        assign window = in_list;
+      end else begin : gen_shift
+        for (genvar k = 0; k < NM; k++) begin : gen_entry
+          if (k + (1 << (b - 1)) < NM) begin : gen_move
+            assign window[k] = in_base[g][b-1] ? gen_step[b-1].window[k+(1<<(b-1))] :
+                gen_step[b-1].window[k];
+          end else begin : gen_clear
+            assign window[k] = in_base[g][b-1] ? '0 : gen_step[b-1].window[k];
+          end
+        end
       end
     end
 
-    assign out_value[i] = local_mask[i] ? listed : fill;
-    assign out_unstored[i] = !local_mask[i];
-    assign out_decision[i] = local_mask[i] && (preceding[i] == local_dec);
+    assign local_dec = RANK_BITS'(in_dec) - in_base[g];
+
+    // Read every symbol of the group
+    for (genvar i = 0; i < GROUP; i++) begin : gen_symbol
+      logic [LLR_W-1:0] listed;
+      assign listed = gen_step[RANK_BITS].window[preceding[i]];
+      assign out_value[g*GROUP+i] = in_mask[g*GROUP+i] ? listed : in_fill;
+      assign out_unstored[g*GROUP+i] = !in_mask[g*GROUP+i];
+      assign out_decision[g*GROUP+i] = in_mask[g*GROUP+i] &&
+          (local_dec == RANK_BITS'(preceding[i]));
+    end
   end
 
 `ifndef SYNTHESIS
-  // Aligned block
-  always_comb begin
-    assert ((sym_base & 6'(WIDTH - 1)) == 6'd0)
-    else $error("nbl_vec_unpack: sym_base not aligned to WIDTH");
+  // Whole groups of eight
+  initial begin
+    assert (WIDTH % GROUP == 0)
+    else $error("nbl_vec_unpack: WIDTH %0d is not a multiple of %0d", WIDTH, GROUP);
   end
 `endif
 

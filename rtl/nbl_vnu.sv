@@ -91,45 +91,50 @@ module nbl_vnu #(
 
   // Front end
   logic front_valid;
-  full_t front_u;
-  logic [5:0] front_y;
+  logic [Q-1:0][RAW_W-1:0] front_raw;
+  logic [RAW_W-1:0] front_minimum;
+  logic [5:0] front_next_y;
   logic [5:0] front_app_dec;
   logic [5:0] front_exponent;
   logic [KIND_W+SIDE_W-1:0] front_side;
+  logic front_phase2;
+
+  // Shared recovery
+  logic old_valid;
+  logic recover_new;
+  state_t recover_state;
+  logic [5:0] recover_y;
+  logic [EDGE_W-1:0] recover_edge;
+  full_t c2v;
 
   // New check state of the phase-2 vector
   state_t new_state;
   logic [EDGE_W-1:0] new_edge;
 
   // Update
-  logic u_valid;
-  full_t u_value;
-  logic [5:0] u_exponent;
-  logic [CARRY_W-1:0] u_carry;
-  logic [5:0] u_y;
-  logic u_phase2;
-  logic [Q-1:0][LLR_W-1:0] c2v_new;
-
-  // Phase-2 renormalization
+  logic [Q-1:0][RAW_W-1:0] difference;
+  logic [Q-1:0][RAW_W-1:0] sum;
   logic w_valid;
   logic [Q-1:0][RAW_W-1:0] w_value;
   logic [5:0] w_exponent;
   logic [CARRY_W-1:0] w_carry;
+
+  // Phase-2 renormalization
   logic m_valid;
   logic [RAW_W-1:0] w_minimum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [P-1:0] w_minimum_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RAW_W-1:0] minimum;
-  logic [Q-1:0][RAW_W-1:0] difference;
+  logic [Q-1:0][RAW_W-1:0] renorm_difference;
   full_t renormalized;
 
   // Select and pack
-  logic a_valid;
-  full_t a_value;
-  logic [5:0] a_exponent;
-  logic [CARRY_W-1:0] a_carry;
   logic select_valid;
   logic [Q-1:0] select_mask;
   logic [5:0] select_dec;
-  full_t select_value;
+  logic [Q/2-1:0] select_half_mask;
+  logic [Q/2-1:0][LLR_W-1:0] select_half_value;
   logic [CARRY_W-1:0] select_carry;
   logic [5:0] select_y;
   logic [5:0] select_app_dec;
@@ -142,33 +147,38 @@ module nbl_vnu #(
     for (int unsigned x = 0; x < Q; x++) in_field[x] = (7'(x) < (7'd1 << field_p));
   end
 
-  assign in_valid = p1_valid || p2_valid;
-  assign in_kind = '{phase2: p2_valid, init: 1'b0};
+  assign in_valid  = p1_valid || p2_valid;
+  assign in_kind   = '{phase2: p2_valid, init: 1'b0};
   assign init_kind = '{phase2: 1'b0, init: 1'b1};
 
-  // Front end: u and its decision, half a vector per cycle
+  // Front end: u_raw of both halves, its minimum and the decision of u
   nbl_vnu_front #(
       .CFG   (CFG),
       .SIDE_W(KIND_W + SIDE_W)
   ) u_front (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .field_p     (field_p),
-      .in_valid    (in_valid),
-      .in_app      (in_app),
-      .in_exponent (in_exponent),
-      .in_edge     (in_edge),
-      .in_y_old    (in_y_old),
-      .in_first    (in_first),
-      .in_state    (in_state_old),
-      .in_side     ({in_kind, in_side}),
-      .out_valid   (front_valid),
-      .out_u       (front_u),
-      .out_y       (front_y),
-      .out_app_dec (front_app_dec),
-      .out_exponent(front_exponent),
-      .out_side    (front_side)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .field_p      (field_p),
+      .in_valid     (in_valid),
+      .in_app       (in_app),
+      .in_exponent  (in_exponent),
+      .in_first     (in_first),
+      .in_side      ({in_kind, in_side}),
+      .init_valid   (init_valid),
+      .init_value   (init_value),
+      .init_side    ({init_kind, init_side}),
+      .recover_valid(old_valid),
+      .recover_c2v  (c2v),
+      .next_y       (front_next_y),
+      .out_valid    (front_valid),
+      .out_raw      (front_raw),
+      .out_minimum  (front_minimum),
+      .out_app_dec  (front_app_dec),
+      .out_exponent (front_exponent),
+      .out_side     (front_side)
   );
+
+  assign front_phase2 = front_side[SIDE_W+1];
 
   // Hold the new state until the update, because the next vector reuses the input registers
   always_ff @(posedge clk) begin
@@ -178,59 +188,60 @@ module nbl_vnu #(
     end
   end
 
-  // Take u, or a channel vector during the init
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) u_valid <= 1'b0;
-    else u_valid <= front_valid || init_valid;
-  end
-
+  // One recovery serves both messages from one input register. It takes the old state in the entry
+  // cycle and the new state with the decision of u three cycles later, so the old message comes out
+  // in the cycle after a vector enters and the new one four cycles after. Vectors enter in cycles of
+  // one parity, so the two never meet.
   always_ff @(posedge clk) begin
-    if (init_valid) begin
-      u_value <= init_value;
-      u_exponent <= '0;
-      u_carry <= {6'd0, 6'd0, init_kind, init_side};
-    end else if (front_valid) begin
-      u_value <= front_u;
-      u_exponent <= front_exponent;
-      u_carry <= {front_y, front_app_dec, front_side};
+    if (in_valid) begin
+      recover_state <= in_state_old;
+      recover_y <= in_y_old;
+      recover_edge <= in_edge;
+    end else begin
+      recover_state <= new_state;
+      recover_y <= front_next_y;
+      recover_edge <= new_edge;
     end
   end
 
-  assign u_y = u_carry[CARRY_W-1-:6];
-  assign u_phase2 = u_carry[SIDE_W+1];
+  assign recover_new = front_valid && front_phase2;
 
-  // Add the new message, none for phase 1 and the init
   nbl_recover #(
       .CFG  (CFG),
       .WIDTH(Q)
-  ) u_recover_new (
+  ) u_recover (
       .field_p (field_p),
-      .state   (new_state),
-      .y_index (u_y),
-      .edge_pos(new_edge),
+      .state   (recover_state),
+      .y_index (recover_y),
+      .edge_pos(recover_edge),
       .sym_base(6'd0),
-      .c2v     (c2v_new)
+      .c2v     (c2v)
   );
+
+  // Renormalize u and add the new message, none for phase 1 and the init
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++) begin
+      difference[x] = front_raw[x] - front_minimum;
+      sum[x] = ((difference[x] > RAW_W'(SAT)) ? RAW_W'(SAT) : difference[x]) +
+          (front_phase2 ? RAW_W'(c2v[x]) : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_valid <= 1'b0;
       m_valid <= 1'b0;
-      a_valid <= 1'b0;
     end else begin
-      w_valid <= u_valid;
+      w_valid <= front_valid;
       m_valid <= w_valid;
-      a_valid <= m_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (u_valid) begin
-      for (int unsigned x = 0; x < Q; x++) begin
-        w_value[x] <= RAW_W'(u_value[x]) + (u_phase2 ? RAW_W'(c2v_new[x]) : '0);
-      end
-      w_exponent <= u_exponent;
-      w_carry <= u_carry;
+    if (front_valid) begin
+      w_value <= sum;
+      w_exponent <= front_exponent;
+      w_carry <= {recover_y, front_app_dec, front_side};
     end
   end
 
@@ -238,53 +249,45 @@ module nbl_vnu #(
   nbl_vnu_min #(
       .COUNT(Q),
       .WIDTH(RAW_W),
-      .GROUP(4)
+      .GROUP(2)
   ) u_sum_minimum (
       .values (w_value),
       .enable (in_field),
-      .minimum(w_minimum)
+      .minimum(w_minimum),
+      .index  (w_minimum_index)
   );
 
   always_ff @(posedge clk) begin
-    if (w_valid) minimum <= w_minimum;
+    minimum <= w_minimum;
   end
 
   // Keep a saturated sum at SAT unless it is the minimum, so that the next subtraction passes it unchanged
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
-      difference[x] = w_value[x] - minimum;
-      renormalized[x] = ((difference[x] > RAW_W'(SAT)) ||
-                         ((w_value[x] >= RAW_W'(SAT)) && (difference[x] != '0))) ?
-          SAT : LLR_W'(difference[x]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (m_valid) begin
-      a_value <= renormalized;
-      a_exponent <= w_exponent;
-      a_carry <= w_carry;
+      renorm_difference[x] = w_value[x] - minimum;
+      renormalized[x] = ((w_value[x] >= RAW_W'(SAT)) && (w_value[x] != minimum)) ?
+          SAT : LLR_W'(renorm_difference[x]);
     end
   end
 
   // Select and pack the new vector
   nbl_rsel #(
       .CFG   (CFG),
-      .SIDE_W(CARRY_W),
-      .HOLD  (1'b1)
+      .SIDE_W(CARRY_W)
   ) u_select (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (a_valid),
-      .field_p  (field_p),
-      .in_rotate(a_exponent),
-      .in_value (a_value),
-      .in_side  (a_carry),
-      .out_valid(select_valid),
-      .out_mask (select_mask),
-      .out_dec  (select_dec),
-      .out_value(select_value),
-      .out_side (select_carry)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (m_valid),
+      .field_p       (field_p),
+      .in_rotate     (w_exponent),
+      .in_value      (renormalized),
+      .in_side       (w_carry),
+      .out_valid     (select_valid),
+      .out_mask      (select_mask),
+      .out_dec       (select_dec),
+      .out_side      (select_carry),
+      .out_half_mask (select_half_mask),
+      .out_half_value(select_half_value)
   );
 
   assign select_y = select_carry[CARRY_W-1-:6];
@@ -296,17 +299,18 @@ module nbl_vnu #(
       .CFG   (CFG),
       .SIDE_W(7 + CARRY_W)
   ) u_pack (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (select_valid),
-      .field_p  (field_p),
-      .in_mask  (select_mask),
-      .in_dec   (select_dec),
-      .in_value (select_value),
-      .in_side  (pack_side),
-      .out_valid(pack_valid),
-      .out_vec  (out_vec),
-      .out_side ({out_dec, out_flip, out_y, out_app_dec, out_kind, out_side})
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (select_valid),
+      .field_p      (field_p),
+      .in_mask      (select_mask),
+      .in_dec       (select_dec),
+      .in_side      (pack_side),
+      .in_half_mask (select_half_mask),
+      .in_half_value(select_half_value),
+      .out_valid    (pack_valid),
+      .out_vec      (out_vec),
+      .out_side     ({out_dec, out_flip, out_y, out_app_dec, out_kind, out_side})
   );
 
   assign p1_out_valid   = pack_valid && !out_kind.phase2 && !out_kind.init;
@@ -368,6 +372,12 @@ module nbl_vnu #(
   else $error("nbl_vnu: channel vector with decode vectors in flight");
   assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> 32'(init_quiet) >= INIT_LAT)
   else $error("nbl_vnu: decode vector with channel vectors in flight");
+
+  // Vectors enter in cycles of one parity, so the shared recovery serves one message a cycle
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$past(in_valid, 3))
+  else $error("nbl_vnu: vectors three cycles apart");
+  assert property (@(posedge clk) disable iff (!rst_n) !(recover_new && old_valid))
+  else $error("nbl_vnu: old and new message recovered in the same cycle");
 
   // Field changes only between jobs
   assume property (@(posedge clk) disable iff (!rst_n) 32'(quiet) < VNU_LAT |-> $stable(field_p))

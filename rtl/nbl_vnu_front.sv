@@ -1,9 +1,9 @@
-// Variable-node front end: u from the APP vector and the old check state
+// Variable-node front end: u_raw, its minimum and its decision
 
 module nbl_vnu_front #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    localparam int unsigned FRONT_LAT = 3
+    localparam int unsigned FRONT_LAT = 4
 ) (
     clk,
     rst_n,
@@ -11,14 +11,17 @@ module nbl_vnu_front #(
     in_valid,
     in_app,
     in_exponent,
-    in_edge,
-    in_y_old,
     in_first,
-    in_state,
     in_side,
+    init_valid,
+    init_value,
+    init_side,
+    recover_valid,
+    recover_c2v,
+    next_y,
     out_valid,
-    out_u,
-    out_y,
+    out_raw,
+    out_minimum,
     out_app_dec,
     out_exponent,
     out_side
@@ -33,10 +36,15 @@ module nbl_vnu_front #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
-  localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam int unsigned RAW_W = LLR_W + 1;
+  localparam int unsigned KEY_W = RAW_W + 1;
   localparam int unsigned HALF = Q / 2;
-  localparam int unsigned BASE_W = $clog2(NM + 1);
+  localparam int unsigned HALF_W = $clog2(HALF);
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = Q / GROUP;
+  localparam int unsigned HALF_GROUPS = GROUPS / 2;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP + 1);
+  localparam int unsigned RANK_BITS = $clog2(NM + 1);
   localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
   localparam logic [RAW_W-1:0] OFFSET = RAW_W'(1 << LLR_W);
 
@@ -46,89 +54,170 @@ module nbl_vnu_front #(
   input logic in_valid;
   input vec_t in_app;
   input logic [5:0] in_exponent;
-  input logic [EDGE_W-1:0] in_edge;
-  input logic [5:0] in_y_old;
   input logic in_first;
-  input state_t in_state;
   input logic [SIDE_W-1:0] in_side;
+  input logic init_valid;
+  input full_t init_value;
+  input logic [SIDE_W-1:0] init_side;
+  output logic recover_valid;
+  input full_t recover_c2v;
+  output logic [5:0] next_y;
   output logic out_valid;
-  output full_t out_u;
-  output logic [5:0] out_y;
+  output logic [Q-1:0][RAW_W-1:0] out_raw;
+  output logic [RAW_W-1:0] out_minimum;
   output logic [5:0] out_app_dec;
   output logic [5:0] out_exponent;
   output logic [SIDE_W-1:0] out_side;
 
-  // Held inputs for the upper half
-  vec_t hold_app;
-  state_t hold_state;
-  logic [5:0] hold_exponent;
-  logic [EDGE_W-1:0] hold_edge;
-  logic [5:0] hold_y_old;
+  logic [Q-1:0] in_field;
+
+  // Vector as read in the entry cycle
+  logic [NM-1:0][LLR_W-1:0] list;
+  logic [NM-2:0][LLR_W-1:0] inverted;
+  logic [LLR_W-1:0] fill_inverted;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
+  logic [GROUPS-1:0][RANK_BITS-1:0] base;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RANK_BITS-1:0] base_total;
+  logic [$clog2(NM-1)-1:0] fill_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Held for both halves
+  logic [Q-1:0] hold_mask;
+  logic [NM-1:0][LLR_W-1:0] hold_list;
+  logic [LLR_W-1:0] hold_fill;
+  logic [GROUPS-1:0][RANK_BITS-1:0] hold_base;
+  logic [DEC_W-1:0] hold_dec;
   logic hold_first;
+  logic [5:0] hold_exponent;
   logic [SIDE_W-1:0] hold_side;
-  logic [BASE_W-1:0] hold_base;
-  logic [5:0] hold_dec;
 
   // Half datapath
+  logic valid1;
+  logic valid2;
+  logic valid3;
   logic upper;
-  vec_t source_app;
-  state_t source_state;
-  logic [EDGE_W-1:0] source_edge;
-  logic [5:0] source_y_old;
-  logic source_first;
-  logic [5:0] sym_base;
-  logic [BASE_W-1:0] base;
-  logic [BASE_W-1:0] next_base;
+  logic [HALF-1:0] half_mask;
+  logic [HALF_GROUPS-1:0][RANK_BITS-1:0] half_base;
+  logic [HALF-1:0][LLR_W-1:0] half_c2v;
   logic [HALF-1:0][LLR_W-1:0] app_value;
   logic [HALF-1:0] unstored;
   logic [HALF-1:0] is_decision;
-  logic [HALF-1:0][LLR_W-1:0] c2v;
   logic [HALF-1:0][RAW_W-1:0] raw;
+  logic [HALF-1:0][KEY_W-1:0] key;
   logic [5:0] half_decision;
+  logic [HALF-1:0][KEY_W-1:0] key_half;
+  logic [HALF-1:0][LLR_W-1:0] c2v_high;
+  logic [5:0] low_decision;
 
-  // Stage registers
-  logic [Q-1:0] in_field;
-  logic valid1;
-  logic valid2;
-  logic [HALF-1:0][RAW_W-1:0] raw_low;
+  // Minimum with its decision
+  logic [KEY_W-1:0] half_key;
+  logic [HALF_W-1:0] half_index;
+  logic [KEY_W-1:0] low_key;
+  logic [HALF_W-1:0] low_index;
+  logic high_wins;
+
+  // Collected vector
   logic [HALF-1:0][RAW_W-1:0] raw_low_late;
-  logic [HALF-1:0][RAW_W-1:0] raw_high;
-  logic [RAW_W-1:0] low_minimum;
-  logic [RAW_W-1:0] high_minimum;
+  logic [HALF-1:0][RAW_W-1:0] raw_high_late;
   logic [RAW_W-1:0] minimum;
-  logic [5:0] stage_exponent;
   logic [5:0] stage_app_dec;
+  logic [5:0] stage_exponent;
   logic [SIDE_W-1:0] stage_side;
-
-  // Renormalization
-  logic [Q-1:0][RAW_W-1:0] collected;
-  logic [Q-1:0][RAW_W-1:0] difference;
-  logic [Q-1:0] at_minimum;
-  logic decision_found;
 
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) in_field[x] = (7'(x) < (7'd1 << field_p));
   end
 
-  // Read the lower half from the inputs and the upper half from the held copy
-  assign upper = valid1;
-  assign sym_base = upper ? 6'(HALF) : 6'd0;
+  // Insert the decision into the list
+  always_comb begin
+    for (int unsigned i = 0; i < NM; i++) begin
+      if (DEC_W'(i) == in_app.dec) list[i] = '0;
+      else if (DEC_W'(i) > in_app.dec) list[i] = in_app.llr[(i>0)?i-1 : 0];
+      else list[i] = in_app.llr[(i<NM-1)?i : NM-2];
+    end
+  end
+
+  // Take the largest listed value as the fill
+  always_comb begin
+    for (int unsigned i = 0; i < NM - 1; i++) inverted[i] = ~in_app.llr[i];
+  end
+
+  nbl_vnu_min #(
+      .COUNT(NM - 1),
+      .WIDTH(LLR_W),
+      .GROUP(2)
+  ) u_fill (
+      .values (inverted),
+      .enable ('1),
+      .minimum(fill_inverted),
+      .index  (fill_index)
+  );
+
+  // Count the stored symbols ahead of every group of eight
+  for (genvar g = 0; g < GROUPS; g++) begin : gen_group
+    nbl_vnu_count #(
+        .WIDTH  (GROUP),
+        .COUNT_W(GROUP_COUNT_W)
+    ) u_count (
+        .bits (in_app.mask[g*GROUP+:GROUP]),
+        .count(group_count[g])
+    );
+  end
+
+  nbl_vnu_prefix #(
+      .COUNT  (GROUPS),
+      .VALUE_W(GROUP_COUNT_W),
+      .SUM_W  (RANK_BITS)
+  ) u_base (
+      .values(group_count),
+      .below (base),
+      .total (base_total)
+  );
+
+  // Hold the vector and the old state for both halves
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      hold_mask <= in_app.mask;
+      hold_list <= list;
+      hold_fill <= ~fill_inverted;
+      hold_base <= base;
+      hold_dec <= in_app.dec;
+      hold_first <= in_first;
+      hold_exponent <= in_exponent;
+      hold_side <= in_side;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid1 <= 1'b0;
+      valid2 <= 1'b0;
+      valid3 <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      valid1 <= in_valid;
+      valid2 <= valid1;
+      valid3 <= valid2;
+      out_valid <= valid3 || init_valid;
+    end
+  end
+
+  // The shared recovery delivers the whole old message in the cycle after the entry
+  assign recover_valid = valid1;
+
+  // Lower half in the cycle after the entry, upper half in the next
+  assign upper = valid2;
 
   always_comb begin
     if (upper) begin
-      source_app = hold_app;
-      source_state = hold_state;
-      source_edge = hold_edge;
-      source_y_old = hold_y_old;
-      source_first = hold_first;
-      base = hold_base;
+      half_mask = hold_mask[Q-1:HALF];
+      half_base = hold_base[GROUPS-1:HALF_GROUPS];
+      half_c2v  = c2v_high;
     end else begin
-      source_app = in_app;
-      source_state = in_state;
-      source_edge = in_edge;
-      source_y_old = in_y_old;
-      source_first = in_first;
-      base = '0;
+      half_mask = hold_mask[HALF-1:0];
+      half_base = hold_base[HALF_GROUPS-1:0];
+      half_c2v  = recover_c2v[HALF-1:0];
     end
   end
 
@@ -136,34 +225,23 @@ module nbl_vnu_front #(
       .CFG  (CFG),
       .WIDTH(HALF)
   ) u_unpack (
-      .in_vec       (source_app),
-      .sym_base     (sym_base),
-      .in_base      (base),
-      .out_value    (app_value),
-      .out_unstored (unstored),
-      .out_decision (is_decision),
-      .out_next_base(next_base)
-  );
-
-  nbl_recover #(
-      .CFG  (CFG),
-      .WIDTH(HALF)
-  ) u_recover (
-      .field_p (field_p),
-      .state   (source_state),
-      .y_index (source_y_old),
-      .edge_pos(source_edge),
-      .sym_base(sym_base),
-      .c2v     (c2v)
+      .in_mask     (half_mask),
+      .in_base     (half_base),
+      .in_list     (hold_list),
+      .in_fill     (hold_fill),
+      .in_dec      (hold_dec),
+      .out_value   (app_value),
+      .out_unstored(unstored),
+      .out_decision(is_decision)
   );
 
   // Subtract the old message unless the entry is unstored or saturated
   always_comb begin
     for (int unsigned i = 0; i < HALF; i++) begin
-      if (unstored[i] || app_value[i] == SAT || source_first) begin
+      if (unstored[i] || app_value[i] == SAT || hold_first) begin
         raw[i] = OFFSET + RAW_W'(app_value[i]);
       end else begin
-        raw[i] = OFFSET + RAW_W'(app_value[i]) - RAW_W'(c2v[i]);
+        raw[i] = OFFSET + RAW_W'(app_value[i]) - RAW_W'(half_c2v[i]);
       end
     end
   end
@@ -172,117 +250,128 @@ module nbl_vnu_front #(
   always_comb begin
     half_decision = '0;
     for (int unsigned i = 0; i < HALF; i++) begin
-      if (is_decision[i]) half_decision = half_decision | (sym_base + 6'(i));
+      if (is_decision[i]) half_decision = half_decision | (upper ? 6'(HALF + i) : 6'(i));
     end
   end
 
-  // Lower half in the entry cycle
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      hold_app <= in_app;
-      hold_state <= in_state;
-      hold_exponent <= in_exponent;
-      hold_edge <= in_edge;
-      hold_y_old <= in_y_old;
-      hold_first <= in_first;
-      hold_side <= in_side;
-      hold_base <= next_base;
-      hold_dec <= half_decision;
-      raw_low <= raw;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid1 <= 1'b0;
-      valid2 <= 1'b0;
-      out_valid <= 1'b0;
-    end else begin
-      valid1 <= in_valid;
-      valid2 <= valid1;
-      out_valid <= valid2;
-    end
-  end
-
-  nbl_vnu_min #(
-      .COUNT(HALF),
-      .WIDTH(RAW_W),
-      .GROUP(4)
-  ) u_low_minimum (
-      .values (raw_low),
-      .enable (in_field[HALF-1:0]),
-      .minimum(low_minimum)
-  );
-
-  // Upper half one cycle later; the lower half is copied because the next vector reuses its register
-  always_ff @(posedge clk) begin
-    if (valid1) begin
-      raw_high <= raw;
-      raw_low_late <= raw_low;
-      minimum <= low_minimum;
-      stage_exponent <= hold_exponent;
-      stage_app_dec <= hold_dec | half_decision;
-      stage_side <= hold_side;
-    end
-    if (valid2) minimum <= (high_minimum < minimum) ? high_minimum : minimum;
-  end
-
-  nbl_vnu_min #(
-      .COUNT(HALF),
-      .WIDTH(RAW_W),
-      .GROUP(4)
-  ) u_high_minimum (
-      .values (raw_high),
-      .enable (in_field[Q-1:HALF]),
-      .minimum(high_minimum)
-  );
-
-  // Renormalize and saturate
-  assign collected = {raw_high, raw_low_late};
-
+  // Key the minimum by u_raw, then index 0, then the indices above the rotation point, then the
+  // rest. Symbols outside the field take the largest key, which only ties with a field symbol of a
+  // lower index.
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) begin
-      difference[x] = collected[x] - minimum;
-      out_u[x] = (difference[x] > RAW_W'(SAT)) ? SAT : LLR_W'(difference[x]);
-      at_minimum[x] = in_field[x] && (collected[x] == minimum);
+    for (int unsigned i = 0; i < HALF; i++) begin
+      logic [5:0] symbol;
+      symbol = upper ? 6'(HALF + i) : 6'(i);
+      if (in_field[P'(symbol)]) key[i] = {raw[i], (symbol != 6'd0) && (symbol <= hold_exponent)};
+      else key[i] = '1;
     end
   end
 
-  // Find the decision of u
-  nbl_vnu_first #(
-      .CFG(CFG)
-  ) u_decision (
-      .candidates(at_minimum),
-      .rotate    (stage_exponent),
-      .found     (decision_found),
-      .index     (out_y)
+  // Pass each half to the minimum in the next cycle; the upper half of the old message waits a cycle
+  always_ff @(posedge clk) begin
+    key_half <= key;
+    c2v_high <= recover_c2v[Q-1:HALF];
+    low_decision <= half_decision;
+  end
+
+  nbl_vnu_min #(
+      .COUNT(HALF),
+      .WIDTH(KEY_W),
+      .GROUP(4)
+  ) u_minimum (
+      .values (key_half),
+      .enable ('1),
+      .minimum(half_key),
+      .index  (half_index)
   );
 
-  assign out_app_dec  = stage_app_dec;
+  // Keep the lower half's winner for a cycle, then let the upper half's take it only when smaller
+  assign high_wins = half_key < low_key;
+
+  always_ff @(posedge clk) begin
+    low_key   <= half_key;
+    low_index <= half_index;
+    if (init_valid) minimum <= '0;
+    else minimum <= high_wins ? half_key[KEY_W-1:1] : low_key[KEY_W-1:1];
+  end
+
+  // The decision goes to the recovery of the new message, which registers it
+  always_comb begin
+    if (init_valid) next_y = '0;
+    else if (high_wins) next_y = 6'({1'b1, half_index});
+    else next_y = 6'({1'b0, low_index});
+  end
+
+  // Collect the vector; a channel vector enters here with a minimum of 0
+  always_ff @(posedge clk) begin
+    if (init_valid) begin
+      for (int unsigned x = 0; x < HALF; x++) begin
+        raw_low_late[x]  <= RAW_W'(init_value[x]);
+        raw_high_late[x] <= RAW_W'(init_value[HALF+x]);
+      end
+      stage_app_dec <= '0;
+      stage_exponent <= '0;
+      stage_side <= init_side;
+    end else begin
+      if (valid2) begin
+        for (int unsigned i = 0; i < HALF; i++) raw_low_late[i] <= key_half[i][KEY_W-1:1];
+        stage_app_dec <= low_decision | half_decision;
+        stage_exponent <= hold_exponent;
+        stage_side <= hold_side;
+      end
+      if (valid3) begin
+        for (int unsigned i = 0; i < HALF; i++) raw_high_late[i] <= key_half[i][KEY_W-1:1];
+      end
+    end
+  end
+
+  assign out_raw = {raw_high_late, raw_low_late};
+  assign out_minimum = minimum;
+  assign out_app_dec = stage_app_dec;
   assign out_exponent = stage_exponent;
-  assign out_side     = stage_side;
+  assign out_side = stage_side;
 
 `ifndef SYNTHESIS
+  logic out_decode;
+  logic [5:0] out_y;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_decode <= 1'b0;
+    else out_decode <= valid3;
+  end
+  always_ff @(posedge clk) out_y <= next_y;
+
   // Fixed latency
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##FRONT_LAT out_valid)
   else $error("nbl_vnu_front: output not FRONT_LAT cycles after the input");
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid |=> out_valid)
+  else $error("nbl_vnu_front: channel vector not passed in the next cycle");
 
-  // One vector every two cycles
+  // One vector every two cycles, channel vectors alone
   assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
   else $error("nbl_vnu_front: in_valid in consecutive cycles");
+  assume property (@(posedge clk) disable iff (!rst_n) !(init_valid && (in_valid || valid1 || valid2 ||
+                                                                          valid3)))
+  else $error("nbl_vnu_front: channel vector with decode vectors in flight");
 
   // Stored-vector invariants of the APP vector read
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid || valid1 |-> (source_app.mask & ~in_field) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> (in_app.mask & ~in_field) == '0)
   else $error("nbl_vnu_front: APP mask bit above the field");
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid || valid1 |-> $countones(
-      source_app.mask
-  ) == NM || source_app.mask == in_field)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> $countones(
+      in_app.mask
+  ) == NM || in_app.mask == in_field)
   else $error("nbl_vnu_front: APP mask does not hold NM entries");
+  assert property (@(posedge clk) disable iff (!rst_n) (valid1 || valid2) |-> $onehot0(is_decision))
+  else $error("nbl_vnu_front: several decisions in one half");
+  assert property (@(posedge clk) disable iff (!rst_n) valid2 |-> $onehot(
+      {is_decision, $past(is_decision)}
+  ))
+  else $error("nbl_vnu_front: APP vector without exactly one decision");
 
-  // Renormalized u has a zero and a decision
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> decision_found)
-  else $error("nbl_vnu_front: no symbol at the minimum");
+  // The decision is a field symbol at the minimum
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_decode |-> in_field[P'(out_y)] && out_raw[P'(out_y)] == out_minimum)
+  else $error("nbl_vnu_front: decision not at the minimum");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_decode |-> 32'(out_y) < Q)
+  else $error("nbl_vnu_front: decision beyond the build's field");
 `endif
 
 endmodule

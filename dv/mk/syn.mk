@@ -11,7 +11,7 @@ SYN_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
 SYN_UNITS_nbl_top := u_host u_dma u_ratemat u_enc u_symllr u_out u_core/u_code u_core/u_ctrl \
 	u_core/u_app u_core/u_perm u_core/gen_lane[*].u_vnu u_core/gen_lane[*].u_cnu
 SYN_UNITS_nbl_core := u_code u_ctrl u_app u_perm gen_lane[*].u_vnu gen_lane[*].u_cnu
-SYN_UNITS_nbl_vnu := u_front1 u_select1 u_pack1 u_front2 u_select2 u_pack2
+SYN_UNITS_nbl_vnu := u_front u_recover u_sum_minimum u_select u_pack
 SYN_UNITS ?= $(SYN_UNITS_$(SYN_TOP))
 
 SYN_FLOW_ARGS = --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -1,4 +1,4 @@
-// Radix select and pack testbench at one vector per cycle
+// Radix select and pack testbench at one vector every two cycles
 
 module tb_rsel;
 
@@ -48,7 +48,8 @@ module tb_rsel;
   logic select_valid;
   logic [Q-1:0] select_mask;
   logic [5:0] select_dec;
-  full_t select_value;
+  logic [Q/2-1:0] select_half_mask;
+  logic [Q/2-1:0][nbl_pkg::LLR_W-1:0] select_half_value;
   logic [SIDE_W-1:0] select_side;
   logic [2:0] select_field;
   logic pack_valid;
@@ -69,38 +70,39 @@ module tb_rsel;
 
   nbl_rsel #(
       .CFG   (CFG),
-      .SIDE_W(SIDE_W + 3),
-      .HOLD  (1'b0)
+      .SIDE_W(SIDE_W + 3)
   ) dut_select (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .field_p  (field_p),
-      .in_rotate(in_rotate),
-      .in_value (in_value),
-      .in_side  ({field_p, in_side}),
-      .out_valid(select_valid),
-      .out_mask (select_mask),
-      .out_dec  (select_dec),
-      .out_value(select_value),
-      .out_side ({select_field, select_side})
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
+      .field_p       (field_p),
+      .in_rotate     (in_rotate),
+      .in_value      (in_value),
+      .in_side       ({field_p, in_side}),
+      .out_valid     (select_valid),
+      .out_mask      (select_mask),
+      .out_dec       (select_dec),
+      .out_side      ({select_field, select_side}),
+      .out_half_mask (select_half_mask),
+      .out_half_value(select_half_value)
   );
 
   nbl_vec_pack #(
       .CFG   (CFG),
       .SIDE_W(SIDE_W)
   ) dut_pack (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (select_valid),
-      .field_p  (select_field),
-      .in_mask  (select_mask),
-      .in_dec   (select_dec),
-      .in_value (select_value),
-      .in_side  (select_side),
-      .out_valid(pack_valid),
-      .out_vec  (pack_vec),
-      .out_side (pack_side)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (select_valid),
+      .field_p      (select_field),
+      .in_mask      (select_mask),
+      .in_dec       (select_dec),
+      .in_side      (select_side),
+      .in_half_mask (select_half_mask),
+      .in_half_value(select_half_value),
+      .out_valid    (pack_valid),
+      .out_vec      (pack_vec),
+      .out_side     (pack_side)
   );
 
   initial clk = 1'b0;
@@ -183,7 +185,7 @@ module tb_rsel;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // Send back to back, with an idle cycle now and then
+    // Send every second cycle, with a longer gap now and then
     for (int unsigned i = 0; i < count; i++) begin
       record = select_in_t'(in_mem[i]);
       in_valid = 1'b1;
@@ -197,6 +199,7 @@ module tb_rsel;
       in_valid  = 1'b0;
       in_value  = full_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
       in_rotate = 6'($urandom);
+      @(negedge clk);
       if ($urandom % 8 == 0) @(negedge clk);
       if (i % 100 == 99) $display("tb_rsel: %0d records sent", i + 1);
     end
