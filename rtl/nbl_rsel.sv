@@ -16,7 +16,7 @@ module nbl_rsel #(
     out_mask,
     out_dec,
     out_side,
-    out_half_mask,
+    out_half_listed,
     out_half_value
 );
 
@@ -50,7 +50,7 @@ module nbl_rsel #(
   output logic [Q-1:0] out_mask;
   output logic [5:0] out_dec;
   output logic [SIDE_W-1:0] out_side;
-  output logic [HALF-1:0] out_half_mask;
+  output logic [HALF-1:0] out_half_listed;
   output logic [HALF-1:0][LLR_W-1:0] out_half_value;
 
   // Stage registers
@@ -76,6 +76,10 @@ module nbl_rsel #(
   logic [Q-1:0][DIGIT_W-1:0] digit;
   logic [Q-1:0] counted;
   logic [DIGITS-1:1][COUNT_W-1:0] count;
+  logic [DIGITS-1:1] high_pass;
+  logic [DIGITS-1:1][K_W-1:0] high_left;
+  logic [DIGITS-1:1] low_pass;
+  logic [DIGITS-1:1][K_W-1:0] low_left;
   logic [DIGIT_W-1:0] high_digit;
   logic [K_W-1:0] high_need;
   logic [DIGIT_W-1:0] low_digit;
@@ -108,7 +112,8 @@ module nbl_rsel #(
   logic [Q-1:0] lower_take;
   logic [Q-1:0] chosen;
   logic [Q-1:0] mask;
-  logic [HALF-1:0] upper_mask;
+  logic [Q-1:0] listed;
+  logic [HALF-1:0] upper_listed;
   logic [HALF-1:0][LLR_W-1:0] upper_value;
 
   // Mark the symbols of the field
@@ -152,21 +157,27 @@ module nbl_rsel #(
   end
 
   // Pick the highest digit that still leaves fewer than the limit below, against NM in stage 1 and
-  // against the entries still needed in stage 2. Both limits are decided apart, so stage 1 compares
-  // with a constant.
+  // against the entries still needed in stage 2. The counts grow with the digit, so the passing
+  // digits run from 1 up and the last of them is picked with a one-hot select.
   always_comb begin
-    high_digit = '0;
-    high_need  = K_W'(NM);
-    low_digit  = '0;
-    low_take   = s1_need;
     for (int unsigned d = 1; d < DIGITS; d++) begin
-      if (count[d] < COUNT_W'(NM)) begin
-        high_digit = DIGIT_W'(d);
-        high_need  = K_W'(NM) - K_W'(count[d]);
+      high_pass[d] = count[d] < COUNT_W'(NM);
+      high_left[d] = K_W'(NM) - K_W'(count[d]);
+      low_pass[d]  = count[d] < COUNT_W'(s1_need);
+      low_left[d]  = s1_need - K_W'(count[d]);
+    end
+    high_digit = '0;
+    high_need  = high_pass[1] ? '0 : K_W'(NM);
+    low_digit  = '0;
+    low_take   = low_pass[1] ? '0 : s1_need;
+    for (int unsigned d = 1; d < DIGITS; d++) begin
+      if (high_pass[d] && (d == DIGITS - 1 || !high_pass[d+1])) begin
+        high_digit = high_digit | DIGIT_W'(d);
+        high_need  = high_need | high_left[d];
       end
-      if (count[d] < COUNT_W'(s1_need)) begin
-        low_digit = DIGIT_W'(d);
-        low_take  = s1_need - K_W'(count[d]);
+      if (low_pass[d] && (d == DIGITS - 1 || !low_pass[d+1])) begin
+        low_digit = low_digit | DIGIT_W'(d);
+        low_take  = low_take | low_left[d];
       end
     end
   end
@@ -298,23 +309,31 @@ module nbl_rsel #(
     else mask = below | chosen;
   end
 
+  // List the stored symbols but the decision
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++) listed[x] = mask[x] && (6'(x) != s2_dec);
+  end
+
   // Hand the vector on half by half: the lower half in the output cycle, the upper half in the next
   always_ff @(posedge clk) begin
     if (s2_valid) begin
       out_dec <= s2_dec;
       out_side <= s2_side;
-      out_half_mask <= mask[HALF-1:0];
+      out_half_listed <= listed[HALF-1:0];
       out_half_value <= held_value[HALF-1:0];
-      upper_mask <= mask[Q-1:HALF];
+      upper_listed <= listed[Q-1:HALF];
       upper_value <= held_value[Q-1:HALF];
     end else if (out_valid) begin
-      out_half_mask  <= upper_mask;
-      out_half_value <= upper_value;
+      out_half_listed <= upper_listed;
+      out_half_value  <= upper_value;
     end
   end
 
   // The whole mask in the output cycle
-  assign out_mask = {upper_mask, out_half_mask};
+  always_comb begin
+    out_mask = {upper_listed, out_half_listed};
+    out_mask[P'(out_dec)] = 1'b1;
+  end
 
 `ifndef SYNTHESIS
   logic [2:0] out_field;

@@ -12,7 +12,7 @@ module nbl_vec_pack #(
     in_mask,
     in_dec,
     in_side,
-    in_half_mask,
+    in_half_listed,
     in_half_value,
     out_valid,
     out_vec,
@@ -42,7 +42,7 @@ module nbl_vec_pack #(
   input logic [Q-1:0] in_mask;
   input logic [5:0] in_dec;
   input logic [SIDE_W-1:0] in_side;
-  input logic [HALF-1:0] in_half_mask;
+  input logic [HALF-1:0] in_half_listed;
   input logic [HALF-1:0][LLR_W-1:0] in_half_value;
   output logic out_valid;
   output vec_t out_vec;
@@ -52,7 +52,6 @@ module nbl_vec_pack #(
   logic [DEC_W-1:0] position;
 
   // Half compaction, shared by the two halves
-  logic [HALF-1:0] half_listed;
   logic [HALF-1:0][GAP_W-1:0] gap;
   logic [GAP_W-1:0] gap_total;
   logic [LIST-1:0][LLR_W-1:0] compacted;
@@ -68,22 +67,13 @@ module nbl_vec_pack #(
   logic [SIDE_W-1:0] late_side;
   logic [LIST-1:0][LLR_W-1:0] merged;
 
-  // List every stored symbol of the half but the decision, the lower half in the entry cycle and
-  // the upper half in the next
-  always_comb begin
-    for (int unsigned i = 0; i < HALF; i++) begin
-      if (mid_valid) half_listed[i] = in_half_mask[i] && (6'(HALF + i) != in_dec);
-      else half_listed[i] = in_half_mask[i] && (6'(i) != in_dec);
-    end
-  end
-
   // Count the unlisted symbols below each symbol
   nbl_vnu_prefix #(
       .COUNT  (HALF),
       .VALUE_W(1),
       .SUM_W  (GAP_W)
   ) u_gap (
-      .values(~half_listed),
+      .values(~in_half_listed),
       .below (gap),
       .total (gap_total)
   );
@@ -102,7 +92,7 @@ module nbl_vec_pack #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (s == 0) begin : gen_from_input
-      assign source_ok = half_listed;
+      assign source_ok = in_half_listed;
       assign source_value = in_half_value;
       assign source_gap = gap;
     end else begin : gen_from_step
@@ -201,9 +191,13 @@ module nbl_vec_pack #(
 
 `ifndef SYNTHESIS
   int unsigned stored_count;
-  logic [2:0] mid_field;
-  logic [2:0] late_field;
-  logic [2:0] out_field;
+  logic [Q-1:0] listed;
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++) listed[x] = in_mask[x] && (6'(x) != in_dec);
+  end
+  logic [  2:0] mid_field;
+  logic [  2:0] late_field;
+  logic [  2:0] out_field;
   logic [Q-1:0] out_field_mask;
   always_ff @(posedge clk) begin
     mid_field  <= field_p;
@@ -223,12 +217,12 @@ module nbl_vec_pack #(
   else $error("nbl_vec_pack: in_valid in consecutive cycles");
   assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> $stable({in_dec, in_side}))
   else $error("nbl_vec_pack: decision or side changed in the cycle after in_valid");
-  assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_half_mask == in_mask[HALF-1:0])
-  else $error("nbl_vec_pack: lower half of the mask not in the entry cycle");
-  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> in_half_mask == $past(
-      in_mask[Q-1:HALF]
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_half_listed == listed[HALF-1:0])
+  else $error("nbl_vec_pack: lower half of the list not in the entry cycle");
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> in_half_listed == $past(
+      listed[Q-1:HALF]
   ))
-  else $error("nbl_vec_pack: upper half of the mask not in the cycle after the entry");
+  else $error("nbl_vec_pack: upper half of the list not in the cycle after the entry");
 
   // Exactly NM stored symbols, or every field symbol
   assign stored_count = $countones(in_mask);

@@ -121,11 +121,9 @@ module nbl_vnu #(
 
   // Phase-2 renormalization
   logic m_valid;
-  logic [RAW_W-1:0] w_minimum;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [P-1:0] w_minimum_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [RAW_W-1:0] minimum;
+  full_t clipped;
+  logic [LLR_W-1:0] w_minimum;
+  logic [LLR_W-1:0] minimum;
   logic [Q-1:0][RAW_W-1:0] renorm_difference;
   full_t renormalized;
 
@@ -133,7 +131,7 @@ module nbl_vnu #(
   logic select_valid;
   logic [Q-1:0] select_mask;
   logic [5:0] select_dec;
-  logic [Q/2-1:0] select_half_mask;
+  logic [Q/2-1:0] select_half_listed;
   logic [Q/2-1:0][LLR_W-1:0] select_half_value;
   logic [CARRY_W-1:0] select_carry;
   logic [5:0] select_y;
@@ -245,16 +243,21 @@ module nbl_vnu #(
     end
   end
 
-  // Find the minimum of the sum a cycle ahead of the renormalization
+  // Find the minimum of the sum a cycle ahead of the renormalization. The decision of u has
+  // w = c2v_new, so the minimum is at most SAT and the sums can be clipped to SAT before the search.
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++) begin
+      clipped[x] = w_value[x][LLR_W] ? SAT : w_value[x][LLR_W-1:0];
+    end
+  end
+
   nbl_vnu_min #(
       .COUNT(Q),
-      .WIDTH(RAW_W),
-      .GROUP(2)
+      .WIDTH(LLR_W)
   ) u_sum_minimum (
-      .values (w_value),
+      .values (clipped),
       .enable (in_field),
-      .minimum(w_minimum),
-      .index  (w_minimum_index)
+      .minimum(w_minimum)
   );
 
   always_ff @(posedge clk) begin
@@ -264,8 +267,8 @@ module nbl_vnu #(
   // Keep a saturated sum at SAT unless it is the minimum, so that the next subtraction passes it unchanged
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
-      renorm_difference[x] = w_value[x] - minimum;
-      renormalized[x] = ((w_value[x] >= RAW_W'(SAT)) && (w_value[x] != minimum)) ?
+      renorm_difference[x] = w_value[x] - RAW_W'(minimum);
+      renormalized[x] = ((w_value[x] >= RAW_W'(SAT)) && (w_value[x] != RAW_W'(minimum))) ?
           SAT : LLR_W'(renorm_difference[x]);
     end
   end
@@ -275,19 +278,19 @@ module nbl_vnu #(
       .CFG   (CFG),
       .SIDE_W(CARRY_W)
   ) u_select (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (m_valid),
-      .field_p       (field_p),
-      .in_rotate     (w_exponent),
-      .in_value      (renormalized),
-      .in_side       (w_carry),
-      .out_valid     (select_valid),
-      .out_mask      (select_mask),
-      .out_dec       (select_dec),
-      .out_side      (select_carry),
-      .out_half_mask (select_half_mask),
-      .out_half_value(select_half_value)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (m_valid),
+      .field_p        (field_p),
+      .in_rotate      (w_exponent),
+      .in_value       (renormalized),
+      .in_side        (w_carry),
+      .out_valid      (select_valid),
+      .out_mask       (select_mask),
+      .out_dec        (select_dec),
+      .out_side       (select_carry),
+      .out_half_listed(select_half_listed),
+      .out_half_value (select_half_value)
   );
 
   assign select_y = select_carry[CARRY_W-1-:6];
@@ -299,18 +302,18 @@ module nbl_vnu #(
       .CFG   (CFG),
       .SIDE_W(7 + CARRY_W)
   ) u_pack (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (select_valid),
-      .field_p      (field_p),
-      .in_mask      (select_mask),
-      .in_dec       (select_dec),
-      .in_side      (pack_side),
-      .in_half_mask (select_half_mask),
-      .in_half_value(select_half_value),
-      .out_valid    (pack_valid),
-      .out_vec      (out_vec),
-      .out_side     ({out_dec, out_flip, out_y, out_app_dec, out_kind, out_side})
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (select_valid),
+      .field_p       (field_p),
+      .in_mask       (select_mask),
+      .in_dec        (select_dec),
+      .in_side       (pack_side),
+      .in_half_listed(select_half_listed),
+      .in_half_value (select_half_value),
+      .out_valid     (pack_valid),
+      .out_vec       (out_vec),
+      .out_side      ({out_dec, out_flip, out_y, out_app_dec, out_kind, out_side})
   );
 
   assign p1_out_valid   = pack_valid && !out_kind.phase2 && !out_kind.init;
@@ -400,6 +403,11 @@ module nbl_vnu #(
       out_vec.mask
   ))
   else $error("nbl_vnu: decision position outside the mask");
+
+  // The sum at the decision of u is within SAT, so clipping keeps the minimum
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid && !w_init |-> w_value[P'(w_carry[CARRY_W-1-:6])] <= RAW_W'(SAT))
+  else $error("nbl_vnu: sum at the decision of u above SAT");
 
   // A channel vector has a zero, so the renormalization keeps it
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && w_init |-> minimum == '0)

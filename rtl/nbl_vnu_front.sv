@@ -39,7 +39,9 @@ module nbl_vnu_front #(
   localparam int unsigned RAW_W = LLR_W + 1;
   localparam int unsigned KEY_W = RAW_W + 1;
   localparam int unsigned HALF = Q / 2;
-  localparam int unsigned HALF_W = $clog2(HALF);
+  localparam int unsigned LEAVES = HALF + 1;
+  localparam int unsigned NODE_W = KEY_W + 6;
+  localparam int unsigned GROUP4 = 4;
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = Q / GROUP;
   localparam int unsigned HALF_GROUPS = GROUPS / 2;
@@ -79,7 +81,6 @@ module nbl_vnu_front #(
   logic [GROUPS-1:0][RANK_BITS-1:0] base;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RANK_BITS-1:0] base_total;
-  logic [$clog2(NM-1)-1:0] fill_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Held for both halves
@@ -111,11 +112,11 @@ module nbl_vnu_front #(
   logic [5:0] low_decision;
 
   // Minimum with its decision
-  logic [KEY_W-1:0] half_key;
-  logic [HALF_W-1:0] half_index;
+  logic [LEAVES-1:0][NODE_W-1:0] leaf;
+  logic [KEY_W-1:0] best_key;
+  logic [5:0] best_y;
   logic [KEY_W-1:0] low_key;
-  logic [HALF_W-1:0] low_index;
-  logic high_wins;
+  logic [5:0] low_y;
 
   // Collected vector
   logic [HALF-1:0][RAW_W-1:0] raw_low_late;
@@ -145,13 +146,11 @@ module nbl_vnu_front #(
 
   nbl_vnu_min #(
       .COUNT(NM - 1),
-      .WIDTH(LLR_W),
-      .GROUP(2)
+      .WIDTH(LLR_W)
   ) u_fill (
       .values (inverted),
       .enable ('1),
-      .minimum(fill_inverted),
-      .index  (fill_index)
+      .minimum(fill_inverted)
   );
 
   // Count the stored symbols ahead of every group of eight
@@ -273,33 +272,72 @@ module nbl_vnu_front #(
     low_decision <= half_decision;
   end
 
-  nbl_vnu_min #(
-      .COUNT(HALF),
-      .WIDTH(KEY_W),
-      .GROUP(4)
-  ) u_minimum (
-      .values (key_half),
-      .enable ('1),
-      .minimum(half_key),
-      .index  (half_index)
-  );
+  // Leaf 0 is the lower half's winner while the upper half is keyed, so a tie goes to the lower
+  // index, and a copy of leaf 1 while the lower half is keyed
+  always_comb begin
+    for (int unsigned i = 0; i < HALF; i++) begin
+      leaf[i+1] = {key_half[i], valid3 ? 6'(HALF + i) : 6'(i)};
+    end
+    leaf[0] = valid3 ? {low_key, low_y} : leaf[1];
+  end
 
-  // Keep the lower half's winner for a cycle, then let the upper half's take it only when smaller
-  assign high_wins = half_key < low_key;
+  // Reduce groups of four by comparing every pair, keeping the first of equal keys
+  function automatic int unsigned left_after(int unsigned levels);
+    int unsigned left = LEAVES;
+    for (int unsigned l = 0; l < levels; l++) left = (left + GROUP4 - 1) / GROUP4;
+    return left;
+  endfunction
 
+  for (genvar l = 1; left_after(l - 1) > 1; l++) begin : gen_level
+    localparam int unsigned INPUTS = left_after(l - 1);
+    localparam int unsigned OUTPUTS = left_after(l);
+    logic [ INPUTS-1:0][NODE_W-1:0] source;
+    logic [OUTPUTS-1:0][NODE_W-1:0] result;
+
+    if (l == 1) begin : gen_from_leaf
+      assign source = leaf;
+    end else begin : gen_from_level
+      assign source = gen_level[l-1].result;
+    end
+
+    for (genvar g = 0; g < OUTPUTS; g++) begin : gen_group
+      localparam int unsigned MEMBERS = (INPUTS - g * GROUP4 < GROUP4) ? INPUTS - g * GROUP4 : GROUP4;
+      logic [MEMBERS-1:0] wins;
+
+      always_comb begin
+        for (int unsigned i = 0; i < MEMBERS; i++) begin
+          wins[i] = 1'b1;
+          for (int unsigned j = 0; j < MEMBERS; j++) begin
+            if (j < i && !(source[g*GROUP4+i][NODE_W-1-:KEY_W] <
+                           source[g*GROUP4+j][NODE_W-1-:KEY_W]))
+              wins[i] = 1'b0;
+            if (j > i && !(source[g*GROUP4+i][NODE_W-1-:KEY_W] <=
+                           source[g*GROUP4+j][NODE_W-1-:KEY_W]))
+              wins[i] = 1'b0;
+          end
+        end
+        result[g] = '0;
+        for (int unsigned i = 0; i < MEMBERS; i++) begin
+          if (wins[i]) result[g] = result[g] | source[g*GROUP4+i];
+        end
+      end
+
+      if (OUTPUTS == 1) begin : gen_root
+        assign {best_key, best_y} = result[0];
+      end
+    end
+  end
+
+  // Keep the lower half's winner for a cycle; the upper half's cycle gives the minimum and the decision
   always_ff @(posedge clk) begin
-    low_key   <= half_key;
-    low_index <= half_index;
+    low_key <= best_key;
+    low_y   <= best_y;
     if (init_valid) minimum <= '0;
-    else minimum <= high_wins ? half_key[KEY_W-1:1] : low_key[KEY_W-1:1];
+    else minimum <= best_key[KEY_W-1:1];
   end
 
   // The decision goes to the recovery of the new message, which registers it
-  always_comb begin
-    if (init_valid) next_y = '0;
-    else if (high_wins) next_y = 6'({1'b1, half_index});
-    else next_y = 6'({1'b0, low_index});
-  end
+  assign next_y = init_valid ? '0 : best_y;
 
   // Collect the vector; a channel vector enters here with a minimum of 0
   always_ff @(posedge clk) begin

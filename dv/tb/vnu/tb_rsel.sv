@@ -48,7 +48,7 @@ module tb_rsel;
   logic select_valid;
   logic [Q-1:0] select_mask;
   logic [5:0] select_dec;
-  logic [Q/2-1:0] select_half_mask;
+  logic [Q/2-1:0] select_half_listed;
   logic [Q/2-1:0][nbl_pkg::LLR_W-1:0] select_half_value;
   logic [SIDE_W-1:0] select_side;
   logic [2:0] select_field;
@@ -72,37 +72,37 @@ module tb_rsel;
       .CFG   (CFG),
       .SIDE_W(SIDE_W + 3)
   ) dut_select (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (in_valid),
-      .field_p       (field_p),
-      .in_rotate     (in_rotate),
-      .in_value      (in_value),
-      .in_side       ({field_p, in_side}),
-      .out_valid     (select_valid),
-      .out_mask      (select_mask),
-      .out_dec       (select_dec),
-      .out_side      ({select_field, select_side}),
-      .out_half_mask (select_half_mask),
-      .out_half_value(select_half_value)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (in_valid),
+      .field_p        (field_p),
+      .in_rotate      (in_rotate),
+      .in_value       (in_value),
+      .in_side        ({field_p, in_side}),
+      .out_valid      (select_valid),
+      .out_mask       (select_mask),
+      .out_dec        (select_dec),
+      .out_side       ({select_field, select_side}),
+      .out_half_listed(select_half_listed),
+      .out_half_value (select_half_value)
   );
 
   nbl_vec_pack #(
       .CFG   (CFG),
       .SIDE_W(SIDE_W)
   ) dut_pack (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (select_valid),
-      .field_p      (select_field),
-      .in_mask      (select_mask),
-      .in_dec       (select_dec),
-      .in_side      (select_side),
-      .in_half_mask (select_half_mask),
-      .in_half_value(select_half_value),
-      .out_valid    (pack_valid),
-      .out_vec      (pack_vec),
-      .out_side     (pack_side)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (select_valid),
+      .field_p       (select_field),
+      .in_mask       (select_mask),
+      .in_dec        (select_dec),
+      .in_side       (select_side),
+      .in_half_listed(select_half_listed),
+      .in_half_value (select_half_value),
+      .out_valid     (pack_valid),
+      .out_vec       (pack_vec),
+      .out_side      (pack_side)
   );
 
   initial clk = 1'b0;
