@@ -11,6 +11,7 @@ module nbl_rsel #(
     field_p,
     in_rotate,
     in_value,
+    in_floor,
     in_side,
     out_valid,
     out_mask,
@@ -45,6 +46,7 @@ module nbl_rsel #(
   input logic [2:0] field_p;
   input logic [5:0] in_rotate;
   input full_t in_value;
+  input logic [LLR_W-1:0] in_floor;
   input logic [SIDE_W-1:0] in_side;
   output logic out_valid;
   output logic [Q-1:0] out_mask;
@@ -76,14 +78,11 @@ module nbl_rsel #(
   logic [Q-1:0][DIGIT_W-1:0] digit;
   logic [Q-1:0] counted;
   logic [DIGITS-1:1][COUNT_W-1:0] count;
-  logic [DIGITS-1:1] high_pass;
-  logic [DIGITS-1:1][K_W-1:0] high_left;
-  logic [DIGITS-1:1] low_pass;
-  logic [DIGITS-1:1][K_W-1:0] low_left;
-  logic [DIGIT_W-1:0] high_digit;
-  logic [K_W-1:0] high_need;
-  logic [DIGIT_W-1:0] low_digit;
-  logic [K_W-1:0] low_take;
+  logic [Q-1:0] counted_below;
+  logic [DIGITS-1:1] pass;
+  logic [DIGITS-1:1][K_W-1:0] left;
+  logic [DIGIT_W-1:0] chosen_digit;
+  logic [K_W-1:0] remaining;
 
   // Decision
   logic [Q-1:0] zero;
@@ -126,17 +125,20 @@ module nbl_rsel #(
   assign in_field = field_mask(field_p);
   assign s1_in_field = field_mask(s1_field);
 
-  // Stages 1 and 2: one digit of the threshold each. Stage 1 counts the high digits of the input,
-  // stage 2 the low digits of the symbols whose high digit matches, so a vector holds the counters
-  // for two cycles and the next vector comes no earlier than the cycle after.
+  // Stages 1 and 2: one digit of the threshold each, from the same counters, so a vector holds
+  // them for two cycles and the next vector comes no earlier than the cycle after. Stage 1 counts
+  // the field symbols whose high digit is below d. Stage 2 counts the symbols below the high digit
+  // found, plus those at it whose low digit is below d, so that both stages compare with NM.
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
       if (s1_valid) begin
-        digit[x]   = held_value[x][DIGIT_W-1:0];
+        digit[x] = held_value[x][DIGIT_W-1:0];
         counted[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] == s1_digit);
+        counted_below[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] < s1_digit);
       end else begin
-        digit[x]   = in_value[x][LLR_W-1:DIGIT_W];
+        digit[x] = in_value[x][LLR_W-1:DIGIT_W];
         counted[x] = in_field[x];
+        counted_below[x] = 1'b0;
       end
     end
   end
@@ -145,7 +147,9 @@ module nbl_rsel #(
   for (genvar d = 1; d < DIGITS; d++) begin : gen_digit
     logic [Q-1:0] under;
     always_comb begin
-      for (int unsigned x = 0; x < Q; x++) under[x] = counted[x] && (digit[x] < DIGIT_W'(d));
+      for (int unsigned x = 0; x < Q; x++) begin
+        under[x] = counted_below[x] || (counted[x] && (digit[x] < DIGIT_W'(d)));
+      end
     end
     nbl_vnu_count #(
         .WIDTH  (Q),
@@ -156,35 +160,27 @@ module nbl_rsel #(
     );
   end
 
-  // Pick the highest digit that still leaves fewer than the limit below, against NM in stage 1 and
-  // against the entries still needed in stage 2. The counts grow with the digit, so the passing
-  // digits run from 1 up and the last of them is picked with a one-hot select.
+  // Pick the highest digit that still leaves fewer than NM below. The counts grow with the digit,
+  // so the passing digits run from 1 up and the last of them is picked with a one-hot select. With
+  // none passing, stage 1 leaves all NM entries and stage 2 the entries that stage 1 left.
   always_comb begin
     for (int unsigned d = 1; d < DIGITS; d++) begin
-      high_pass[d] = count[d] < COUNT_W'(NM);
-      high_left[d] = K_W'(NM) - K_W'(count[d]);
-      low_pass[d]  = count[d] < COUNT_W'(s1_need);
-      low_left[d]  = s1_need - K_W'(count[d]);
+      pass[d] = count[d] < COUNT_W'(NM);
+      left[d] = K_W'(NM) - K_W'(count[d]);
     end
-    high_digit = '0;
-    high_need  = high_pass[1] ? '0 : K_W'(NM);
-    low_digit  = '0;
-    low_take   = low_pass[1] ? '0 : s1_need;
+    chosen_digit = '0;
+    remaining = pass[1] ? '0 : (s1_valid ? s1_need : K_W'(NM));
     for (int unsigned d = 1; d < DIGITS; d++) begin
-      if (high_pass[d] && (d == DIGITS - 1 || !high_pass[d+1])) begin
-        high_digit = high_digit | DIGIT_W'(d);
-        high_need  = high_need | high_left[d];
-      end
-      if (low_pass[d] && (d == DIGITS - 1 || !low_pass[d+1])) begin
-        low_digit = low_digit | DIGIT_W'(d);
-        low_take  = low_take | low_left[d];
+      if (pass[d] && (d == DIGITS - 1 || !pass[d+1])) begin
+        chosen_digit = chosen_digit | DIGIT_W'(d);
+        remaining = remaining | left[d];
       end
     end
   end
 
-  // Find the decision among the zeros
+  // Find the decision among the entries at the floor, the value that stands for LLR 0
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) zero[x] = in_field[x] && (in_value[x] == '0);
+    for (int unsigned x = 0; x < Q; x++) zero[x] = in_field[x] && (in_value[x] == in_floor);
   end
 
   nbl_vnu_first #(
@@ -217,14 +213,14 @@ module nbl_rsel #(
     s1_field  <= field_p;
     s1_rotate <= in_rotate;
     s1_dec    <= zero_index;
-    s1_digit  <= high_digit;
-    s1_need   <= high_need;
+    s1_digit  <= chosen_digit;
+    s1_need   <= remaining;
     s1_side   <= in_side;
     s2_field <= s1_field;
     s2_rotate <= s1_rotate;
     s2_dec <= s1_dec;
-    s2_threshold <= {s1_digit, low_digit};
-    s2_take <= low_take;
+    s2_threshold <= {s1_digit, chosen_digit};
+    s2_take <= remaining;
     s2_side <= s1_side;
   end
 
@@ -337,11 +333,9 @@ module nbl_rsel #(
 
 `ifndef SYNTHESIS
   logic [2:0] out_field;
-  full_t out_value;
   always_ff @(posedge clk) begin
     if (s2_valid) out_field <= s2_field;
   end
-  assign out_value = {upper_value, out_half_value};
 
   // Fixed latency
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##RSEL_LAT out_valid)
@@ -372,8 +366,6 @@ module nbl_rsel #(
   else $error("nbl_rsel: mask bit above the field");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mask[P'(out_dec)])
   else $error("nbl_rsel: decision not in the mask");
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_value[out_dec] == '0)
-  else $error("nbl_rsel: decision LLR not 0");
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> zero_found)
   else $error("nbl_rsel: input vector has no zero");
 `endif

@@ -11,6 +11,7 @@ module nbl_vec_pack #(
     field_p,
     in_mask,
     in_dec,
+    in_floor,
     in_side,
     in_half_listed,
     in_half_value,
@@ -28,6 +29,7 @@ module nbl_vec_pack #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
+  localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
   localparam int unsigned HALF = Q / 2;
   localparam int unsigned STEPS = $clog2(HALF);
   localparam int unsigned GAP_W = $clog2(HALF + 1);
@@ -41,6 +43,7 @@ module nbl_vec_pack #(
   input logic [2:0] field_p;
   input logic [Q-1:0] in_mask;
   input logic [5:0] in_dec;
+  input logic [LLR_W-1:0] in_floor;
   input logic [SIDE_W-1:0] in_side;
   input logic [HALF-1:0] in_half_listed;
   input logic [HALF-1:0][LLR_W-1:0] in_half_value;
@@ -65,7 +68,9 @@ module nbl_vec_pack #(
   logic [Q-1:0] late_mask;
   logic [DEC_W-1:0] late_position;
   logic [SIDE_W-1:0] late_side;
+  logic [LLR_W-1:0] late_floor;
   logic [LIST-1:0][LLR_W-1:0] merged;
+  logic [LIST-1:0][LLR_W-1:0] renormalized;
 
   // Count the unlisted symbols below each symbol
   nbl_vnu_prefix #(
@@ -152,8 +157,9 @@ module nbl_vec_pack #(
       late_mask <= in_mask;
       late_position <= position;
     end
-    high_list <= compacted;
-    late_side <= in_side;
+    high_list  <= compacted;
+    late_side  <= in_side;
+    late_floor <= in_floor;
   end
 
   // Append the upper list to the lower one; places below low_count take the lower list, so what the
@@ -180,17 +186,25 @@ module nbl_vec_pack #(
     end
   end
 
+  // Renormalize the listed entries: the floor stands for LLR 0 and SAT stays SAT
+  always_comb begin
+    for (int unsigned j = 0; j < LIST; j++) begin
+      renormalized[j] = (merged[j] == SAT) ? SAT : merged[j] - late_floor;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (late_valid) begin
       out_vec.mask <= late_mask;
       out_vec.dec <= late_position;
-      out_vec.llr <= merged;
+      out_vec.llr <= renormalized;
       out_side <= late_side;
     end
   end
 
 `ifndef SYNTHESIS
   int unsigned stored_count;
+  logic below_floor;
   logic [Q-1:0] listed;
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) listed[x] = in_mask[x] && (6'(x) != in_dec);
@@ -215,7 +229,9 @@ module nbl_vec_pack #(
   // The input is held for both halves
   assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
   else $error("nbl_vec_pack: in_valid in consecutive cycles");
-  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> $stable({in_dec, in_side}))
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> $stable(
+      {in_dec, in_floor, in_side}
+  ))
   else $error("nbl_vec_pack: decision or side changed in the cycle after in_valid");
   assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_half_listed == listed[HALF-1:0])
   else $error("nbl_vec_pack: lower half of the list not in the entry cycle");
@@ -230,15 +246,24 @@ module nbl_vec_pack #(
       in_valid |-> stored_count == NM || stored_count == (1 << field_p))
   else $error("nbl_vec_pack: wrong number of stored symbols");
 
-  // Decision stored with LLR 0
+  // Decision stored at the floor
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_mask[P'(in_dec)])
   else $error("nbl_vec_pack: decision not in the mask");
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && 32'(in_dec) < HALF |-> in_half_value[(P-1)'(in_dec)] == '0)
-  else $error("nbl_vec_pack: decision LLR not 0");
+      in_valid && 32'(in_dec) < HALF |-> in_half_value[(P-1)'(in_dec)] == in_floor)
+  else $error("nbl_vec_pack: decision not at the floor");
   assert property (@(posedge clk) disable iff (!rst_n)
-      mid_valid && 32'(in_dec) >= HALF |-> in_half_value[(P-1)'(in_dec)] == '0)
-  else $error("nbl_vec_pack: decision LLR not 0");
+      mid_valid && 32'(in_dec) >= HALF |-> in_half_value[(P-1)'(in_dec)] == in_floor)
+  else $error("nbl_vec_pack: decision not at the floor");
+
+  // No listed entry below the floor
+  always_comb begin
+    below_floor = 1'b0;
+    for (int unsigned j = 0; j < LIST; j++) below_floor = below_floor || (merged[j] < late_floor);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> !below_floor)
+  else $error("nbl_vec_pack: listed entry below the floor");
 
   // Each half lists no more than the list holds
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -124,8 +124,9 @@ module nbl_vnu #(
   full_t clipped;
   logic [LLR_W-1:0] w_minimum;
   logic [LLR_W-1:0] minimum;
-  logic [Q-1:0][RAW_W-1:0] renorm_difference;
-  full_t renormalized;
+  logic at_sat;
+  logic [LLR_W-1:0] floor;
+  full_t key;
 
   // Select and pack
   logic select_valid;
@@ -133,6 +134,8 @@ module nbl_vnu #(
   logic [5:0] select_dec;
   logic [Q/2-1:0] select_half_listed;
   logic [Q/2-1:0][LLR_W-1:0] select_half_value;
+  logic [LLR_W+CARRY_W-1:0] select_side;
+  logic [LLR_W-1:0] select_floor;
   logic [CARRY_W-1:0] select_carry;
   logic [5:0] select_y;
   logic [5:0] select_app_dec;
@@ -264,35 +267,42 @@ module nbl_vnu #(
     minimum <= w_minimum;
   end
 
-  // Keep a saturated sum at SAT unless it is the minimum, so that the next subtraction passes it unchanged
+  // Hand the select a key of the same order as the renormalized entry, so that no subtraction
+  // stands ahead of it. A sum below SAT is its own key and renormalizes to key - floor. A larger sum
+  // keys at SAT and stays at SAT. When the minimum itself is SAT, a sum of exactly SAT
+  // renormalizes to 0 and keys one below SAT, which is then the floor. The pack renormalizes the
+  // listed entries.
+  assign at_sat = minimum == SAT;
+  assign floor  = at_sat ? SAT - 1'b1 : minimum;
+
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
-      renorm_difference[x] = w_value[x] - RAW_W'(minimum);
-      renormalized[x] = ((w_value[x] >= RAW_W'(SAT)) && (w_value[x] != RAW_W'(minimum))) ?
-          SAT : LLR_W'(renorm_difference[x]);
+      key[x] = (at_sat && w_value[x] == RAW_W'(SAT)) ? SAT - 1'b1 : clipped[x];
     end
   end
 
   // Select and pack the new vector
   nbl_rsel #(
       .CFG   (CFG),
-      .SIDE_W(CARRY_W)
+      .SIDE_W(LLR_W + CARRY_W)
   ) u_select (
       .clk            (clk),
       .rst_n          (rst_n),
       .in_valid       (m_valid),
       .field_p        (field_p),
       .in_rotate      (w_exponent),
-      .in_value       (renormalized),
-      .in_side        (w_carry),
+      .in_value       (key),
+      .in_floor       (floor),
+      .in_side        ({floor, w_carry}),
       .out_valid      (select_valid),
       .out_mask       (select_mask),
       .out_dec        (select_dec),
-      .out_side       (select_carry),
+      .out_side       (select_side),
       .out_half_listed(select_half_listed),
       .out_half_value (select_half_value)
   );
 
+  assign {select_floor, select_carry} = select_side;
   assign select_y = select_carry[CARRY_W-1-:6];
   assign select_app_dec = select_carry[CARRY_W-7-:6];
   assign select_kind = kind_t'(select_carry[SIDE_W+:KIND_W]);
@@ -308,6 +318,7 @@ module nbl_vnu #(
       .field_p       (field_p),
       .in_mask       (select_mask),
       .in_dec        (select_dec),
+      .in_floor      (select_floor),
       .in_side       (pack_side),
       .in_half_listed(select_half_listed),
       .in_half_value (select_half_value),

@@ -84,10 +84,12 @@ module nbl_vnu_front #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Held for both halves
-  logic [Q-1:0] hold_mask;
+  logic [HALF-1:0] half_mask;
+  logic [HALF-1:0] upper_mask;
   logic [NM-1:0][LLR_W-1:0] hold_list;
   logic [LLR_W-1:0] hold_fill;
-  logic [GROUPS-1:0][RANK_BITS-1:0] hold_base;
+  logic [HALF_GROUPS-1:0][RANK_BITS-1:0] half_base;
+  logic [HALF_GROUPS-1:0][RANK_BITS-1:0] upper_base;
   logic [DEC_W-1:0] hold_dec;
   logic hold_first;
   logic [5:0] hold_exponent;
@@ -98,8 +100,6 @@ module nbl_vnu_front #(
   logic valid2;
   logic valid3;
   logic upper;
-  logic [HALF-1:0] half_mask;
-  logic [HALF_GROUPS-1:0][RANK_BITS-1:0] half_base;
   logic [HALF-1:0][LLR_W-1:0] half_c2v;
   logic [HALF-1:0][LLR_W-1:0] app_value;
   logic [HALF-1:0] unstored;
@@ -174,13 +174,24 @@ module nbl_vnu_front #(
       .total (base_total)
   );
 
-  // Hold the vector and the old state for both halves
+  // Hold the vector for both halves; the mask and bases of the half being read stand in one register,
+  // which takes the upper half in the second cycle
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      hold_mask <= in_app.mask;
+      half_mask  <= in_app.mask[HALF-1:0];
+      upper_mask <= in_app.mask[Q-1:HALF];
+      half_base  <= base[HALF_GROUPS-1:0];
+      upper_base <= base[GROUPS-1:HALF_GROUPS];
+    end else if (valid1) begin
+      half_mask <= upper_mask;
+      half_base <= upper_base;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
       hold_list <= list;
       hold_fill <= ~fill_inverted;
-      hold_base <= base;
       hold_dec <= in_app.dec;
       hold_first <= in_first;
       hold_exponent <= in_exponent;
@@ -208,17 +219,7 @@ module nbl_vnu_front #(
   // Lower half in the cycle after the entry, upper half in the next
   assign upper = valid2;
 
-  always_comb begin
-    if (upper) begin
-      half_mask = hold_mask[Q-1:HALF];
-      half_base = hold_base[GROUPS-1:HALF_GROUPS];
-      half_c2v  = c2v_high;
-    end else begin
-      half_mask = hold_mask[HALF-1:0];
-      half_base = hold_base[HALF_GROUPS-1:0];
-      half_c2v  = recover_c2v[HALF-1:0];
-    end
-  end
+  assign half_c2v = upper ? c2v_high : recover_c2v[HALF-1:0];
 
   nbl_vec_unpack #(
       .CFG  (CFG),
