@@ -161,13 +161,17 @@ with the same latency, and a flag that travels with the vector tells the
 outputs apart and forces c2v_new to 0 for phase 1.
 
 A phase-1 vector enters the lane in cycle 0 of the slot and a phase-2 vector
-in cycle 2, four cycles after their issue in cycles 0 and 2. Every stage is
-therefore entered at most once every two cycles, and each stage has two
-cycles for a vector. The front end uses them to work on half a vector per
-cycle (32 symbols at GF_PMAX = 6, 16 at GF_PMAX = 5), which is the same
-arithmetic width as the two 16-symbol front ends that it replaces. The
-remaining stages take a whole vector in one cycle and hold their result for
-the second.
+in cycle 2, four cycles after their issue in cycles 0 and 2. Every vector
+therefore enters in an even cycle, and each stage has two cycles for a
+vector. The lane spends the second cycle instead of a second copy of the
+logic. The unpack and subtraction of the front end, the minimum of u_raw, the
+digit counters of the select and the compaction of the pack each work on half
+a vector (32 symbols at GF_PMAX = 6, 16 at GF_PMAX = 5) in two consecutive
+cycles. One recovery of q symbols gives the old message in the cycle after a
+vector enters and the new message four cycles after it. The two uses fall in
+cycles of opposite parity, so they never meet as long as vectors enter in
+cycles of one parity, which the slot schedule guarantees and an assertion of
+``nbl_vnu`` checks.
 
 .. list-table::
    :header-rows: 1
@@ -175,49 +179,75 @@ the second.
    * - cycles after entry
      - stage
      - work
-   * - 0 and 1
-     - front end
-     - unpack the APP vector, recover c2v_old from the old state and y_n,
-       saturation-aware subtraction, one half per cycle
+   * - 0
+     - capture
+     - the decision inserted into the stored list, the fill value and the
+       count of stored symbols ahead of each group of eight symbols, and the
+       old state, y_n and edge position loaded into the recovery's input
+       register
    * - 1 and 2
-     - front-end minimum
-     - minimum of each half, then of the vector
-   * - 3
-     - renormalize u
-     - u = min(SAT, u_raw - m), and the decision of u with the rotated
-       variable-domain priority
+     - front end
+     - unpack, c2v_old of all q symbols in cycle 1, saturation-aware
+       subtraction and the key of each symbol, one half per cycle
+   * - 2 and 3
+     - minimum of u_raw
+     - smallest key of the lower half, then of the upper half and the lower
+       half's winner, giving m and the decision of u; the new state and that
+       decision loaded into the recovery's input register
    * - 4
      - update
-     - c2v_new recovered from the new state and the decision of u (0 for
-       phase 1 and the init), w = u + c2v_new
-   * - 5 and 6
-     - phase-2 renormalization
-     - minimum m2 of w, then the renormalization that keeps saturated sums
-       at SAT
-   * - 7 to 9
-     - select
-     - radix select of the NM entries and the decision
-   * - 10 and 11
+     - u = min(SAT, u_raw - m), c2v_new from the recovery (0 for phase 1 and
+       the init), w = u + c2v_new
+   * - 5
+     - phase-2 minimum
+     - m2 = min over w, one bit per step
+   * - 6 and 7
+     - select digits
+     - one 3-bit digit of the threshold per cycle, from the same counters
+   * - 8
+     - select ties
+     - ties at the threshold in rotated priority order, and the mask
+   * - 9 and 10
      - pack
-     - truncated vector with the decision dropped from the list
+     - compaction of the listed symbols of each half
+   * - 11
+     - merge
+     - the two lists joined and renormalized
 
-The output is registered after the pack, so both phases have a latency of 12
+The key of a symbol is u_raw with one bit below it that is 0 for index 0 and
+for the indices above the rotation point. Ordered by key and then by index,
+the symbols follow u_raw and then the rotated variable-domain priority, so the
+smallest key gives m and the decision of u together, and the decision goes to
+the recovery of the new message without a search of its own. A tie between
+the lower half's winner and an upper-half symbol goes to the lower half.
+
+The minimum m2 of w is at most SAT, because the decision of u has u = 0 and a
+new message of at most SAT. The search therefore clips every sum to SAT and
+decides m2 one bit at a time, the top bit first. The select takes a key of
+the same order as the renormalized entry instead of the entry itself, so that
+no subtraction stands ahead of its counters. A sum below SAT is its own key,
+a larger sum keys at SAT, and when m2 itself is SAT a sum of exactly SAT keys
+at SAT - 1. The key that stands for LLR 0 (m2, or SAT - 1 in that case)
+travels with the vector, the decision is the first symbol at that key, and
+the pack renormalizes only the NM - 1 listed entries, to SAT for a key at SAT
+and to the key less that floor for any other.
+
+The output is registered after the merge, so both phases have a latency of 12
 cycles at every field size. P1 is 4 + 12 = 16 cycles and P2 is
 4 + 12 + 3 = 19 cycles, within the limits of 16 and 20.
 
 The old state and y_n of every vector, phase 1 or phase 2, are read from the
 check-state and edge RAMs one cycle before the vector enters the lane, and
-the front end holds them for the second half. The new state of a phase-2
-vector comes from the check node (on the first vector of a group) or from the
-core's hold register (on the others), and the lane keeps it in a register of
-its own from the entry until the update stage, because the phase-1 vector
-that enters two cycles later reuses the input registers. Each other register
-of the datapath is loaded by exactly one vector and read within the two
-cycles before the next vector loads it. The first half of u_raw is read three
-cycles after it was formed, so it is copied to a second register. The shared
-datapath therefore adds two registers to a single-phase pipeline: the copy
-of the first half (7 bits a symbol) and the new state with its edge position
-(153 bits at GF_PMAX = 6).
+the entry cycle loads them into the recovery's input register. The new state
+of a phase-2 vector comes from the check node (on the first vector of a group)
+or from the core's hold register (on the others), and the lane keeps it in a
+register of its own until cycle 3, because the phase-1 vector that enters two
+cycles later reuses the input registers. Each other register of the datapath
+is loaded by exactly one vector and read within the two cycles after that.
+Where a value waits longer, or its register takes the next half in the
+following cycle, a second register holds it. These are the two halves of
+u_raw for the update and the upper half of the selected vector while the
+pack works on the lower half.
 
 The datapath has no stall and no back pressure. A phase-1 stall on a hazard,
 or a slot without phase-2 work, leaves the entry cycle of that phase empty,
@@ -256,8 +286,8 @@ goes to lane s mod LANES. Because the symbols arrive in order and in aligned
 groups of S, lane l always takes vector l mod S of a group, so the channel
 vectors need no switching network.
 
-A channel vector enters the lane at the update stage in place of u, with
-c2v_new = 0, and takes the phase-2 renormalization, the select with
+A channel vector enters the lane at the update stage in place of u_raw, with
+m = 0 and c2v_new = 0, and takes the phase-2 renormalization, the select with
 variable-domain priority (rotation 0), and the pack. c(x) has a zero at the
 symbol whose bits equal the hard decisions, so the renormalization leaves it
 unchanged, and the select keeps exactly the NM entries and the decision that
@@ -554,11 +584,11 @@ about 1.6 ns of logic.
      - worst path, logic (ns)
      - slack (ns)
    * - ``nbl_vnu`` (one lane)
-     - 77,160
-     - 9,005
-     - 3,208
-     - 2.234
-     - 0.059
+     - 53,184
+     - 6,441
+     - 3,357
+     - 1.474
+     - 0.816
    * - ``nbl_cnu`` (one lane)
      - 30,690
      - 3,921
@@ -626,9 +656,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,224,449
-     - 149,044
-     - 98,813
+     - 1,032,641
+     - 128,534
+     - 100,005
      -
      -
 
@@ -636,22 +666,58 @@ The ``nbl_symllr`` row is for the converter that hands full channel vectors
 to the lanes. Before the lanes took over the select and the pack, the unit
 measured 7,992 um2, with the 1.754 ns path of its packer.
 
-The ``nbl_vnu`` row is the lane with one shared datapath, measured with a
-single-cycle ``nbl_vec_pack`` before the pack was split as described below,
-so the split adds about 180 um2 and about 300 flop bits that the row does
-not contain. Its parts are the front end (3,319 um2), the select (1,600 um2),
-the pack (960 um2), the recovery of c2v_new (1,073 um2) and the rest of the
-lane (2,054 um2). The specification's goal of 7,000 um2 a lane is not met.
-Two stages exceed the 1.6 ns logic budget: the half-vector step of the front
-end (2.234 ns, from the half select through the unpack, the recovery and
-the subtraction) and the single-cycle pack (1.758 ns). The update, from the
-new edge position through the recovery and the add, measures 1.235 ns, and
-the select 1.445 ns.
+The ``nbl_vnu`` row is the lane of section "Variable-node datapath", within
+the specification's goal of 7,000 um2 a lane. The table below splits it into
+its parts, each with the worst register-to-register path that ends in it.
+The rest of the lane holds the update, the keys of the select and their
+registers. Before the shared recovery, counters and compaction, the lane
+measured 78,587 cells, 9,220 um2 and 3,555 flop bits by the same target, with
+2.226 ns of logic in the half-vector step of the front end and 1.717 ns in
+the first cycle of the pack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of ``nbl_vnu``
+     - area (um2)
+     - flop bits
+     - worst path
+     - logic (ns)
+   * - front end (``u_front``)
+     - 1,692
+     - 1,162
+     - recovery input register, old message, subtraction, key
+     - 1.339
+   * - recovery (``u_recover``)
+     - 846
+     - 0
+     - in the paths of the front end and the update
+     -
+   * - phase-2 minimum (``u_sum_minimum``)
+     - 143
+     - 0
+     - in the path of the rest of the lane
+     -
+   * - select (``u_select``)
+     - 1,773
+     - 945
+     - high digit, counters, pick of the low digit
+     - 1.351
+   * - pack (``u_pack``)
+     - 707
+     - 463
+     - listed bits of the half, gap count, compaction
+     - 1.474
+   * - rest of the lane
+     - 1,281
+     - 787
+     - recovery input register, new message, sum ``w_value``
+     - 1.391
 
 The lane with separate phase-1 and phase-2 datapaths measured 111,170 cells,
-12,891 um2 and 4,219 flop bits in the same flow, with these stages over the
-1.6 ns logic budget (its phase-2 renormalization, from ``sum`` to
-``app_value``, measured 1.456 ns).
+12,891 um2 and 4,219 flop bits in the same flow. Its single-cycle packs had
+1.699 and 1.819 ns of logic and its front ends 1.678 ns, over the 1.6 ns
+budget.
 
 The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
 ``nbl_top``, so its area is part of the glue and not of the ``nbl_enc`` row.
@@ -665,29 +731,6 @@ the other parity of cycles than reads, so an odd latency of ``nbl_vnu``. The
 shared datapath has a latency of 12 cycles, and with it the core test stopped
 on the assertion of ``nbl_perm`` that a read and a write never meet. The
 design therefore keeps separate read and write paths in ``nbl_perm``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - stage of the replaced ``nbl_vnu``
-     - path
-     - logic (ns)
-     - slack (ns)
-   * - ``nbl_vec_pack`` (phase 1 and 2)
-     - ``out_mask`` of the select, gap prefix count, six compaction steps, ``out_vec``
-     - 1.699 and 1.819
-     - 0.590 and 0.470
-   * - ``nbl_vnu_front`` (phase 1 and 2)
-     - ``reduce_chunk``, running minimum, symbols at the minimum, rotated first, ``out_y``
-     - 1.678 and 1.678
-     - 0.614 and 0.614
-
-``nbl_vec_pack`` now takes two cycles. It registers the positions that the
-last compaction step can still move below NM, so the first cycle holds the
-gap prefix count and five steps, and the second the last step and the drop
-of the decision. Synthesized alone (``make synth SYN_TOP=nbl_vec_pack``) it
-has 10,382 cells, 1,129 um2 and 486 flop bits. Its first cycle measures
-1.640 ns of logic from the mask input and its second 0.284 ns.
 
 Layout
 ------

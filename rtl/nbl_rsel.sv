@@ -85,9 +85,9 @@ module nbl_rsel #(
   logic [K_W-1:0] remaining;
 
   // Decision
-  logic [Q-1:0] zero;
-  logic zero_found;
-  logic [5:0] zero_index;
+  logic [Q-1:0] at_floor;
+  logic floor_found;
+  logic [5:0] floor_index;
 
   // Stage 3 signals
   logic [Q-1:0] s2_in_field;
@@ -180,16 +180,16 @@ module nbl_rsel #(
 
   // Find the decision among the entries at the floor, the value that stands for LLR 0
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) zero[x] = in_field[x] && (in_value[x] == in_floor);
+    for (int unsigned x = 0; x < Q; x++) at_floor[x] = in_field[x] && (in_value[x] == in_floor);
   end
 
   nbl_vnu_first #(
       .CFG(CFG)
   ) u_decision (
-      .candidates(zero),
+      .candidates(at_floor),
       .rotate    (in_rotate),
-      .found     (zero_found),
-      .index     (zero_index)
+      .found     (floor_found),
+      .index     (floor_index)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,7 +212,7 @@ module nbl_rsel #(
   always_ff @(posedge clk) begin
     s1_field  <= field_p;
     s1_rotate <= in_rotate;
-    s1_dec    <= zero_index;
+    s1_dec    <= floor_index;
     s1_digit  <= chosen_digit;
     s1_need   <= remaining;
     s1_side   <= in_side;
@@ -366,8 +366,8 @@ module nbl_rsel #(
   else $error("nbl_rsel: mask bit above the field");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mask[P'(out_dec)])
   else $error("nbl_rsel: decision not in the mask");
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> zero_found)
-  else $error("nbl_rsel: input vector has no zero");
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> floor_found)
+  else $error("nbl_rsel: input vector has no entry at the floor");
 `endif
 
 endmodule

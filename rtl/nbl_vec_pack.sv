@@ -162,8 +162,8 @@ module nbl_vec_pack #(
     late_floor <= in_floor;
   end
 
-  // Append the upper list to the lower one; places below low_count take the lower list, so what the
-  // shift leaves there is never read
+  // Append the upper list to the lower one. Places below low_count take the lower list, so nothing
+  // reads what the shift leaves there.
   for (genvar b = 0; b <= SHIFTS; b++) begin : gen_shift
     logic [LIST-1:0][LLR_W-1:0] moved;
     if (b == 0) begin : gen_from_list
@@ -186,7 +186,7 @@ module nbl_vec_pack #(
     end
   end
 
-  // Renormalize the listed entries: the floor stands for LLR 0 and SAT stays SAT
+  // Renormalize the listed entries, where the floor stands for LLR 0 and SAT stays SAT
   always_comb begin
     for (int unsigned j = 0; j < LIST; j++) begin
       renormalized[j] = (merged[j] == SAT) ? SAT : merged[j] - late_floor;

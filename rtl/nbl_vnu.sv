@@ -101,7 +101,6 @@ module nbl_vnu #(
 
   // Shared recovery
   logic old_valid;
-  logic recover_new;
   state_t recover_state;
   logic [5:0] recover_y;
   logic [EDGE_W-1:0] recover_edge;
@@ -205,8 +204,6 @@ module nbl_vnu #(
     end
   end
 
-  assign recover_new = front_valid && front_phase2;
-
   nbl_recover #(
       .CFG  (CFG),
       .WIDTH(Q)
@@ -246,8 +243,8 @@ module nbl_vnu #(
     end
   end
 
-  // Find the minimum of the sum a cycle ahead of the renormalization. The decision of u has
-  // w = c2v_new, so the minimum is at most SAT and the sums can be clipped to SAT before the search.
+  // Find the minimum of the sum a cycle ahead of the select. The decision of u has w = c2v_new, so
+  // the minimum is at most SAT and the sums can be clipped to SAT before the search.
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
       clipped[x] = w_value[x][LLR_W] ? SAT : w_value[x][LLR_W-1:0];
@@ -332,6 +329,7 @@ module nbl_vnu #(
   assign init_out_valid = pack_valid && out_kind.init;
 
 `ifndef SYNTHESIS
+  logic         recover_new;
   logic [Q-1:0] field_symbols;
   logic [  7:0] quiet;
   logic [  7:0] decode_quiet;
@@ -388,6 +386,8 @@ module nbl_vnu #(
   else $error("nbl_vnu: decode vector with channel vectors in flight");
 
   // Vectors enter in cycles of one parity, so the shared recovery serves one message a cycle
+  assign recover_new = front_valid && front_phase2;
+
   assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$past(in_valid, 3))
   else $error("nbl_vnu: vectors three cycles apart");
   assert property (@(posedge clk) disable iff (!rst_n) !(recover_new && old_valid))

@@ -41,7 +41,7 @@ module nbl_vnu_front #(
   localparam int unsigned HALF = Q / 2;
   localparam int unsigned LEAVES = HALF + 1;
   localparam int unsigned NODE_W = KEY_W + 6;
-  localparam int unsigned GROUP4 = 4;
+  localparam int unsigned MIN_GROUP = 4;
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = Q / GROUP;
   localparam int unsigned HALF_GROUPS = GROUPS / 2;
@@ -174,8 +174,8 @@ module nbl_vnu_front #(
       .total (base_total)
   );
 
-  // Hold the vector for both halves; the mask and bases of the half being read stand in one register,
-  // which takes the upper half in the second cycle
+  // Hold the vector for both halves. The mask and bases of the half being read stand in one
+  // register, which takes the upper half in the second cycle.
   always_ff @(posedge clk) begin
     if (in_valid) begin
       half_mask  <= in_app.mask[HALF-1:0];
@@ -266,7 +266,7 @@ module nbl_vnu_front #(
     end
   end
 
-  // Pass each half to the minimum in the next cycle; the upper half of the old message waits a cycle
+  // Pass each half to the minimum in the next cycle, and hold the upper half of the old message
   always_ff @(posedge clk) begin
     key_half <= key;
     c2v_high <= recover_c2v[Q-1:HALF];
@@ -285,7 +285,7 @@ module nbl_vnu_front #(
   // Reduce groups of four by comparing every pair, keeping the first of equal keys
   function automatic int unsigned left_after(int unsigned levels);
     int unsigned left = LEAVES;
-    for (int unsigned l = 0; l < levels; l++) left = (left + GROUP4 - 1) / GROUP4;
+    for (int unsigned l = 0; l < levels; l++) left = (left + MIN_GROUP - 1) / MIN_GROUP;
     return left;
   endfunction
 
@@ -302,24 +302,24 @@ module nbl_vnu_front #(
     end
 
     for (genvar g = 0; g < OUTPUTS; g++) begin : gen_group
-      localparam int unsigned MEMBERS = (INPUTS - g * GROUP4 < GROUP4) ? INPUTS - g * GROUP4 : GROUP4;
+      localparam int unsigned MEMBERS = (INPUTS - g * MIN_GROUP < MIN_GROUP) ? INPUTS - g * MIN_GROUP : MIN_GROUP;
       logic [MEMBERS-1:0] wins;
 
       always_comb begin
         for (int unsigned i = 0; i < MEMBERS; i++) begin
           wins[i] = 1'b1;
           for (int unsigned j = 0; j < MEMBERS; j++) begin
-            if (j < i && !(source[g*GROUP4+i][NODE_W-1-:KEY_W] <
-                           source[g*GROUP4+j][NODE_W-1-:KEY_W]))
+            if (j < i && !(source[g*MIN_GROUP+i][NODE_W-1-:KEY_W] <
+                           source[g*MIN_GROUP+j][NODE_W-1-:KEY_W]))
               wins[i] = 1'b0;
-            if (j > i && !(source[g*GROUP4+i][NODE_W-1-:KEY_W] <=
-                           source[g*GROUP4+j][NODE_W-1-:KEY_W]))
+            if (j > i && !(source[g*MIN_GROUP+i][NODE_W-1-:KEY_W] <=
+                           source[g*MIN_GROUP+j][NODE_W-1-:KEY_W]))
               wins[i] = 1'b0;
           end
         end
         result[g] = '0;
         for (int unsigned i = 0; i < MEMBERS; i++) begin
-          if (wins[i]) result[g] = result[g] | source[g*GROUP4+i];
+          if (wins[i]) result[g] = result[g] | source[g*MIN_GROUP+i];
         end
       end
 
@@ -329,7 +329,7 @@ module nbl_vnu_front #(
     end
   end
 
-  // Keep the lower half's winner for a cycle; the upper half's cycle gives the minimum and the decision
+  // Keep the lower half's winner for the upper half's cycle, which gives the minimum and the decision
   always_ff @(posedge clk) begin
     low_key <= best_key;
     low_y   <= best_y;
@@ -340,7 +340,7 @@ module nbl_vnu_front #(
   // The decision goes to the recovery of the new message, which registers it
   assign next_y = init_valid ? '0 : best_y;
 
-  // Collect the vector; a channel vector enters here with a minimum of 0
+  // Collect the vector, where a channel vector enters with a minimum of 0
   always_ff @(posedge clk) begin
     if (init_valid) begin
       for (int unsigned x = 0; x < HALF; x++) begin
