@@ -191,9 +191,9 @@ cycles of one parity, which the slot schedule guarantees and an assertion of
        subtraction and the key of each symbol, one half per cycle
    * - 2 and 3
      - minimum of u_raw
-     - smallest key of the lower half, then of the upper half and the lower
-       half's winner, giving m and the decision of u; the new state and that
-       decision loaded into the recovery's input register
+     - smallest key of the lower half, then of the upper half with the lower
+       half's winner, which gives m and the decision of u. The new state and
+       the decision are loaded into the recovery's input register.
    * - 4
      - update
      - u = min(SAT, u_raw - m), c2v_new from the recovery (0 for phase 1 and
@@ -225,12 +225,13 @@ The minimum m2 of w is at most SAT, because the decision of u has u = 0 and a
 new message of at most SAT. The search therefore clips every sum to SAT and
 decides m2 one bit at a time, the top bit first. The select takes a key of
 the same order as the renormalized entry instead of the entry itself, so that
-no subtraction stands ahead of its counters. A sum below SAT is its own key,
-a larger sum keys at SAT, and when m2 itself is SAT a sum of exactly SAT keys
-at SAT - 1. The key that stands for LLR 0 (m2, or SAT - 1 in that case)
-travels with the vector, the decision is the first symbol at that key, and
-the pack renormalizes only the NM - 1 listed entries, to SAT for a key at SAT
-and to the key less that floor for any other.
+no subtraction stands ahead of its counters. A sum below SAT is its own key
+and any other sum keys at SAT, except that a sum of exactly SAT keys at
+SAT - 1 when m2 itself is SAT. The key that stands for LLR 0, the floor (m2,
+or SAT - 1 in that case), travels with the vector. The decision is the first
+symbol at the floor, and the pack renormalizes only the NM - 1 listed
+entries, to SAT for a key at SAT and to the key less the floor for any
+other.
 
 The output is registered after the merge, so both phases have a latency of 12
 cycles at every field size. P1 is 4 + 12 = 16 cycles and P2 is
