@@ -580,8 +580,9 @@ the kind (control or data), the old and the new text, and the test that
 catches the fault, which is the shortest test known to kill it. The lines
 were drawn once with ``shuf`` from a fixed seed by ``dv/mutants/draw.sh``,
 across the units and half of them on control lines, and each fault is
-picked from the fixed list of operators in ``dv/mutants/mutate.py``. A row leaves the table only when it does not build or its line is
-gone, and it stays behind as a comment with the reason. Later draws only add
+picked from the fixed list of operators in ``dv/mutants/mutate.py``. A row leaves the table only when it does not build, its line is
+gone or ``dv/mutants/equiv.sh`` proves it equivalent, and it stays behind as a
+comment with the reason. Later draws only add
 rows. At most two rows may be waived, each as an equivalent mutant with its
 reason in the waiver column.
 
