@@ -6,7 +6,10 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan added rows 13 to 15.
 Rows 18 to 25 come from the review of the shared variable-node datapath and
 the APP init through the lanes, made on the design chapter and the
-requirements alone. Each row gives the failing case, its severity, the fix now in the design and
+requirements alone. Rows 26 to 32 come from a review of the same kind of the
+lane that shares its recovery, counters and compaction between the two cycles
+of a vector. Their fixes are not yet in the chapter, and no test was written
+for them one by one. Each row gives the failing case, its severity, the fix now in the design and
 the test or run that covers it. The README lists which tests fail today.
 
 .. list-table::
@@ -260,3 +263,61 @@ the test or run that covers it. The README lists which tests fail today.
        one.
      - ``init_slow_output``, ``early_stop_next``, ``layer_hazard`` and
        ``axi_err_out`` in the top-level testbench reach several of them.
+   * - 26
+     - The chapter gives the select's digit counters both a half vector per
+       cycle and a whole 3-bit digit per cycle. With half-vector counting a
+       vector back to back with the next would hold the counters four cycles,
+       and P1 would become 18.
+     - medium
+     - None in the chapter yet. The RTL keeps P1 = 16.
+     - ``make test_core`` measures P1 = 16 with every case bit-exact with the
+       model.
+   * - 27
+     - With P2 = 19 a check-state or edge-RAM write that travels with the APP
+       write falls in the cycle in which the next phase-2 vector reads those
+       one-port RAMs.
+     - high
+     - None in the chapter yet, which gives no write cycle. The RAM wrapper
+       has no check that a read and a write never meet.
+     - Every decode of ``make test_core`` and the top-level tests is
+       bit-exact with the model. No assertion catches a lost access.
+   * - 28
+     - The init writes of job k+1 and the reads of ``nbl_out`` for job k meet
+       on the one-port channel-decision RAM, and the chapter gives no
+       arbitration.
+     - high
+     - None in the chapter yet.
+     - ``init_slow_output``, ``back_to_back`` and ``init_lengths`` in the
+       top-level testbench, which compare the output and the changed-symbol
+       count with the model.
+   * - 29
+     - A decode that stops at max_iter with phase 1 of the next iteration
+       already running has no drain in the chapter, so an init vector could
+       meet decode vectors in the lane.
+     - high
+     - None in the chapter yet. ``nbl_vnu`` assumes in simulation that no
+       init vector enters with decode vectors in flight, and the reverse.
+     - ``back_to_back``, ``init_lengths`` and ``short_after_long``, whose
+       jobs end at max_iter before short jobs.
+   * - 30
+     - The chapter does not say when the init ends, and init writes are not
+       covered by the pending marks, so phase 1 could read a row before its
+       init write.
+     - high
+     - None in the chapter yet. The same assumptions of ``nbl_vnu`` apply.
+     - ``init_lengths`` and ``short_after_long``, bit-exact with the model.
+   * - 31
+     - The chapter states the one-parity rule for every vector, but init
+       vectors enter in either parity.
+     - low
+     - The RTL checks the rule for decode vectors only. The chapter is not
+       yet corrected.
+     - Every test that runs an init, with the assertion active.
+   * - 32
+     - Nine rules are left undefined, among them where the parity is counted
+       from, the cycle in which a pending mark clears, the field that
+       ``nbl_out`` keeps across a field change, and the throttle of phase 1
+       when 4 x dc is below the basis time.
+     - low
+     - Not yet defined in the chapter.
+     - None.

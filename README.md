@@ -153,13 +153,14 @@ registers (11,036 bits).
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
-- One `nbl_vnu` lane measures 9,005 um2 by `make synth SYN_TOP=nbl_vnu`,
-  against the goal of 7,000 um2. One attempt was synthesized. The figure was
-  taken with a single-cycle pack, before the pack was split into two cycles,
-  which adds about 180 um2 and 300 flop bits that it does not contain.
-- The half-vector step of the lane's front end has 2.234 ns of logic at the
-  slow corner (slack +0.059 ns at 400 MHz), and the pack 1.640 ns after its
-  split, over the stage budget of about 1.6 ns.
+- A review of the shared lane on the design chapter alone found six faults
+  and nine undefined rules (rows 26 to 32 of the design review). The RTL
+  passes every test bit-exact with the model, but the chapter has not been
+  corrected and no test was written for each case.
+- The shared lane takes decode vectors in cycles of one parity only, because
+  one recovery circuit serves both messages of a vector. The slot schedule
+  keeps that parity, and an assertion in `nbl_vnu` checks it in simulation
+  only.
 - Sharing the multipliers and rotators of `nbl_perm` between reads and writes
   (5,653 um2 against 9,898) needs an odd lane latency, and the shared lane has
   12 cycles, so `nbl_perm` keeps separate read and write paths.
@@ -172,16 +173,15 @@ or a weakness found by a probe.
   global routing with no hold violation and positive setup slack at both
   corners, and stopped in detailed routing. No other unit has been laid out.
   `make gatesim` has not been run on a netlist of the whole block.
-- With one punctured block column the fixed point misses the accuracy
-  target: the default code failed 127 of 200 frames at 4.25 dB against 0.065
-  for floating point. The loss comes from truncating the APP vectors of
-  punctured symbols to NM entries and from the own-edge rule in rows with an
-  erased edge (model chapter, section Punctured and shortened decoding).
-  Closing it needs wider APP vectors for punctured symbols, about 14 kbit
-  more SRAM than the 380 kbit limit allows. None of these punctured figures
-  reached 5,000 frames per point.
-- Shortening (short_syms = 40) has been run at one point only (3.75 dB, 200
-  frames), so its accuracy target is unchecked.
+- With one punctured block column the fixed point as specified reaches FER
+  1e-2 at 4.640 dB against 4.362 dB for floating point, a gap of 0.278 dB
+  against the 0.3 dB target, with 3,000 frames per point rather than 5,000.
+  The 0.02 dB margin is within the spread of those frames. A model option
+  (erased-edge basis with regenerated punctured messages) reaches 4.483 dB
+  with no added SRAM, but needs RTL changes that have not been made (model
+  chapter, section Punctured and shortened decoding).
+- With 40 shortened symbols the gap is 0.037 dB, measured with 1,000 frames
+  per point rather than 5,000.
 - The basis latency is 44 cycles on the default code, but up to 57 cycles in
   `make test_core` on codes with rows of degree 8 or less (core_g32_z8_r2 at
   LANES = 4, the Z = 21 cases), whose rows give the basis constructor less
@@ -197,10 +197,9 @@ or a weakness found by a probe.
 - Two new top-level tests reach a review finding only in part: no code of the
   model's family has an init row of a single symbol, and a layer-hazard stall
   cannot be seen at the ports.
-- Flops dominate the area: the units hold about 99,000 flop bits.
-- Coverage is measured over the top-level runs of the coverage build only;
-  the unit tests and the three long replays of the fast build are not merged
-  into it.
+- Flops dominate the area: the units hold about 100,000 flop bits.
+- Coverage is measured over the top-level runs only; the unit tests are not
+  merged into it.
 - The DMA reaches 5 reads outstanding in the top-level tests, not its limit
   of 8, which only `make test_dma` reaches. No top-level test sees a write
   beat with WSTRB clear after an error. The two DMA cover properties are not
