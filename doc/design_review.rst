@@ -134,9 +134,9 @@ the test or run that covers it. The README lists which tests fail today.
      - medium
      - At most about 1.6 ns of logic per stage, within the depth limits.
      - ``make synth`` at 400 MHz at the slow corner, unit by unit. Every
-       unit meets the clock, but two stages of ``nbl_vec_pack`` (in
-       ``nbl_vnu`` and ``nbl_symllr``) have 1.75 ns of logic, and the whole
-       block has not been synthesized.
+       unit meets the clock with at most 1.504 ns of logic in a stage
+       (``nbl_dma``, 1.474 ns in ``nbl_vnu``), and the whole block has not
+       been synthesized.
    * - 13
      - A punctured GF(64) symbol keeps indices 0 to 15 at 0 and reads the
        other 48 as saturated. If the true symbol is one of the 48, phase 2
