@@ -725,12 +725,14 @@ old word when one address is read and written in the same cycle. ``make
 pnr_rams`` checks the tiled wrappers at the sizes of the design against plain
 arrays under random traffic, and ``make pnr`` runs it first.
 
-A run passes when every net is routed, the detailed router reports no DRC
-violation, and no setup or hold slack is negative at either corner.
-``syn/pnr_report.py`` reads the flow's reports, prints the figures and fails
-on a missing report or a line it cannot parse. The only timing exception is
-a false path from ``rst_n``, because the reset is asynchronous and is released
-through ``nbl_sync_reset`` at the top.
+The verification chapter (section Layout and gate-level checks) gives the
+rule by which a run passes. ``syn/pnr_report.py`` prints, from the flow's
+reports, the standard cells and macros, the area and utilization, the worst
+and total negative setup and hold slack at each corner, the DRC count, the
+unrouted nets, and the wall time and peak memory summed and taken over the
+flow's steps. The only timing exception is a false path from ``rst_n``,
+because the reset is asynchronous and is released through
+``nbl_sync_reset`` at the top.
 
 The figures below come from the first ``make pnr`` run with the present
 constraints. Its detailed routing had not finished when they were taken, so
@@ -780,18 +782,19 @@ Gate-level simulation
 ``make gatesim`` simulates the netlist that ``make synth`` writes for
 ``nbl_top`` (``GATE_NETLIST`` names another). It uses the platform's Verilog
 models of the ASAP7 cells, without delays, and puts a plain RAM model of
-``dv/tb/gate`` under each black-boxed RAM wrapper of the netlist. It runs two
-checks, and fails if either cannot be built or run:
+``dv/tb/gate`` under each black-boxed RAM wrapper of the netlist. Two checks
+run in turn:
 
 * ``make gate_reset`` starts the netlist from X in Icarus Verilog, with idle
   inputs and an unknown reset for two cycles, then asserts reset for eight
-  cycles and releases it. Every valid and ready output and ``irq`` must be
-  known from the second reset cycle on and for 200 cycles after the release.
-  Data outputs may stay unknown, and their unknown bits are counted.
+  cycles, releases it and watches the control outputs for 200 cycles.
 * ``make gate_test`` builds the top-level testbench on the netlist in
   Verilator (``NBL_GATE`` defined) and runs its test ``gate``: one decode and
   one encode of ``g16_z8_r1``, checked against the reference model as in the
   RTL runs.
+
+The verification chapter (section Layout and gate-level checks) gives the
+rules by which they pass.
 
 Neither check has yet run on a netlist of the whole block, because no
 synthesis of ``nbl_top`` had finished. Their testbenches were tried on

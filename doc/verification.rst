@@ -655,3 +655,46 @@ cores and one of 8:
 
 You can set any of them on the command line, for example ``make ci
 CI_BACKGROUND="formal mutants"`` to run the mutants alongside the tests.
+
+Layout and gate-level checks
+----------------------------
+
+A release also passes the checks below, which run outside CI because each
+takes from one to several hours. The design chapter (sections Layout and
+Gate-level simulation) describes the set-up and gives the results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - check
+     - command
+     - passes when
+   * - layout of one unit
+     - ``make pnr PNR_TOP=<unit>``
+     - every signal net is routed, the detailed router reports no DRC
+       violation, and the worst setup and hold slack are zero or more at both
+       WC and BC
+   * - RAM wrappers on macros
+     - ``make pnr_rams``
+     - the macro-mapped wrappers read back exactly what plain arrays of the
+       same size read back, under random reads and writes
+   * - reset from X
+     - ``make gate_reset``
+     - every valid and ready output and ``irq`` is known from the second
+       reset cycle on and for 200 cycles after the release
+   * - one decode and one encode
+     - ``make gate_test``
+     - both jobs of test ``gate`` complete with the status, output bytes and
+       completion records of the reference model
+
+``syn/pnr_report.py`` decides the layout check from the flow's reports. It
+fails when a report, a corner, a slack or the unrouted-net count is missing
+or when a line cannot be parsed. A run that the flow itself stops (an
+unrouted net, a failed step) fails as well. ``make gatesim`` runs the two
+gate-level checks in turn on the netlist of ``make synth`` and fails when
+the netlist, the RAM list, a cell model or a simulator is missing. The data
+outputs of ``gate_reset`` may stay unknown, and the check counts their
+unknown bits. ``gate_test`` is bounded by the cycle watchdog of the
+testbench and by ``GATE_TIMEOUT`` seconds of wall time, and a run stopped by
+either fails.
