@@ -736,9 +736,10 @@ because the reset is asynchronous and is released through
 
 The figures below come from the first ``make pnr`` run with the present
 constraints. Its detailed routing had not finished when they were taken, so
-they are those after global routing: the instances and area of the flow's
-global-route metrics, and the slack that OpenSTA gives at each corner on the
-global-routed database with placement parasitics. DRC, unrouted nets and the
+they are those after global routing: the instances, area and utilization of
+the flow's global-route metrics, and the worst and total negative slack that
+OpenSTA gives at each corner on the global-routed database with placement
+parasitics. DRC, unrouted nets and the
 timing of the extracted, routed design are not yet measured. Runtime is the
 wall time of the flow's steps up to global routing on a shared, heavily
 loaded machine, and peak memory is that of the largest step.
@@ -750,7 +751,9 @@ loaded machine, and peak memory is that of the largest step.
      - build
      - instances
      - area (um2)
+     - utilization
      - setup slack WC / BC (ps)
+     - setup TNS WC / BC (ps)
      - hold slack WC / BC (ps)
      - DRC
      - runtime
@@ -759,7 +762,9 @@ loaded machine, and peak memory is that of the largest step.
      - LANES 8, NM 16, GF_PMAX 6
      - 23,670
      - 2,894.5
+     - 42.0 %
      - +1,003 / +1,213
+     - 0 / 0
      - +2.8 / +4.4
      - not yet measured
      - 75 min
@@ -797,6 +802,9 @@ The verification chapter (section Layout and gate-level checks) gives the
 rules by which they pass.
 
 Neither check has yet run on a netlist of the whole block, because no
-synthesis of ``nbl_top`` had finished. Their testbenches were tried on
+synthesis of ``nbl_top`` had finished. Both simulators clock the ASAP7 flop
+models, whose clock and data reach the flop through the delayed signals of
+their timing checks. This was tried on one plain and one asynchronous-reset
+flop of the platform's models. Their testbenches were tried on
 stand-ins only: a Verilator lint with the RTL top in place of the
 netlist, and the Icarus testbench with a port-compatible stub.
