@@ -769,18 +769,21 @@ old word when one address is read and written in the same cycle. ``make
 pnr_rams`` checks the tiled wrappers at the sizes of the design against plain
 arrays under random traffic, and ``make pnr`` runs it first.
 
-A run passes when every net is routed, the detailed router reports no DRC
-violation, and no setup or hold slack is negative at either corner.
-``syn/pnr_report.py`` reads the flow's reports, prints the figures and fails
-on a missing report or a line it cannot parse. The only timing exception is
-a false path from ``rst_n``, because the reset is asynchronous and is released
-through ``nbl_sync_reset`` at the top.
+The verification chapter (section Layout and gate-level checks) gives the
+rule by which a run passes. ``syn/pnr_report.py`` prints, from the flow's
+reports, the standard cells and macros, the area and utilization, the worst
+and total negative setup and hold slack at each corner, the DRC count, the
+unrouted nets, and the wall time and peak memory summed and taken over the
+flow's steps. The only timing exception is a false path from ``rst_n``,
+because the reset is asynchronous and is released through
+``nbl_sync_reset`` at the top.
 
 The figures below come from the first ``make pnr`` run with the present
 constraints. Its detailed routing had not finished when they were taken, so
-they are those after global routing: the instances and area of the flow's
-global-route metrics, and the slack that OpenSTA gives at each corner on the
-global-routed database with placement parasitics. DRC, unrouted nets and the
+they are those after global routing: the instances, area and utilization of
+the flow's global-route metrics, and the worst and total negative slack that
+OpenSTA gives at each corner on the global-routed database with placement
+parasitics. DRC, unrouted nets and the
 timing of the extracted, routed design are not yet measured. Runtime is the
 wall time of the flow's steps up to global routing on a shared, heavily
 loaded machine, and peak memory is that of the largest step.
@@ -792,7 +795,9 @@ loaded machine, and peak memory is that of the largest step.
      - build
      - instances
      - area (um2)
+     - utilization
      - setup slack WC / BC (ps)
+     - setup TNS WC / BC (ps)
      - hold slack WC / BC (ps)
      - DRC
      - runtime
@@ -801,7 +806,9 @@ loaded machine, and peak memory is that of the largest step.
      - LANES 8, NM 16, GF_PMAX 6
      - 23,670
      - 2,894.5
+     - 42.0 %
      - +1,003 / +1,213
+     - 0 / 0
      - +2.8 / +4.4
      - not yet measured
      - 75 min
@@ -824,20 +831,24 @@ Gate-level simulation
 ``make gatesim`` simulates the netlist that ``make synth`` writes for
 ``nbl_top`` (``GATE_NETLIST`` names another). It uses the platform's Verilog
 models of the ASAP7 cells, without delays, and puts a plain RAM model of
-``dv/tb/gate`` under each black-boxed RAM wrapper of the netlist. It runs two
-checks, and fails if either cannot be built or run:
+``dv/tb/gate`` under each black-boxed RAM wrapper of the netlist. Two checks
+run in turn:
 
 * ``make gate_reset`` starts the netlist from X in Icarus Verilog, with idle
   inputs and an unknown reset for two cycles, then asserts reset for eight
-  cycles and releases it. Every valid and ready output and ``irq`` must be
-  known from the second reset cycle on and for 200 cycles after the release.
-  Data outputs may stay unknown, and their unknown bits are counted.
+  cycles, releases it and watches the control outputs for 200 cycles.
 * ``make gate_test`` builds the top-level testbench on the netlist in
   Verilator (``NBL_GATE`` defined) and runs its test ``gate``: one decode and
   one encode of ``g16_z8_r1``, checked against the reference model as in the
   RTL runs.
 
+The verification chapter (section Layout and gate-level checks) gives the
+rules by which they pass.
+
 Neither check has yet run on a netlist of the whole block, because no
-synthesis of ``nbl_top`` had finished. Their testbenches were tried on
+synthesis of ``nbl_top`` had finished. Both simulators clock the ASAP7 flop
+models, whose clock and data reach the flop through the delayed signals of
+their timing checks. This was tried on one plain and one asynchronous-reset
+flop of the platform's models. Their testbenches were tried on
 stand-ins only: a Verilator lint with the RTL top in place of the
 netlist, and the Icarus testbench with a port-compatible stub.
