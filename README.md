@@ -129,7 +129,8 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.713 dB and 3.750 dB, gap 0.037 dB (1,000 frames per point) | within 0.3 dB | `make accuracy ACC_FRAMES=1000 ACC_OPTIONS="--short 40"` with the points of the model chapter |
 | RTL line coverage over the top-level runs | 98.0% (3,181 of 3,245) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 97.9% (1,269 of 1,296) | 90% | `make coverage` |
-| `make ci` wall time on a clean clone, 8 cores | not timed to the end: lint, test, coverage and elab took 42 minutes, and the mutant step was still running after 40 more (shared machine) | at most 30 minutes (aim) | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
+| `make ci` wall time on a clean clone, 8 cores | not measured since the top-level build and the mutant builds were changed | at most 30 minutes (aim) | `.ci/run` |
 
 ## Memory
 
@@ -166,7 +167,8 @@ or a weakness found by a probe.
   12 cycles, so `nbl_perm` keeps separate read and write paths.
 - The whole block has not been synthesized: two runs of `make synth` on
   `nbl_top` were stopped (one by the machine's memory limit) before their
-  netlist was written. The glue of `nbl_core` and `nbl_top` is untimed. The
+  netlist was written, and a third was still mapping with ABC, one lane
+  module at a time, after 3.5 hours at 7.5 GB. The glue of `nbl_core` and `nbl_top` is untimed. The
   synthesis figures of `nbl_dma` and `nbl_ratemat` were taken before their
   shared modules were factored out.
 - No layout has finished. The one `make pnr` run, of `nbl_ctrl`, reached
@@ -211,15 +213,14 @@ or a weakness found by a probe.
   signals of `nbl_host_jobs`, `nbl_host_fetch` and `nbl_host_regs`.
 - Two mutants (M15, M17) are waived as equivalent by reasoning. Neither eqy
   nor `dv/mutants/equiv.sh` (abc pdr on the changed module alone) decided
-  them. One row (M31) was retired because its line left `nbl_vnu_front`, and
-  M32 was drawn in its place. The test column still names each unit's test
-  rather than the shortest test that kills each row.
-- CI is over its aim of half an hour. One `.ci/run` on a clean clone of this
-  design, on a machine shared with other runs, took 42 minutes to reach the
-  mutant step, and the mutant step, whose core builds run eight at a time,
-  was still running 40 minutes later. The coverage step of that run failed on
-  a wrong type filter, which was fixed and checked on that run's data, and
-  the full run was not repeated. No run has been timed on 2 cores.
+  them. Rows M19 and M32 were retired because their lines left the lane, and
+  of the four rows drawn in their place two did not build and one was proved
+  equivalent by `dv/mutants/equiv.sh`, so M36 and M38 replace them. Each
+  row's test is the shortest test found to kill it.
+- CI has not been timed on 8 cores since the top-level testbench moved to one
+  build and each mutant row to its shortest test. The one timed run, on 2
+  cores, took 76 minutes, on the design before the lane's recovery, counters
+  and compaction were shared.
 - A descriptor-fetch error has no tag, so the block fetches the same
   descriptor again after the error is cleared rather than completing it.
 - The core testbench reads internal signals of `nbl_ctrl` and `nbl_code` by
