@@ -214,8 +214,8 @@ or a weakness found by a probe.
 - Two mutants (M15, M17) are waived as equivalent by reasoning. Neither eqy
   nor `dv/mutants/equiv.sh` (abc pdr on the changed module alone) decided
   them. Rows M19 and M32 were retired because their lines left the lane, and
-  of the four rows drawn in their place two did not build and one was proved
-  equivalent by `dv/mutants/equiv.sh`, so M36 and M38 replace them. Each
+  of the six rows drawn in their place three did not build and one (M35) was
+  proved equivalent by `dv/mutants/equiv.sh`, so M36 and M38 replace them. Each
   row's test is the shortest test found to kill it.
 - CI has not been timed on 8 cores since the top-level testbench moved to one
   build and each mutant row to its shortest test. The one timed run, on 2
