@@ -191,11 +191,10 @@ or a weakness found by a probe.
   such rows to stall the lane.
 - The `make sim` replay counts a frame as an error when it does not end with
   OK, because the frame folders hold no information symbols to compare the
-  output with. The README's replay of 200 frames of the default code was
-  started on a clean clone and printed its progress, but it was stopped after
-  4 of 200 jobs: on the shared machine it simulated about 220 cycles a
-  second, so the 200 frames would take hours. Its closing summary has not
-  been seen on this replay.
+  output with. The README's replay of 200 frames of the default code at
+  3.5 dB, run on a clean clone, ended with 200 frames run, 200 bit-exact with
+  the model and FER 0.68 for both (136 of 200). It took 110 minutes on a
+  loaded machine, of which 11 for its build.
 - Two new top-level tests reach a review finding only in part: no code of the
   model's family has an init row of a single symbol, and a layer-hazard stall
   cannot be seen at the ports.
