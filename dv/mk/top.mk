@@ -23,8 +23,7 @@ TOPTB_COVERAGE := --coverage-line
 TOPTB_OPT ?= -O1
 TOPTB_SPLIT := --output-split-cfuncs 1000
 
-# The replays of make sim run on a build of their own without line coverage, at -O2, which simulates about two and
-# a half times as fast
+# The replays of make sim run on a build of their own without line coverage, at -O2, because they are long
 TOPTB_SIM_OPT ?= -O2
 
 # Tests of the integrated design, each a separate run, the longest first so that make -j finishes early
