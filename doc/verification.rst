@@ -577,13 +577,13 @@ Mutants
 The mutant table, ``dv/mutants/mutants.tsv``, holds deliberate test bugs:
 one-line faults that the tests must catch. Each row gives the file and line,
 the kind (control or data), the old and the new text, and the test that
-catches the fault, which is the shortest test known to kill it. The lines
-were drawn once with ``shuf`` from a fixed seed by ``dv/mutants/draw.sh``,
-across the units and half of them on control lines, and each fault is
-picked from the fixed list of operators in ``dv/mutants/mutate.py``. A row leaves the table only when it does not build or its line is
-gone, and it stays behind as a comment with the reason. Later draws only add
-rows. At most two rows may be waived, each as an equivalent mutant with its
-reason in the waiver column.
+catches the fault. The lines were drawn once with ``shuf`` from a fixed seed
+by ``dv/mutants/draw.sh``, across the units and half of them on control
+lines, and each fault is picked from the fixed list of operators in
+``dv/mutants/mutate.py``. A row leaves the table only when it does not build
+or its line is gone, and it stays behind as a comment with the reason. Later
+draws only add rows. At most two rows may be waived, each as an equivalent
+mutant with its reason in the waiver column.
 
 ``make mutants`` runs every row that is not waived, ``MUTANT_JOBS`` at a
 time, and you run single rows with::
@@ -592,12 +592,255 @@ time, and you run single rows with::
 
 Each row is applied to a copy of the tree without ``build`` and ``.git``,
 the whole design is elaborated with slang, and the row's test runs in the
-copy with ``STOP_FIRST=1``. A row is killed when a check of its test fails,
-an assertion fails or the cycle watchdog fires. A row that survives, does not
-build, runs past ``MUTANT_TIMEOUT`` seconds (2,400 by default) or ends
-without a result fails ``make mutants``. When a row's text has moved, the run
-applies it at the nearest line with the same text and says so, and when the
-text is gone the row fails.
+copy with ``STOP_FIRST=1`` and one compile job. A row is killed when a run
+log of its test shows a failing check, a failed assertion or the cycle
+watchdog of the testbench. A row that survives, does not build, runs past
+``MUTANT_TIMEOUT`` seconds (1,200 by default) or ends without a result fails
+``make mutants``. The summary lists every row with its result and its wall
+and CPU seconds. When a row's text has moved, the run applies it at the
+nearest line with the same text and says so, and when the text is gone the
+row fails.
+
+Row tests
+~~~~~~~~~
+
+Each row names the shortest test known to kill it: the build of its unit
+with the least generated code and the fewest cases, set on the make command
+line for the mutant run alone, so ``make test`` still runs every build and
+case. You try another test on a row with ``MUTANT_TEST``::
+
+   MUTANT_IDS=M03 MUTANT_TEST="test_core CORE_CONFIGS=8-16-6 CORE_FRAMES= CORE_CASES_8-16-6=punct_g64_r56:1" dv/mutants/run.sh
+
+The core rows replay the first job of ``nm8_g64_z21`` on the 2-8-6 build,
+and with ``STOP_FIRST=1`` the core testbench ends at the first failed check.
+M03 is the exception. Its fault truncates the distance between two circulant
+shifts to five bits, which matters only when the distance reaches 32, so it
+needs the default code (Z = 63) and the 8-16-6 build. The two encoder rows
+replay the one encode case of ``dv/mutants/stage_encode.txt`` on the 2-12-5
+build. The other rows run every case of one build, except that the DMA row
+runs the ``small`` bench alone and the variable-node rows leave out the
+select runs. The host rows use 2-8-5, although both host builds generate the
+same amount of code.
+
+The builds of the core rows reuse the objects of ``make test_core`` through
+ccache. The core test compiles every generated C++ file on its own
+(``--output-groups 0``) whatever the job count, a fault changes one to three
+of these files, and the mutant build uses the flags of the test, so the other
+files are cache hits. ``make ci`` runs ``make test`` first. When you run
+``make mutants`` alone on a fresh clone, run ``make test_core`` first, or
+every core row compiles the whole model. M21 changes nearly every file even
+so, because its fault renumbers the temporary signals of Verilator's DFG
+pass, and it compiles the whole 2-8-6 model.
+
+The other unit tests group the generated files by the job count, so their
+mutant builds find only the objects that earlier rows of the same unit
+compiled. Their rows compile the model without optimization
+(``OPT_FAST=-O0``, which the variable-node test sets itself), because their
+runs end within seconds. M11 stops the encoder from taking a job, so only
+the case limit of 2,000,000 cycles in the staging testbench kills it, and its
+build is compiled at ``-O1`` because that run takes longer than the compile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 32 38 8 8
+
+   * - row
+     - unit
+     - test
+     - killed by
+     - s, 4 jobs
+     - s, 2 cores
+   * - M00
+     - host
+     - ``test_host`` 2-8-5
+     - check that every expected completion arrived
+     - 64
+     - 61
+   * - M01
+     - cnu
+     - ``test_cnu`` 12-5
+     - check of a check-node state
+     - 42
+     - 39
+   * - M02
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_ctrl_lock``, write to unmarked variables
+     - 31
+     - 36
+   * - M03
+     - core
+     - ``test_core`` 8-16-6, first job of ``et1_g64_r56``
+     - check of the edge orders against the model
+     - 117
+     - 102
+   * - M04
+     - host
+     - ``test_host`` 2-8-5
+     - testbench watchdog
+     - 90
+     - 78
+   * - M05
+     - host
+     - ``test_host`` 2-8-5
+     - check of the load status of a commit
+     - 16
+     - 14
+   * - M06
+     - host
+     - ``test_host`` 2-8-5
+     - check of a completion status
+     - 21
+     - 16
+   * - M07
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_code``, derivation started with entries in flight
+     - 41
+     - 35
+   * - M08
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_code``, order of a layer incomplete
+     - 34
+     - 31
+   * - M09
+     - host
+     - ``test_host`` 2-8-5
+     - check of a register read
+     - 17
+     - 15
+   * - M10
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - watchdog, no end of commit within 10,000 cycles
+     - 44
+     - 37
+   * - M11
+     - stage
+     - ``test_stage`` 2-12-5, ``stage_encode.txt``
+     - case limit of 2,000,000 cycles
+     - 116
+     - 95
+   * - M12
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - watchdog, no end of commit within 10,000 cycles
+     - 42
+     - 33
+   * - M14
+     - dma
+     - ``test_dma``, the ``small`` bench alone
+     - check of read data
+     - 63
+     - 53
+   * - M15
+     - core
+     - waived
+     - equivalent by reasoning
+     - -
+     - -
+   * - M16
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_ctrl_lock``, phase-1 read of a pending variable
+     - 38
+     - 37
+   * - M17
+     - host
+     - waived
+     - equivalent by reasoning
+     - -
+     - -
+   * - M18
+     - cnu
+     - ``test_cnu`` 12-5
+     - check of a recovered message
+     - 28
+     - 27
+   * - M19
+     - vnu
+     - ``test_vnu`` 2-8-5, without the select runs
+     - assertion in ``nbl_vnu_min``, minimum is none of the values
+     - 44
+     - 44
+   * - M20
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_ctrl``, write before the verdict on the iteration before
+     - 37
+     - 37
+   * - M21
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_ctrl``, no check state for phase 2
+     - 154
+     - 147
+   * - M22
+     - host
+     - ``test_host`` 2-8-5
+     - assertion in ``nbl_host_regs``, R response changed while stalled
+     - 14
+     - 14
+   * - M23
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - check of status and iterations against the model
+     - 32
+     - 36
+   * - M24
+     - stage
+     - ``test_stage`` 2-12-5, ``stage_encode.txt``
+     - assertion in ``nbl_enc``, walk out of range
+     - 41
+     - 45
+   * - M25
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_ctrl``, permutation output out of step with the slots
+     - 33
+     - 32
+   * - M26
+     - cnu
+     - ``test_cnu`` 12-5
+     - assertion in ``nbl_basis``, basis deltas are dependent
+     - 14
+     - 13
+   * - M27
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_vnu``, phase 1 and phase 2 in the same cycle
+     - 45
+     - 36
+   * - M28
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - watchdog, no verdict within 400,000 cycles
+     - 59
+     - 58
+   * - M29
+     - host
+     - ``test_host`` 2-8-5
+     - check of the load status of a commit
+     - 20
+     - 21
+   * - M32
+     - vnu
+     - ``test_vnu`` 2-8-5, without the select runs
+     - check of a phase-1 latency
+     - 35
+     - 34
+
+
+The two time columns are the wall seconds of each row in two runs of ``make
+mutants`` on a shared 8-core machine, each started with the cache that ``make
+test_core`` leaves. With ``MUTANT_JOBS=4`` the step took 352 seconds (1,184
+seconds of CPU). Under ``taskset -c 6,7 make mutants MUTANT_JOBS=2
+VERILATOR_JOBS=1``, which gives the job counts of a 2-core machine, it took
+636 seconds (1,153 seconds of CPU). All 28 rows were killed in both runs. The
+longest row, M21, took 147 seconds on 2 cores. ``MUTANT_TIMEOUT`` also leaves
+room for a core row that finds nothing in the cache, because M03 with an
+empty cache took 623 seconds.
 
 A survivor that no test can kill is checked with::
 
