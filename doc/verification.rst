@@ -835,8 +835,9 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
 
 The two time columns are the wall seconds of each row in two runs of ``make
 mutants`` on a shared 8-core machine, each started with the cache that ``make
-test_core`` leaves. M36 and M38 replaced M19 and M32 after those runs, whose
-lines left the lane, and their first column is a run of the two rows alone. With ``MUTANT_JOBS=4`` the step took 352 seconds (1,184
+test_core`` leaves. M36 and M38 replaced M19 and M32 after those runs, because
+the lines of M19 and M32 left the lane, and their first column is a run of
+the two rows alone. With ``MUTANT_JOBS=4`` the step took 352 seconds (1,184
 seconds of CPU). Under ``taskset -c 6,7 make mutants MUTANT_JOBS=2
 VERILATOR_JOBS=1``, which gives the job counts of a 2-core machine, it took
 636 seconds (1,153 seconds of CPU). All 28 rows were killed in both runs. The
