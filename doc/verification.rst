@@ -867,9 +867,8 @@ shortest test that kills it.
 Continuous integration
 ----------------------
 
-``make ci`` runs the steps of ``CI_STEPS`` (``lint test coverage elab
-mutants``) in turn and those of ``CI_BACKGROUND`` (``formal``) alongside
-them, and it fails when any step fails. Every job count follows the number
+``make ci`` runs the steps of ``CI_STEPS`` (``test coverage mutants``) in
+turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them, and it fails when any step fails. Every job count follows the number
 of cores that ``nproc`` reports, so the same command suits a machine of 2
 cores and one of 8:
 
