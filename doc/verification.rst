@@ -868,8 +868,8 @@ Continuous integration
 ----------------------
 
 ``make ci`` runs the steps of ``CI_STEPS`` (``test coverage mutants``) in
-turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them, and it fails when any step fails. Every job count follows the number
-of cores that ``nproc`` reports, so the same command suits a machine of 2
+turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
+and it fails when any step fails. Every job count follows the number of cores that ``nproc`` reports, so the same command suits a machine of 2
 cores and one of 8:
 
 .. list-table::
@@ -899,7 +899,7 @@ cores and one of 8:
      - mutant rows run at once, each compiled with one job
 
 You can set any of them on the command line, for example ``make ci
-CI_BACKGROUND="formal mutants"`` to run the mutants alongside the tests.
+CI_BACKGROUND="formal lint elab mutants"`` to run the mutants alongside the tests.
 
 Layout and gate-level checks
 ----------------------------
