@@ -91,7 +91,7 @@ counts from `nproc`. Other targets:
 | `make coverage` | line and branch coverage of the RTL over the top-level runs, after `make test_top` |
 | `make elab` | Yosys `read_slang`, no latch, loop, undriven or multiply driven net |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
-| `make mutants` | the mutants of the units whose tests pass |
+| `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it |
 | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, and the FER of the RTL and of the model |
 | `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner, outside CI |
 | `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX` and `PNR_PARAMS` set a reduced build), outside CI |
@@ -129,6 +129,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.713 dB and 3.750 dB, gap 0.037 dB (1,000 frames per point) | within 0.3 dB | `make accuracy ACC_FRAMES=1000 ACC_OPTIONS="--short 40"` with the points of the model chapter |
 | RTL line coverage over the top-level runs | 98.0% (3,181 of 3,245) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 97.9% (1,269 of 1,296) | 90% | `make coverage` |
+| mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
 | `make ci` wall time on a clean clone, 8 cores | not measured since the top-level build and the mutant builds were changed | at most 30 minutes (aim) | `.ci/run` |
 
