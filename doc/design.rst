@@ -164,14 +164,17 @@ A phase-1 vector enters the lane in cycle 0 of the slot and a phase-2 vector
 in cycle 2, four cycles after their issue in cycles 0 and 2. Every vector
 therefore enters in an even cycle, and each stage has two cycles for a
 vector. The lane spends the second cycle instead of a second copy of the
-logic. The unpack and subtraction of the front end, the minimum of u_raw, the
-digit counters of the select and the compaction of the pack each work on half
-a vector (32 symbols at GF_PMAX = 6, 16 at GF_PMAX = 5) in two consecutive
-cycles. One recovery of q symbols gives the old message in the cycle after a
-vector enters and the new message four cycles after it. The two uses fall in
-cycles of opposite parity, so they never meet as long as vectors enter in
-cycles of one parity, which the slot schedule guarantees and an assertion of
-``nbl_vnu`` checks.
+logic. The unpack and subtraction of the front end, the minimum of u_raw and
+the compaction of the pack each work on half a vector (32 symbols at
+GF_PMAX = 6, 16 at GF_PMAX = 5) in two consecutive cycles. The digit counters
+of the select count over the whole vector and give one 3-bit digit in each of
+the two cycles. One recovery of q symbols gives the old message in the cycle
+after a vector enters and the new message four cycles after it. The two uses
+fall in cycles of opposite parity, so they never meet as long as decode
+vectors enter in cycles of one parity, which the slot schedule guarantees and
+an assertion of ``nbl_vnu`` checks. Channel vectors of the init use no
+recovery and may enter in either parity, at least two cycles apart and never
+with decode vectors in the lane.
 
 .. list-table::
    :header-rows: 1

@@ -8,8 +8,8 @@ Rows 18 to 25 come from the review of the shared variable-node datapath and
 the APP init through the lanes, made on the design chapter and the
 requirements alone. Rows 26 to 32 come from a review of the same kind of the
 lane that shares its recovery, counters and compaction between the two cycles
-of a vector. Their fixes are not yet in the chapter, and no test was written
-for them one by one. Each row gives the failing case, its severity, the fix now in the design and
+of a vector. Rows 26 and 31 are fixed in the chapter. The others are not yet,
+and no test was written for them one by one. Each row gives the failing case, its severity, the fix now in the design and
 the test or run that covers it. The README lists which tests fail today.
 
 .. list-table::
@@ -269,7 +269,8 @@ the test or run that covers it. The README lists which tests fail today.
        vector back to back with the next would hold the counters four cycles,
        and P1 would become 18.
      - medium
-     - None in the chapter yet. The RTL keeps P1 = 16.
+     - The chapter now says that the counters count over the whole vector,
+       one digit per cycle, as the RTL does with P1 = 16.
      - ``make test_core`` measures P1 = 16 with every case bit-exact with the
        model.
    * - 27
@@ -310,8 +311,8 @@ the test or run that covers it. The README lists which tests fail today.
      - The chapter states the one-parity rule for every vector, but init
        vectors enter in either parity.
      - low
-     - The RTL checks the rule for decode vectors only. The chapter is not
-       yet corrected.
+     - The chapter now states the rule for decode vectors only, as the RTL
+       checks it, and gives the spacing of channel vectors.
      - Every test that runs an init, with the assertion active.
    * - 32
      - Nine rules are left undefined, among them where the parity is counted
