@@ -156,9 +156,12 @@ Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
 - A review of the shared lane on the design chapter alone found six faults
-  and nine undefined rules (rows 26 to 32 of the design review). The RTL
-  passes every test bit-exact with the model, but the chapter has not been
-  corrected and no test was written for each case.
+  and nine undefined rules (rows 26 to 32 of the design review). Two faults
+  were in the text and are corrected. The other four (the write cycle of the
+  one-port RAMs at P2 = 19, the channel-decision RAM shared by the init and
+  `nbl_out`, the drain at max_iter and the end of the init) are not yet
+  answered in the chapter, and no test was written for each case, although
+  the RTL passes every test bit-exact with the model.
 - The shared lane takes decode vectors in cycles of one parity only, because
   one recovery circuit serves both messages of a vector. The slot schedule
   keeps that parity, and an assertion in `nbl_vnu` checks it in simulation
