@@ -131,7 +131,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | RTL branch coverage over the same runs | 97.9% (1,269 of 1,296) | 90% | `make coverage` |
 | mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
-| `make ci` wall time on a clean clone, 8 cores | not measured since the top-level build and the mutant builds were changed | at most 30 minutes (aim) | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores | 21 minutes (1,239 s), of which the test step 17 minutes and the mutant step 4 | at most 30 minutes | `.ci/run` |
 
 ## Memory
 
@@ -220,10 +220,9 @@ or a weakness found by a probe.
   of the six rows drawn in their place three did not build and one (M35) was
   proved equivalent by `dv/mutants/equiv.sh`, so M36 and M38 replace them. Each
   row's test is the shortest test found to kill it.
-- CI has not been timed on 8 cores since the top-level testbench moved to one
-  build and each mutant row to its shortest test. The one timed run, on 2
-  cores, took 76 minutes, on the design before the lane's recovery, counters
-  and compaction were shared.
+- The 2-core time of CI (76 minutes) was measured on the design before the
+  lane's recovery, counters and compaction were shared. The 8-core time
+  (21 minutes) is of the present design.
 - A descriptor-fetch error has no tag, so the block fetches the same
   descriptor again after the error is cleared rather than completing it.
 - The core testbench reads internal signals of `nbl_ctrl` and `nbl_code` by
