@@ -636,6 +636,61 @@ module nbl_core #(
   else $error("nbl_core: job_valid dropped before job_ready");
   assert property (@(posedge clk) disable iff (!rst_n) !(init_fire && out_fire))
   else $error("nbl_core: init and output met on the channel-decision RAM");
+
+  // Count output reads held back by an init write
+  int unsigned output_read_held_by_init_hits = 0;
+  output_read_held_by_init :
+  cover property (@(posedge clk) disable iff (!rst_n) init_fire && out_valid)
+    output_read_held_by_init_hits++;
+
+  // Mark the rows that the init of the job has written
+  logic [APP_WORDS-1:0] init_written;
+  logic rows_before_written;
+  logic [APP_ADDR_W-1:0] read_first_row;
+  logic [APP_ADDR_W-1:0] read_last_row;
+  logic [7:0] init_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_written <= '0;
+    else if (job_valid && job_ready) init_written <= '0;
+    else if (init_fire) init_written[APP_ADDR_W'(init_row)] <= 1'b1;
+  end
+
+  always_comb begin
+    rows_before_written = 1'b1;
+    for (int unsigned row = 0; row < APP_WORDS; row++) begin
+      if (SYM_W'(row) < init_row && !init_written[row]) rows_before_written = 1'b0;
+    end
+  end
+
+  assign read_first_row = APP_ADDR_W'(app_rd_start >> LANE_W);
+  assign read_last_row  = APP_ADDR_W'((app_rd_start + SYM_W'(app_rd_count) - 1'b1) >> LANE_W);
+
+  // End the init with its last row, after every row before it
+  assert property (@(posedge clk) disable iff (!rst_n) init_fire && init_last |-> rows_before_written)
+  else $error("nbl_core: init ended at row %0d with rows before it unwritten", init_row);
+
+  // Read in a decode only rows that the init has written
+  assert property (@(posedge clk) disable iff (!rst_n) decoding && app_rd_valid && app_rd_count != '0
+      |-> init_written[read_first_row] && init_written[read_last_row])
+  else
+    $error(
+        "nbl_core: decode read of row %0d or %0d before its init write",
+        read_first_row,
+        read_last_row
+    );
+
+  // Count decode reads within eight cycles of the last init write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_age <= '1;
+    else if (init_fire && init_last) init_age <= '0;
+    else if (init_age != '1) init_age <= init_age + 1'b1;
+  end
+
+  int unsigned decode_read_after_init_hits = 0;
+  decode_read_after_init :
+  cover property (@(posedge clk) disable iff (!rst_n) decoding && app_rd_valid && init_age <= 8'd8)
+    decode_read_after_init_hits++;
 `endif
 
 endmodule

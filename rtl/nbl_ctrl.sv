@@ -911,6 +911,66 @@ module nbl_ctrl #(
   // Report only OK or MAX_ITER
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> done_status == nbl_pkg::STATUS_OK || done_status == nbl_pkg::STATUS_MAX_ITER);
+
+  // Enter phase-1 vectors in cycle 0 and phase-2 vectors in cycle 2 of the slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vnu_in.valid |-> slot_cycle == (vnu_in.phase2 ? 2'd2 : 2'd0))
+  else $error("nbl_ctrl: vector enters the lanes in slot cycle %0d", slot_cycle);
+
+  // Issue no iteration past max_iter
+  assert property (@(posedge clk) disable iff (!rst_n) issue1 |-> w1_iter <= job_max_iter)
+  else $error("nbl_ctrl: phase 1 of iteration %0d issued past max_iter", w1_iter);
+  assert property (@(posedge clk) disable iff (!rst_n) issue2 |-> w2_iter <= job_max_iter)
+  else $error("nbl_ctrl: phase 2 of iteration %0d issued past max_iter", w2_iter);
+
+  // Keep decode vectors out of the lanes and the write path outside decoding, so an init never meets them
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !decoding |-> !flight1_valid && !flight2_valid && write_idle && !vnu_in.valid)
+  else $error("nbl_ctrl: decode work in flight in state %s", ctrl_state.name());
+
+  // Count APP writes in the cycle in which a phase-2 vector reads the check-state and edge RAMs
+  int unsigned app_write_at_phase2_read_hits = 0;
+  app_write_at_phase2_read :
+  cover property (@(posedge clk) disable iff (!rst_n) app_wr_valid && ram_read.valid && ram_read.phase2)
+    app_write_at_phase2_read_hits++;
+
+  // Count check-state and edge writes between two reads of those RAMs
+  int unsigned one_port_write_between_reads_hits = 0;
+  one_port_write_between_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) (state_written || edge_write) && $past(
+      ram_read.valid
+  ) && delay_line[DELAY-3].valid)
+    one_port_write_between_reads_hits++;
+
+  // Count phase-1 group starts held only because the check nodes hold two rows
+  int unsigned phase1_held_by_check_nodes_hits = 0;
+  phase1_held_by_check_nodes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      slot_cycle == 2'd3 && running && look_valid && w1_valid && !look_blocked && look_group_first
+      && cnu_checks >= CHECK_W'(CNU_CHECKS))
+    phase1_held_by_check_nodes_hits++;
+
+  // Count jobs accepted after a decode that ran to max_iter and drained its write path
+  logic drain_waited;
+  logic max_iter_drained;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_waited <= 1'b0;
+      max_iter_drained <= 1'b0;
+    end else begin
+      if (job_fire) drain_waited <= 1'b0;
+      else if (ctrl_state == CTRL_DRAIN && !drained) drain_waited <= 1'b1;
+      if (job_fire) max_iter_drained <= 1'b0;
+      else if (done_valid && done_ready)
+        max_iter_drained <= drain_waited && (done_iterations == job_max_iter);
+    end
+  end
+
+  int unsigned init_after_max_iter_drain_hits = 0;
+  init_after_max_iter_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) job_fire && max_iter_drained)
+    init_after_max_iter_drain_hits++;
 `endif
 
 endmodule

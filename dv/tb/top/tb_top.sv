@@ -209,6 +209,12 @@ module tb_top;
     cover_point("column_in_consecutive_layers", dut.u_core.u_code.column_in_consecutive_layers_hits);
     cover_point("reload_with_jobs_queued", dut.u_host.u_slots.reload_with_jobs_queued_hits);
     cover_point("llr_error_mid_fetch", dut.llr_error_mid_fetch_hits);
+    cover_point("app_write_at_phase2_read", dut.u_core.u_ctrl.app_write_at_phase2_read_hits);
+    cover_point("one_port_write_between_reads", dut.u_core.u_ctrl.one_port_write_between_reads_hits);
+    cover_point("output_read_held_by_init", dut.u_core.output_read_held_by_init_hits);
+    cover_point("init_after_max_iter_drain", dut.u_core.u_ctrl.init_after_max_iter_drain_hits);
+    cover_point("decode_read_after_init", dut.u_core.decode_read_after_init_hits);
+    cover_point("phase1_held_by_check_nodes", dut.u_core.u_ctrl.phase1_held_by_check_nodes_hits);
   endtask
 
   // Finish with the tally

@@ -34,6 +34,12 @@ EXPECTED_COVER = {
     "column_in_consecutive_layers": ["small_codes", "throughput", "awgn_decode"],
     "reload_with_jobs_queued": ["load_cpl_full"],
     "llr_error_mid_fetch": ["axi_err_llr"],
+    "app_write_at_phase2_read": ["throughput", "back_to_back"],
+    "one_port_write_between_reads": ["throughput", "back_to_back"],
+    "output_read_held_by_init": ["init_slow_output", "back_to_back", "init_lengths"],
+    "init_after_max_iter_drain": ["short_after_long", "back_to_back", "init_lengths"],
+    "decode_read_after_init": ["init_lengths", "short_after_long"],
+    "phase1_held_by_check_nodes": ["small_codes", "init_lengths", "short_after_long"],
 }
 
 TALLY = re.compile(r"^(\d+) passed, (\d+) failed$")
