@@ -133,8 +133,10 @@ A layer is one block row. Its Z check rows are split into G = ceil(Z/LANES)
 groups, and lane l processes check row LANES x g + l of group g. A lane holds
 one check node at a time and takes one truncated vector every 4 cycles, which
 is the *slot*. A group therefore takes dc slots. When Z is not a multiple of
-LANES the last group has idle lanes, and their memory accesses are
-suppressed.
+LANES the last group has idle lanes. Their memory accesses are suppressed, no
+vector of either phase enters them, their check nodes take nothing, and they
+add nothing to the syndrome. Phase 2 of such a group waits for the check
+states of its active lanes only.
 
 Each slot carries two streams. Phase 1 reads the APP vectors of the group
 being accumulated and sends the variable-to-check vectors to the check-node
@@ -147,6 +149,43 @@ own re-read.
 
 Phase 1 and phase 2 are independent streams. A phase-1 stall on a hazard
 never stops phase 2, because phase 2 is what clears the hazard.
+
+The slot cycle is 0 in the first cycle after the init and counts through the
+decode and its drain. It stays at 0 while the core is idle, in its init or
+waiting for the done handshake, so every decode starts with cycle 0 and the
+parity of a cycle is counted from there. The table gives the work of each
+cycle in steady state. A phase-2 vector issued in cycle 2 writes its first
+run 18 cycles later, in cycle 0, and its second run in cycle 1, which makes
+P2 = 19.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot cycle
+     - APP read port
+     - APP write port
+     - check-state and edge RAMs
+     - lanes and control
+   * - 0
+     - phase-1 run 1 (issue)
+     - phase-2 run 1
+     - edge write
+     - phase-1 vector enters
+   * - 1
+     - phase-1 run 2
+     - phase-2 run 2
+     - read for the phase-2 vector
+     - phase 2 decided for cycle 2
+   * - 2
+     - phase-2 run 1 (issue)
+     -
+     - check-state write
+     - phase-2 vector enters
+   * - 3
+     - phase-2 run 2
+     -
+     - read for the phase-1 vector
+     - phase 1 decided for the next cycle 0
 
 Variable-node datapath
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -262,13 +301,13 @@ output never meet at the check node or at the APP write port.
 
 Phase-2 vectors leave the lanes in issue order, so the verdict on iteration
 i is taken as its last phase-2 vector leaves a lane, before the first
-phase-2 vector of iteration i+1 reaches the write path. When decoding stops
-early, ``nbl_ctrl`` waits in its drain state until every vector in flight has
-left the lanes and the write path has finished its last APP write. Phase-1
-outputs of the abandoned iteration are not passed to the check nodes, and
-phase-2 outputs of the abandoned iteration are not written. The lanes are
-therefore empty when the next job starts its init, and init vectors never
-share a lane with decode vectors.
+phase-2 vector of iteration i+1 reaches the write path. When decoding stops,
+early or at max_iter, ``nbl_ctrl`` waits in its drain state until every
+vector in flight has left the lanes and the write path has finished its last
+APP and edge write. Phase-1 outputs of the abandoned iteration are not passed
+to the check nodes, and phase-2 outputs of the abandoned iteration are not
+written. The lanes are therefore empty when the next job starts its init, and
+init vectors never share a lane with decode vectors (section "Termination").
 
 A GF(64) build decodes GF(16) and GF(32) codes with the same timing. The
 field size is set from the job before its init and changes only while the
@@ -277,6 +316,14 @@ still spends its cycle on the second half, but those symbols take no part in
 any minimum, decision or selection, the recovery gives them 0, and the pack
 leaves their mask bits clear. When q is at most NM (GF(16) at NM = 16) the
 select keeps every field symbol.
+
+The output of job k still reads the APP after job k+1 has set the field of
+the lanes. The core therefore converts the output rows with a field of its
+own, taken while each decode offers its done handshake and kept until the
+next one, and ``nbl_out`` masks the symbols with the field of the job that
+it retires. The next decode cannot end before the output has read every row
+(section "Job pipeline"), so both hold the field of job k for the whole of
+its output.
 
 APP init through the lanes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -298,7 +345,9 @@ unchanged, and the select keeps exactly the NM entries and the decision that
 the stand-alone converter kept. The decision of the select is the channel
 decision of the symbol. The lanes are idle during the init, and a lane takes
 a channel vector at most once every two cycles, so the rate is limited by
-``nbl_symllr`` only.
+``nbl_symllr`` only. A channel vector leaves the lane 9 cycles after it
+enters, because it joins the update stage through the register at the end of
+the front end.
 
 The init always covers whole rows. ``nbl_symllr`` rounds N up to a multiple
 of LANES and sends an erased vector (every value 0) for each symbol past N,
@@ -316,7 +365,31 @@ conditions, once true, stay true until the init ends, and ``nbl_ctrl`` is in
 its init state from the job hand-over to the last row, so a row that was
 issued is written when it leaves the lanes. This keeps the hold of a short
 job after a long one that the job pipeline describes. The staging RAM is
-released once the last staging read has returned its data.
+released once the last staging read has returned its data. The output also
+reads whole rows, and ``nbl_out`` drops the lanes past its last symbol (the
+information symbols less the shortened ones) from the output and from the
+count of changed symbols.
+
+The channel-decision RAM has one port, which the init writes and the output
+reads share. An init row must be written in the cycle in which it leaves the
+lanes, so it takes the port: ``nbl_ctrl`` drops ``out_ready`` in that cycle
+and ``nbl_out`` holds its request to the next. Rows leave the lanes at most
+once every LANES/S cycles (4 at LANES = 8 and 4, 2 at LANES = 2), so an
+output read waits one cycle at most. The APP has a read and a write port and
+needs no such rule. Because row r is issued only after the output has
+received row r, the init never replaces a word that the output has yet to
+read. ``nbl_core`` asserts in simulation that the two never take the port in
+one cycle.
+
+The init ends with the write of the last row. Rows are issued in order and
+every channel vector takes the same 9 cycles, so by then every row has been
+written and every channel vector has left the lanes. ``nbl_ctrl`` leaves its
+init state in the next cycle, which is cycle 0 of the first slot. Phase 1 is
+first decided in cycle 3 and reads the APP in the next cycle 0, 5 cycles
+after the last init write at the earliest, so the pending marks need not
+cover the init.
+``nbl_core`` asserts in simulation that a decode reads only rows that the
+init of its job has written.
 
 APP memory and rotation
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -348,12 +421,34 @@ vector of the group. The edge RAM holds y_n for every edge, one word per
 (layer, group, edge) with all lanes side by side. It is read in phase 1 and
 in phase 2 and written in phase 2.
 
+Both RAMs have one port, so a read and a write take different cycles of the
+slot. Every read falls in an odd cycle. The check-state word of a group is
+written in cycle 2, as the group's last phase-2 vector enters the lanes,
+because its new state is known from then (from the check node or the hold
+register). The new y_n of a phase-2 vector is registered as the vector
+leaves its lane in cycle 2 and written in the next cycle 0, 18 cycles after
+its issue, with the first APP run. A write that went with the last APP run,
+19 cycles after the issue in cycle 1, would meet the read for a later
+phase-2 vector. The edge write is also no later than the APP writes that
+clear the marks of its variables, so a phase-1 read that waited for those
+marks finds the new y_n.
+``nbl_ctrl`` merges the requests of each RAM, where a read would displace a
+write of the same cycle, and asserts in simulation that the two never meet.
+
 A check node holds its new state at its output until the first phase-2
 vector of its group takes it. The core then keeps it in a hold register for
 the other phase-2 vectors of the group, so the next group's state waits in
 the check node. A group starts phase 1 only while the check nodes hold fewer
 than two rows, which bounds the lead of phase 1 over phase 2, with or
 without early termination.
+
+The same count throttles phase 1 when a row gives the basis constructor
+fewer cycles than it is busy, that is when 4 x dc is below its 37 cycles at
+GF(64). The state of group g then comes late, and its first phase-2 vector
+waits for it. Phase 1 of group g + 2 waits until that vector has issued,
+and the phase-1 entry cycles of the lanes stay empty meanwhile. A
+vector therefore reaches a check node only when the node can take it, which
+``nbl_ctrl`` asserts, because the lane output cannot wait.
 
 Pipeline depths
 ^^^^^^^^^^^^^^^
@@ -432,6 +527,18 @@ their state is written. An edge-RAM read is issued only together with its
 interlocked APP read. Correctness never depends on the order that
 ``nbl_code`` chose.
 
+Phase 1 is decided in cycle 3 of the slot before its issue. It issues if the
+marks of its variables are clear at the start of that cycle and its
+in-flight queue has room. On the first edge of a group the mark of the
+check-state word must be clear as well, and the check nodes must hold fewer
+than two rows. An APP mark is
+cleared at the end of the cycle in which its run is written (cycle 0 or 1),
+and a check-state mark at the end of cycle 2, in which the word is written.
+A mark cleared in a slot therefore lets phase 1 issue in the next cycle 0 at
+the earliest. Phase 2 is decided in cycle 1 for its issue in cycle 2. The
+first phase-2 vector of a group issues only when the check node of every
+active lane holds its new state.
+
 Termination
 ^^^^^^^^^^^
 
@@ -440,6 +547,23 @@ phase-2 write of iteration i+1 therefore waits until the verdict on iteration
 i is final. When decoding stops, the work of iteration i+1 that has started is
 abandoned: its pending marks, trellis buffers and lane states are cleared,
 and the APP holds exactly the result of iteration i.
+
+The verdict gates the APP writes and the edge writes of iteration i+1. The
+check-state write is not gated, so the state of an abandoned group can be
+written. It is never read, because every job starts with a first iteration,
+which subtracts no old message.
+
+The walk of ``nbl_code`` ends with iteration max_iter, so no phase-1 work of
+a further iteration exists when the decode stops at max_iter. The vector that
+gives the verdict is then the last one issued, and the drain waits only for
+its APP and edge writes. After an early stop the drain also waits for the
+vectors of iteration i+1 to leave the lanes. ``nbl_ctrl`` offers the done
+handshake only after the drain, with the marks, check nodes and walk
+cleared, and accepts the next job only after that handshake. ``nbl_symllr``
+starts the init only when the core has accepted the job. ``nbl_ctrl``
+asserts in simulation that no decode work is in flight outside decoding, and
+``nbl_vnu`` that a channel vector never enters a lane with decode vectors in
+flight, and the reverse.
 
 Memories
 --------

@@ -8,9 +8,12 @@ Rows 18 to 25 come from the review of the shared variable-node datapath and
 the APP init through the lanes, made on the design chapter and the
 requirements alone. Rows 26 to 32 come from a review of the same kind of the
 lane that shares its recovery, counters and compaction between the two cycles
-of a vector. Rows 26 and 31 are fixed in the chapter. The others are not yet,
-and no test was written for them one by one. Each row gives the failing case, its severity, the fix now in the design and
-the test or run that covers it. The README lists which tests fail today.
+of a vector. The chapter now answers all seven. For rows 27 to 30 the RTL
+already kept a safe rule, which the chapter states as built, and each of
+these rows has assertions in the module that owns the rule and a cover point
+that top-level tests hit. Each row gives the failing case, its severity, the
+fix now in the design and the test or run that covers it. The README lists
+which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -278,35 +281,68 @@ the test or run that covers it. The README lists which tests fail today.
        write falls in the cycle in which the next phase-2 vector reads those
        one-port RAMs.
      - high
-     - None in the chapter yet, which gives no write cycle. The RAM wrapper
-       has no check that a read and a write never meet.
-     - Every decode of ``make test_core`` and the top-level tests is
-       bit-exact with the model. No assertion catches a lost access.
+     - The check-state word of a group is written in cycle 2 of the slot, as
+       the group's last phase-2 vector enters the lanes, and the edge
+       decisions in cycle 0, with the first APP run of their vector. Every
+       read of the two RAMs falls in an odd cycle, so no write goes with the
+       last APP run in cycle 1. The chapter now gives the slot table and both
+       write cycles, as the RTL has them.
+     - Assertions of ``nbl_ctrl`` where it merges the requests of each RAM
+       (no read and write in one cycle, which would drop the write) and that
+       vectors enter in cycles 0 and 2. The cover points
+       ``app_write_at_phase2_read`` and ``one_port_write_between_reads`` are
+       hit by every top-level test that decodes the default code,
+       ``throughput`` and ``back_to_back`` among them.
    * - 28
      - The init writes of job k+1 and the reads of ``nbl_out`` for job k meet
        on the one-port channel-decision RAM, and the chapter gives no
        arbitration.
      - high
-     - None in the chapter yet.
-     - ``init_slow_output``, ``back_to_back`` and ``init_lengths`` in the
-       top-level testbench, which compare the output and the changed-symbol
-       count with the model.
+     - The init write takes the port, because a row must be written as it
+       leaves the lanes. ``nbl_ctrl`` drops ``out_ready`` in that cycle and
+       ``nbl_out`` holds its request, which waits one cycle at most. The
+       chapter now states the rule as built.
+     - The assertion of ``nbl_core`` that an init write and an output read
+       never take the port in one cycle, and that of ``nbl_out`` that a held
+       request keeps its row. The cover point ``output_read_held_by_init`` is
+       hit by ``init_slow_output``, ``back_to_back`` and ``init_lengths``,
+       which compare the output and the changed-symbol count with the
+       model.
    * - 29
      - A decode that stops at max_iter with phase 1 of the next iteration
        already running has no drain in the chapter, so an init vector could
        meet decode vectors in the lane.
      - high
-     - None in the chapter yet. ``nbl_vnu`` assumes in simulation that no
-       init vector enters with decode vectors in flight, and the reverse.
-     - ``back_to_back``, ``init_lengths`` and ``short_after_long``, whose
-       jobs end at max_iter before short jobs.
+     - The walk of ``nbl_code`` ends with iteration max_iter, so no phase 1
+       of a further iteration runs when the decode stops there. ``nbl_ctrl``
+       stays in its drain state until both in-flight queues are empty and the
+       write path has finished its last APP and edge write, offers the done
+       handshake only then and accepts the next job after it. ``nbl_symllr``
+       starts the init only when the core accepts the job. The chapter now
+       states the drain and the hand-over as built.
+     - Assertions of ``nbl_ctrl`` that no decode work is in flight outside
+       decoding and that no iteration past max_iter is issued, and the
+       assumptions of ``nbl_vnu`` that no channel vector enters with decode
+       vectors in flight, and the reverse. The cover point
+       ``init_after_max_iter_drain`` is hit by ``short_after_long``,
+       ``back_to_back`` and ``init_lengths``, whose long jobs run to max_iter
+       before shorter ones.
    * - 30
      - The chapter does not say when the init ends, and init writes are not
        covered by the pending marks, so phase 1 could read a row before its
        init write.
      - high
-     - None in the chapter yet. The same assumptions of ``nbl_vnu`` apply.
-     - ``init_lengths`` and ``short_after_long``, bit-exact with the model.
+     - The init ends with the write of the last row, after every other row,
+       because rows are issued in order and every channel vector takes 9
+       cycles in the lane. ``nbl_ctrl`` leaves its init state in the next
+       cycle, and phase 1 reads the APP 5 cycles after the last init write at
+       the earliest, so the marks need not cover the init. The chapter now
+       states both.
+     - Assertions of ``nbl_core`` that the init ends only with every earlier
+       row written and that a decode reads only rows that the init of its job
+       has written. The cover point ``decode_read_after_init`` (a decode read
+       within 8 cycles of the last init write) is hit by every top-level test
+       that decodes, ``init_lengths`` and ``short_after_long`` among them.
    * - 31
      - The chapter states the one-parity rule for every vector, but init
        vectors enter in either parity.
@@ -320,5 +356,22 @@ the test or run that covers it. The README lists which tests fail today.
        ``nbl_out`` keeps across a field change, and the throttle of phase 1
        when 4 x dc is below the basis time.
      - low
-     - Not yet defined in the chapter.
-     - None.
+     - The chapter now defines nine rules: where the slot cycle is counted
+       from, the cycle in which an APP or check-state mark clears, the field
+       that the core and ``nbl_out`` keep for an output across a field
+       change, the throttle of phase 1 when 4 x dc is below the basis time,
+       the latency of a channel vector in the lane, the cycles in which phase
+       1 and phase 2 are decided, which writes the verdict gates, the idle
+       lanes of a partial group, and the partial last row of the output. The
+       review named the first four, and the other five were taken from what
+       the chapter left open about the lane.
+     - Assertions of ``nbl_ctrl`` (entry cycles, no vector refused by a check
+       node, no write before the verdict, lane outputs matching their
+       windows), ``nbl_ctrl_lock`` (no read of a pending mark, the window
+       unchanged between decision and issue), ``nbl_vnu`` (latency of a
+       channel vector) and ``nbl_out`` (no decode ends before the previous
+       output has been read). The cover point ``phase1_held_by_check_nodes``
+       is hit by ``small_codes``, ``init_lengths`` and ``short_after_long``.
+       ``mixed_fields`` changes the field at every job, and ``init_lengths``
+       and ``mixed_fields`` end outputs with partial rows, bit-exact with the
+       model.

@@ -313,9 +313,13 @@ Every run prints its cover points as lines ``cover: <name> <count>``, and
 ``make test_top`` sums them over the runs that passed. It fails when a cover
 point of the following table is never hit. The corner cases of the
 requirements are ``punctured_decodes`` (a fully punctured block column),
-``tied_decodes`` and the last five rows. The last five are ``cover property``
-statements in the assertion sections of the modules named in the table, and
-the testbench prints their counts. A ``cover property`` counts only in a build
+``tied_decodes`` and the five rows from ``rank_below_p`` to
+``llr_error_mid_fetch``. Those five and the six rows after them are ``cover
+property`` statements in the assertion sections of the modules named in the
+table, and the testbench prints their counts. The last six show that the
+tests reach the cases of the shared lane's rules on the one-port RAMs, the
+drain and the end of the init, whose assertions are named in the design
+review. A ``cover property`` counts only in a build
 with ``--coverage-user``, which both top-level builds have, so a build
 without it reports 0 and fails the run. The runs also print the peak
 number of outstanding reads, write beats sent ahead of their address and
@@ -393,6 +397,31 @@ write beats with WSTRB clear, which no test is required to reach.
      - an error that ends an LLR fetch after its first beat while another
        job decodes (``nbl_top``)
      - ``axi_err_llr``
+   * - ``app_write_at_phase2_read``
+     - an APP write of a phase-2 vector in the cycle in which a later
+       phase-2 vector reads the check-state and edge RAMs (``nbl_ctrl``)
+     - every test that decodes the default code, ``throughput`` and
+       ``back_to_back`` among them
+   * - ``one_port_write_between_reads``
+     - a check-state or edge write between reads of those RAMs in the
+       cycles before and after it (``nbl_ctrl``)
+     - every test that decodes the default code
+   * - ``output_read_held_by_init``
+     - an output read of ``nbl_out`` held back a cycle by an init write on
+       the channel-decision RAM (``nbl_core``)
+     - ``init_slow_output``, ``back_to_back``, ``init_lengths``
+   * - ``init_after_max_iter_drain``
+     - a job accepted after a decode that ran to max_iter and whose drain
+       waited for its write path (``nbl_ctrl``)
+     - ``short_after_long``, ``back_to_back``, ``init_lengths``
+   * - ``decode_read_after_init``
+     - a decode read of the APP within 8 cycles of the last init write
+       (``nbl_core``)
+     - every test that decodes
+   * - ``phase1_held_by_check_nodes``
+     - a phase-1 group start held only because the check nodes hold two
+       rows (``nbl_ctrl``)
+     - ``small_codes``, ``init_lengths``, ``short_after_long``
 
 Code coverage
 -------------

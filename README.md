@@ -156,12 +156,15 @@ Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
 - A review of the shared lane on the design chapter alone found six faults
-  and nine undefined rules (rows 26 to 32 of the design review). Two faults
-  were in the text and are corrected. The other four (the write cycle of the
-  one-port RAMs at P2 = 19, the channel-decision RAM shared by the init and
-  `nbl_out`, the drain at max_iter and the end of the init) are not yet
-  answered in the chapter, and no test was written for each case, although
-  the RTL passes every test bit-exact with the model.
+  and nine undefined rules (rows 26 to 32 of the design review). All are now
+  answered in the chapter. For the four faults that concerned the design
+  (the write cycles of the one-port RAMs at P2 = 19, the channel-decision RAM
+  shared by the init and `nbl_out`, the drain at max_iter and the end of the
+  init) the RTL already kept a safe rule. They are checked by simulation
+  assertions and shown reached by cover points of `make test_top`, and no
+  formal proof covers them. The review named four of the nine rules, and the
+  other five were taken from what the chapter left open, so they need not be
+  the five that the review meant.
 - The shared lane takes decode vectors in cycles of one parity only, because
   one recovery circuit serves both messages of a vector. The slot schedule
   keeps that parity, and an assertion in `nbl_vnu` checks it in simulation
