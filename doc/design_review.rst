@@ -292,7 +292,9 @@ which tests fail today.
        vectors enter in cycles 0 and 2. The cover points
        ``app_write_at_phase2_read`` and ``one_port_write_between_reads`` are
        hit by every top-level test that decodes the default code,
-       ``throughput`` and ``back_to_back`` among them.
+       ``throughput`` and ``back_to_back`` among them. A copy with the edge
+       write moved to odd cycles failed ``short_after_long`` on the edge
+       assertion.
    * - 28
      - The init writes of job k+1 and the reads of ``nbl_out`` for job k meet
        on the one-port channel-decision RAM, and the chapter gives no
@@ -307,7 +309,8 @@ which tests fail today.
        request keeps its row. The cover point ``output_read_held_by_init`` is
        hit by ``init_slow_output``, ``back_to_back`` and ``init_lengths``,
        which compare the output and the changed-symbol count with the
-       model.
+       model. A copy without the init's priority in ``out_ready`` failed
+       ``short_after_long`` on the assertion of ``nbl_core``.
    * - 29
      - A decode that stops at max_iter with phase 1 of the next iteration
        already running has no drain in the chapter, so an init vector could
@@ -326,7 +329,8 @@ which tests fail today.
        vectors in flight, and the reverse. The cover point
        ``init_after_max_iter_drain`` is hit by ``short_after_long``,
        ``back_to_back`` and ``init_lengths``, whose long jobs run to max_iter
-       before shorter ones.
+       before shorter ones. A copy whose drain did not wait for the write
+       path failed ``short_after_long`` on the first assertion.
    * - 30
      - The chapter does not say when the init ends, and init writes are not
        covered by the pending marks, so phase 1 could read a row before its
@@ -342,7 +346,10 @@ which tests fail today.
        row written and that a decode reads only rows that the init of its job
        has written. The cover point ``decode_read_after_init`` (a decode read
        within 8 cycles of the last init write) is hit by every top-level test
-       that decodes, ``init_lengths`` and ``short_after_long`` among them.
+       that decodes, ``init_lengths`` and ``short_after_long`` among them. A
+       copy whose init rounded N down to whole rows failed ``init_lengths``
+       on the second assertion, at the missing last row of a code of 279
+       symbols.
    * - 31
      - The chapter states the one-parity rule for every vector, but init
        vectors enter in either parity.
