@@ -127,8 +127,8 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.362 dB and 4.640 dB, gap 0.278 dB (3,000 frames per point, three points each) | within 0.3 dB | `make accuracy ACC_FRAMES=3000 ACC_PROCESSES=2 ACC_OPTIONS="--punct 1"` with the points of the model chapter |
 | Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.713 dB and 3.750 dB, gap 0.037 dB (1,000 frames per point) | within 0.3 dB | `make accuracy ACC_FRAMES=1000 ACC_OPTIONS="--short 40"` with the points of the model chapter |
-| RTL line coverage over the top-level runs | 98.0% (3,181 of 3,245) | 90% | `make coverage` |
-| RTL branch coverage over the same runs | 97.9% (1,269 of 1,296) | 90% | `make coverage` |
+| RTL line coverage over the top-level runs | 98.0% (3,209 of 3,273) | 90% | `make coverage` |
+| RTL branch coverage over the same runs | 97.9% (1,281 of 1,308) | 90% | `make coverage` |
 | mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 21 minutes (1,239 s), of which the test step 17 minutes and the mutant step 4 | at most 30 minutes | `.ci/run` |
