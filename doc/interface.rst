@@ -136,7 +136,7 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - ``ID``
      - RO
      - 0x4E424C01
-     - block identifier
+     - block identifier and revision
    * - 0x004
      - ``CONFIG``
      - RO
@@ -251,6 +251,11 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
 Register fields
 ~~~~~~~~~~~~~~~
 
+``ID`` gives the block and its revision. The block described here is
+revision 0.1, a pre-release, so ``ID`` reads 0x4E424C01. Release 1.0 will
+read 0x4E424C10. Software should check ``BLOCK`` and ``MAJOR`` and accept any
+``MINOR``.
+
 .. list-table::
    :header-rows: 1
 
@@ -259,9 +264,17 @@ Register fields
      - field
      - description
    * - ``ID``
-     - 31:0
-     - ``ID``
-     - reads 0x4E424C01
+     - 31:8
+     - ``BLOCK``
+     - reads 0x4E424C, the ASCII characters "NBL"
+   * -
+     - 7:4
+     - ``MAJOR``
+     - major revision of the block
+   * -
+     - 3:0
+     - ``MINOR``
+     - minor revision of the block
    * - ``CONFIG``
      - 7:0
      - ``LANES``

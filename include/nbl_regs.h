@@ -32,6 +32,11 @@
 
 #define NBL_ID_VALUE 0x4E424C01u
 
+/* ID */
+#define NBL_ID_BLOCK(v) (((v) >> 8) & 0xFFFFFFu)
+#define NBL_ID_MAJOR(v) (((v) >> 4) & 0xFu)
+#define NBL_ID_MINOR(v) ((v) & 0xFu)
+
 /* CONFIG */
 #define NBL_CONFIG_LANES(v) ((v) & 0xFFu)
 #define NBL_CONFIG_NM(v) (((v) >> 8) & 0xFFu)
