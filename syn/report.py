@@ -55,7 +55,22 @@ def module_totals(modules, top):
     return totals
 
 
-def unit_sizes(units, top, totals):
+def instance_counts(modules, top):
+    """Count the instances of every module, as merged lanes share one module."""
+    counts = {}
+
+    def walk(name, times):
+        counts[name] = counts.get(name, 0) + times
+        for kind, count in modules[name]["num_cells_by_type"].items():
+            child = kind.lstrip("\\")
+            if child in modules:
+                walk(child, times * count)
+
+    walk(top, 1)
+    return counts
+
+
+def unit_sizes(units, top, totals, counts):
     """Sum the kept modules of each unit instance, the top keeps what is left."""
     keys = ("cells", "area", "flops", "latches", "rams")
     sizes = {unit: dict.fromkeys(keys, 0) | {"modules": 0} for unit in units}
@@ -69,7 +84,7 @@ def unit_sizes(units, top, totals):
         for unit in units:
             if unit != top and path == unit.replace("/", "."):
                 for key in keys:
-                    sizes[unit][key] += total[key]
+                    sizes[unit][key] += total[key] * counts.get(name, 1)
                 sizes[unit]["modules"] += 1
     # A unit below the flow's size limit is flattened into its parent, which then holds its area
     for unit in units:
@@ -157,7 +172,7 @@ def main():
     rows = []
     passed = 0
     failed = 0
-    sizes = unit_sizes(units, args.top, totals)
+    sizes = unit_sizes(units, args.top, totals, instance_counts(modules, args.top))
     for unit in units:
         size = sizes[unit]
         module = f"{size['modules']} modules"

@@ -34,7 +34,7 @@ foreach cell $launchers {
   set name [unit_name [get_full_name $cell]]
   set owner ""
   foreach unit [dict keys $units] {
-    if {[string first "$unit/" $name] == 0} {
+    if {[string first "$unit/" $name] == 0 || [string first "$unit." $name] == 0} {
       set owner $unit
       break
     }
