@@ -311,7 +311,12 @@ init vectors never share a lane with decode vectors (section "Termination").
 
 A GF(64) build decodes GF(16) and GF(32) codes with the same timing. The
 field size is set from the job before its init and changes only while the
-lanes are empty. Symbols at or above q are outside the field: the front end
+lanes are empty. Each lane of ``nbl_vnu`` and ``nbl_cnu``, and ``nbl_perm``,
+registers its own copy of the field size, because the one register in
+``nbl_ctrl`` would otherwise drive several hundred gates across the core and
+fail timing in the whole block. The copies follow one cycle later, so ``nbl_ctrl``
+accepts no init vector in the first cycle of an init, and each unit asserts
+in simulation that no vector enters in the cycle after a field change. Symbols at or above q are outside the field: the front end
 still spends its cycle on the second half, but those symbols take no part in
 any minimum, decision or selection, the recovery gives them 0, and the pack
 leaves their mask bits clear. When q is at most NM (GF(16) at NM = 16) the

@@ -47,6 +47,7 @@ module nbl_cnu #(
   output state_t out_state;
 
   // Extractor to trellis
+  logic [2:0] lane_field;
   logic extract_ready;
   logic dev_valid;
   logic [GROUP_N-1:0][LOW_SIZE-1:0] dev_low_hot;
@@ -83,13 +84,18 @@ module nbl_cnu #(
     else pending <= pending + 2'(accept && in_last) - 2'(transfer);
   end
 
+  // Copy the field into the lane, so that the field register of nbl_ctrl drives one flop a lane
+  always_ff @(posedge clk) begin
+    lane_field <= field_p;
+  end
+
   // Extract deviations
   nbl_cnu_extract #(
       .CFG(CFG)
   ) u_extract (
       .clk         (clk),
       .rst_n       (rst_n),
-      .field_p     (field_p),
+      .field_p     (lane_field),
       .flush       (flush),
       .in_valid    (in_valid && row_gate && !flush),
       .in_ready    (extract_ready),
@@ -136,7 +142,7 @@ module nbl_cnu #(
   ) u_basis (
       .clk        (clk),
       .rst_n      (rst_n),
-      .field_p    (field_p),
+      .field_p    (lane_field),
       .flush      (flush),
       .in_valid   (row_valid),
       .in_ready   (row_ready),
@@ -161,13 +167,16 @@ module nbl_cnu #(
   ))
   else $error("nbl_cnu: output changed while stalled");
 
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> lane_field == field_p)
+  else $error("nbl_cnu: row in the cycle after a field change");
+
   // At most two rows between input and basis constructor
   assert property (@(posedge clk) disable iff (!rst_n) pending <= 2'd2)
   else $error("nbl_cnu: pending row count overflow");
 
   // Output state invariants
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> 32'(out_state.rank) <= 32'(field_p))
+      out_valid |-> 32'(out_state.rank) <= 32'(lane_field))
   else $error("nbl_cnu: rank above p");
   for (genvar k = 0; k < P; k++) begin : gen_state
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -183,7 +192,7 @@ module nbl_cnu #(
         && out_state.min2[k] == '0 && out_state.edge_pos[k] == '0)
     else $error("nbl_cnu: element %0d above the rank not zero", k);
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid && 32'(k) >= 32'(field_p) |-> out_state.coord[k] == '0)
+        out_valid && 32'(k) >= 32'(lane_field) |-> out_state.coord[k] == '0)
     else $error("nbl_cnu: coordinate row %0d above p not zero", k);
   end
 `endif

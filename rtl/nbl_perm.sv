@@ -75,6 +75,7 @@ module nbl_perm #(
   logic [LANES-1:0][VEC_W-1:0] rd_run1_lanes;
   logic [LANES-1:0][VEC_W-1:0] rd_run2_lanes;
   vec_t [LANES-1:0] rd_vec;
+  logic [2:0] perm_field;
   logic [RD_LAT-1:0] rd_valid_q;
   logic [RD_LAT-1:0][SIDE_W-1:0] rd_side_q;
 
@@ -115,13 +116,18 @@ module nbl_perm #(
     end
   end
 
+  // Copy the field into the unit, so that the field register of nbl_ctrl drives one flop here
+  always_ff @(posedge clk) begin
+    perm_field <= field_p;
+  end
+
   // Multiply into the check domain
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_rd_lane
     nbl_perm_mul #(
         .CFG(CFG)
     ) u_mul (
         .clk        (clk),
-        .field_p    (field_p),
+        .field_p    (perm_field),
         .in_exponent(rd_exponent[P-1:0]),
         .in_vec     (rd_vec[lane]),
         .out_vec    (rd_lane[lane])
@@ -142,7 +148,7 @@ module nbl_perm #(
   assign rd_out_side = rd_side_q[RD_LAT-1];
 
   // Divide by alpha^e as a multiply by alpha^(q-1-e)
-  assign order = 6'((7'd1 << field_p) - 7'd1);
+  assign order = 6'((7'd1 << perm_field) - 7'd1);
   assign wr_inverse = P'(order) - wr_exponent[P-1:0];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_wr_lane
@@ -150,7 +156,7 @@ module nbl_perm #(
         .CFG(CFG)
     ) u_mul (
         .clk        (clk),
-        .field_p    (field_p),
+        .field_p    (perm_field),
         .in_exponent(wr_inverse),
         .in_vec     (wr_lane[lane]),
         .out_vec    (wr_product[lane])
@@ -214,8 +220,8 @@ module nbl_perm #(
   // Follow well-formed inputs through the pipeline
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      rd_formed[lane] = well_formed(field_p, rd_vec[lane].mask, rd_vec[lane].dec);
-      wr_formed[lane] = well_formed(field_p, wr_lane[lane].mask, wr_lane[lane].dec);
+      rd_formed[lane] = well_formed(perm_field, rd_vec[lane].mask, rd_vec[lane].dec);
+      wr_formed[lane] = well_formed(perm_field, wr_lane[lane].mask, wr_lane[lane].dec);
       rd_out_formed[lane] =
           well_formed(rd_field_q[RD_LAT-1], rd_lane[lane].mask, rd_lane[lane].dec);
       wr_out_formed[lane] =
@@ -232,18 +238,20 @@ module nbl_perm #(
     end else begin
       rd_formed_q <= {rd_formed_q[RD_LAT-2:0], rd_valid ? rd_formed : '0};
       wr_formed_q <= {wr_formed_q[WR_LAT-2:0], wr_valid ? wr_formed : '0};
-      rd_field_q  <= {rd_field_q[RD_LAT-2:0], field_p};
-      wr_field_q  <= {wr_field_q[WR_LAT-2:0], field_p};
+      rd_field_q  <= {rd_field_q[RD_LAT-2:0], perm_field};
+      wr_field_q  <= {wr_field_q[WR_LAT-2:0], perm_field};
     end
   end
 
   // Check request fields
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid |-> field_p >= 3'd4 && 32'(field_p) <= P && rd_exponent < order)
-  else $error("nbl_perm: read field %0d or exponent %0d out of range", field_p, rd_exponent);
+      rd_valid |-> perm_field >= 3'd4 && 32'(perm_field) <= P && rd_exponent < order)
+  else $error("nbl_perm: read field %0d or exponent %0d out of range", perm_field, rd_exponent);
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid |-> field_p >= 3'd4 && 32'(field_p) <= P && wr_exponent < order)
-  else $error("nbl_perm: write field %0d or exponent %0d out of range", field_p, wr_exponent);
+      wr_valid |-> perm_field >= 3'd4 && 32'(perm_field) <= P && wr_exponent < order)
+  else $error("nbl_perm: write field %0d or exponent %0d out of range", perm_field, wr_exponent);
+  assume property (@(posedge clk) disable iff (!rst_n) rd_valid || wr_valid |-> perm_field == field_p)
+  else $error("nbl_perm: request in the cycle after a field change");
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 32'(rd_split) <= LANES)
   else $error("nbl_perm: read split %0d above LANES", rd_split);
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_split) <= LANES)

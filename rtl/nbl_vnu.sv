@@ -84,6 +84,7 @@ module nbl_vnu #(
   output logic out_flip;
   output logic [SIDE_W-1:0] out_side;
 
+  logic [2:0] lane_field;
   logic [Q-1:0] in_field;
   logic in_valid;
   kind_t in_kind;
@@ -143,8 +144,13 @@ module nbl_vnu #(
   logic [6+1+CARRY_W-1:0] pack_side;
   kind_t out_kind;
 
+  // Copy the field into the lane, so that the field register of nbl_ctrl drives one flop a lane
+  always_ff @(posedge clk) begin
+    lane_field <= field_p;
+  end
+
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) in_field[x] = (7'(x) < (7'd1 << field_p));
+    for (int unsigned x = 0; x < Q; x++) in_field[x] = (7'(x) < (7'd1 << lane_field));
   end
 
   assign in_valid  = p1_valid || p2_valid;
@@ -158,7 +164,7 @@ module nbl_vnu #(
   ) u_front (
       .clk          (clk),
       .rst_n        (rst_n),
-      .field_p      (field_p),
+      .field_p      (lane_field),
       .in_valid     (in_valid),
       .in_app       (in_app),
       .in_exponent  (in_exponent),
@@ -208,7 +214,7 @@ module nbl_vnu #(
       .CFG  (CFG),
       .WIDTH(Q)
   ) u_recover (
-      .field_p (field_p),
+      .field_p (lane_field),
       .state   (recover_state),
       .y_index (recover_y),
       .edge_pos(recover_edge),
@@ -286,7 +292,7 @@ module nbl_vnu #(
       .clk            (clk),
       .rst_n          (rst_n),
       .in_valid       (m_valid),
-      .field_p        (field_p),
+      .field_p        (lane_field),
       .in_rotate      (w_exponent),
       .in_value       (key),
       .in_floor       (floor),
@@ -312,7 +318,7 @@ module nbl_vnu #(
       .clk           (clk),
       .rst_n         (rst_n),
       .in_valid      (select_valid),
-      .field_p       (field_p),
+      .field_p       (lane_field),
       .in_mask       (select_mask),
       .in_dec        (select_dec),
       .in_floor      (select_floor),
@@ -337,7 +343,7 @@ module nbl_vnu #(
   logic         w_init;
 
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) field_symbols[x] = (7'(x) < (7'd1 << field_p));
+    for (int unsigned x = 0; x < Q; x++) field_symbols[x] = (7'(x) < (7'd1 << lane_field));
   end
 
   // Count the cycles since the last vector entered
@@ -396,6 +402,8 @@ module nbl_vnu #(
   // Field changes only between jobs
   assume property (@(posedge clk) disable iff (!rst_n) 32'(quiet) < VNU_LAT |-> $stable(field_p))
   else $error("nbl_vnu: field_p changed with vectors in flight");
+  assume property (@(posedge clk) disable iff (!rst_n) in_valid || init_valid |-> lane_field == field_p)
+  else $error("nbl_vnu: vector in the cycle after a field change");
 
   // Stored-vector invariants on the output
   assert property (@(posedge clk) disable iff (!rst_n) pack_valid |-> ($countones(

@@ -426,6 +426,8 @@ module tb_cnu #(
         $display("tb_cnu: GF(%0d) done at cycle %0d, %0d passed, %0d failed", 1 << field_p, cycle,
                  passed, failed);
         field_p = row_field(row);
+        // Give the lane's copy of the field a cycle to follow
+        @(negedge clk);
       end
       if ((row_mode(row) & MODE_MEASURE) != 0 && measure_first == row_count) measure_first = row;
       send_row(row);
