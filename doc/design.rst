@@ -314,9 +314,11 @@ field size is set from the job before its init and changes only while the
 lanes are empty. Each lane of ``nbl_vnu`` and ``nbl_cnu``, and ``nbl_perm``,
 registers its own copy of the field size, because the one register in
 ``nbl_ctrl`` would otherwise drive several hundred gates across the core and
-fail timing in the whole block. The copies follow one cycle later, so ``nbl_ctrl``
-accepts no init vector in the first cycle of an init, and each unit asserts
-in simulation that no vector enters in the cycle after a field change. Symbols at or above q are outside the field: the front end
+fail timing in the whole block. The copies load from the input of that
+register, so they change in the same cycle as it. A channel vector can enter
+the lanes in the cycle after the job is accepted, so a copy that followed the
+register would be one cycle late for it. Each unit asserts in simulation
+that its copy equals the field whenever a vector enters. Symbols at or above q are outside the field: the front end
 still spends its cycle on the second half, but those symbols take no part in
 any minimum, decision or selection, the recovery gives them 0, and the pack
 leaves their mask bits clear. When q is at most NM (GF(16) at NM = 16) the

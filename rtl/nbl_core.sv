@@ -117,6 +117,7 @@ module nbl_core #(
 
   // Control
   logic [2:0] field_p;
+  logic [2:0] field_next;
   logic decoding;
   logic ctrl_rd_valid;
   logic [SYM_W-1:0] ctrl_rd_start;
@@ -293,6 +294,7 @@ module nbl_core #(
       .job              (job),
       .slot_ready       (slot_ready),
       .field_p          (field_p),
+      .field_next       (field_next),
       .decoding         (decoding),
       .code_start       (code_start),
       .code_flush       (code_flush),
@@ -435,7 +437,7 @@ module nbl_core #(
   ) u_perm (
       .clk         (clk),
       .rst_n       (rst_n),
-      .field_p     (field_p),
+      .field_p     (field_next),
       .rd_valid    (perm_rd_valid),
       .rd_run1     (run1_data),
       .rd_run2     (app_rd_bank_data),
@@ -475,7 +477,7 @@ module nbl_core #(
     ) u_vnu (
         .clk           (clk),
         .rst_n         (rst_n),
-        .field_p       (field_p),
+        .field_p       (field_next),
         .p1_valid      (vnu_p1_valid[lane]),
         .p2_valid      (vnu_p2_valid[lane]),
         .in_app        (perm_rd_lane[lane]),
@@ -505,7 +507,7 @@ module nbl_core #(
     ) u_cnu (
         .clk      (clk),
         .rst_n    (rst_n),
-        .field_p  (field_p),
+        .field_p  (field_next),
         .flush    (cnu_flush),
         .in_valid (cnu_in_valid[lane]),
         .in_ready (cnu_in_ready[lane]),

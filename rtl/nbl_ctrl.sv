@@ -14,6 +14,7 @@ module nbl_ctrl #(
     job,
     slot_ready,
     field_p,
+    field_next,
     decoding,
     code_start,
     code_flush,
@@ -135,6 +136,7 @@ module nbl_ctrl #(
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [SLOTS-1:0] slot_ready;
   output logic [2:0] field_p;
+  output logic [2:0] field_next;
   output logic decoding;
   output logic code_start;
   output logic code_flush;
@@ -287,7 +289,6 @@ module nbl_ctrl #(
   logic stopping;
   logic job_fire;
   logic init_fire;
-  logic field_settling;
 
   // Interlocks
   logic [CHECK_W-1:0] cnu_checks;
@@ -374,17 +375,14 @@ module nbl_ctrl #(
   // Accept a job, its init rows and the done handshake
   assign job_ready = awake && (ctrl_state == CTRL_IDLE) && slot_ready[job.slot];
   assign job_fire = job_valid && job_ready;
-  assign init_ready = (ctrl_state == CTRL_INIT) && !field_settling;
+  assign init_ready = (ctrl_state == CTRL_INIT);
   assign init_fire = init_valid && init_ready;
   assign out_ready = awake && ((ctrl_state == CTRL_IDLE) || (ctrl_state == CTRL_INIT)
       || (ctrl_state == CTRL_DONE)) && !init_fire;
   assign done_valid = (ctrl_state == CTRL_DONE);
 
-  // Hold the first init cycle, while the copies of the field in the lanes and nbl_perm follow
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) field_settling <= 1'b0;
-    else field_settling <= job_fire;
-  end
+  // The lanes and nbl_perm load their copies of the field from the input of its register
+  assign field_next = (ctrl_state == CTRL_IDLE && job_fire) ? job.p : field_p;
   assign code_start = job_fire;
   assign drained = !flight1_valid && !flight2_valid && write_idle;
   assign code_flush = (ctrl_state == CTRL_DRAIN) && drained;

@@ -116,7 +116,8 @@ module nbl_perm #(
     end
   end
 
-  // Copy the field into the unit, so that the field register of nbl_ctrl drives one flop here
+  // Register the field here, so that no one register drives every lane. nbl_core drives
+  // field_p from the input of the field register of nbl_ctrl, so this copy is never behind.
   always_ff @(posedge clk) begin
     perm_field <= field_p;
   end

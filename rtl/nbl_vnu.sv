@@ -144,7 +144,8 @@ module nbl_vnu #(
   logic [6+1+CARRY_W-1:0] pack_side;
   kind_t out_kind;
 
-  // Copy the field into the lane, so that the field register of nbl_ctrl drives one flop a lane
+  // Register the field here, so that no one register drives every lane. nbl_core drives
+  // field_p from the input of the field register of nbl_ctrl, so this copy is never behind.
   always_ff @(posedge clk) begin
     lane_field <= field_p;
   end

@@ -614,7 +614,11 @@ module tb_app #(
 
     // Write and read back every shift of every field
     while (read_round() != 0) begin
-      field_p = 3'(round_p);
+      if (field_p != 3'(round_p)) begin
+        field_p = 3'(round_p);
+        // Give the copy of the field in nbl_perm a cycle to follow
+        @(negedge clk);
+      end
       name = $sformatf("GF(%0d) shift %0d", 1 << round_p, round_shift);
       write_groups({name, " write"});
       check_image({name, " image"});
