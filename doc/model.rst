@@ -1046,15 +1046,77 @@ float, and 4.75 dB with 4.5 dB for ``fixed``.
      - 0.0073
      - 4.80
 
-With one punctured column the floating-point decoder reaches FER 1e-2 at
+With 3,000 frames per point the floating-point decoder reached FER 1e-2 at
 4.362 dB, the specification at 4.640 dB and ``ERASED_BASIS`` with
-``PUNCT_REGEN`` at 4.483 dB. The specification is therefore 0.278 dB from
-floating point, within the 0.3 dB of the requirement by 0.02 dB, and the
-option 0.120 dB. The margin of the specification is small against the
-spread of 3,000 frames (44 and 24 frame errors at the points next to the
-crossings), so a run of 5,000 frames per point could still put it on either
-side. The first attempt took the gap at 4.25 dB (FER 0.635 against 0.065) as
-a miss, which these curves do not confirm.
+``PUNCT_REGEN`` at 4.483 dB. The first attempt took the gap at 4.25 dB (FER
+0.635 against 0.065) as a miss, which these curves do not confirm.
+
+Float and the specification were then run with 5,000 frames per point, the
+number of the requirement, with no stop at an error count. The point at
+4.5625 dB was run alone and so shares its noise with 4.625 dB::
+
+   make accuracy ACC_MODELS=float ACC_EBN0="4.3125 4.375 4.4375" ACC_PROCESSES=2 \
+       ACC_OPTIONS="--punct 1"
+   make accuracy ACC_MODELS=fixed ACC_EBN0="4.625 4.6875 4.75" ACC_PROCESSES=1 \
+       ACC_OPTIONS="--punct 1"
+   make accuracy ACC_MODELS=fixed ACC_EBN0=4.5625 ACC_PROCESSES=1 ACC_OPTIONS="--punct 1"
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - Eb/N0 (dB)
+     - frames
+     - frame errors
+     - FER
+     - mean iterations
+   * - ``float``
+     - 4.3125
+     - 5,000
+     - 135
+     - 0.0270
+     - 4.21
+   * - ``float``
+     - 4.375
+     - 5,000
+     - 46
+     - 0.0092
+     - 3.70
+   * - ``float``
+     - 4.4375
+     - 5,000
+     - 8
+     - 0.0016
+     - 3.27
+   * - ``fixed``
+     - 4.5625
+     - 5,000
+     - 176
+     - 0.0352
+     - 5.71
+   * - ``fixed``
+     - 4.625
+     - 5,000
+     - 56
+     - 0.0112
+     - 5.14
+   * - ``fixed``
+     - 4.6875
+     - 5,000
+     - 14
+     - 0.0028
+     - 4.71
+   * - ``fixed``
+     - 4.75
+     - 5,000
+     - 2
+     - 0.0004
+     - 4.36
+
+Interpolated on the logarithm of the FER, float reaches FER 1e-2 at
+4.370 dB and the specification at 4.630 dB, a gap of 0.260 dB against the
+0.3 dB of the requirement. ``ERASED_BASIS`` with ``PUNCT_REGEN`` was not run
+with 5,000 frames.
 
 Option for the design
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1095,8 +1157,13 @@ The options of this section are experiments of the model only. The
 specification and the committed cases are unchanged.
 
 With 40 shortened symbols (``--short 40``) on the default code, each point
-was run with 1,000 frames. The 5,000-frame runs of the requirement have not
-been made for shortening.
+was run with 5,000 frames and no stop at an error count, float on two
+processes and the fixed point on one::
+
+   make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.75 3.8125" ACC_PROCESSES=2 \
+       ACC_OPTIONS="--short 40"
+   make accuracy ACC_MODELS=fixed ACC_EBN0="3.625 3.75 3.875" ACC_PROCESSES=1 \
+       ACC_OPTIONS="--short 40"
 
 .. list-table::
    :header-rows: 1
@@ -1106,36 +1173,48 @@ been made for shortening.
      - frames
      - frame errors
      - FER
+     - mean iterations
    * - float
      - 3.6875
-     - 1,000
-     - 15
-     - 0.015
+     - 5,000
+     - 73
+     - 0.0146
+     - 3.83
+   * - float
+     - 3.75
+     - 5,000
+     - 20
+     - 0.0040
+     - 3.35
    * - float
      - 3.8125
-     - 1,000
-     - 2
-     - 0.002
+     - 5,000
+     - 6
+     - 0.0012
+     - 2.98
    * - ``fixed``
      - 3.625
-     - 1,000
-     - 118
-     - 0.118
+     - 5,000
+     - 606
+     - 0.1212
+     - 6.40
    * - ``fixed``
      - 3.75
-     - 1,000
-     - 10
-     - 0.010
+     - 5,000
+     - 62
+     - 0.0124
+     - 4.82
    * - ``fixed``
      - 3.875
-     - 1,000
-     - 0
-     - 0
+     - 5,000
+     - 7
+     - 0.0014
+     - 3.99
 
 Interpolated on the logarithm of the FER, float reaches FER 1e-2 at
-3.713 dB and the fixed point at 3.750 dB, a gap of 0.037 dB against the
-target of 0.3 dB. The runs were made with ``make accuracy ACC_FRAMES=1000
-ACC_OPTIONS="--short 40"`` and the models and points of the table.
+3.706 dB and the fixed point at 3.762 dB, a gap of 0.056 dB against the
+target of 0.3 dB. An earlier run with 1,000 frames per point gave 3.713 and
+3.750 dB.
 
 Stall prediction
 ----------------

@@ -38,8 +38,8 @@ goal of 7,000, and no stage of any unit has more than 1.6 ns of logic at the
 slow corner. The model implements HARQ combining, and the HARQ expectations of
 the staging and top-level tests come from it. The fixed point as specified
 reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
-per point, within 0.278 dB with one punctured block column and within
-0.037 dB with 40 shortened symbols (fewer frames, see Known issues). `make
+per point, within 0.260 dB with one punctured block column and within
+0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
 pnr` lays out one unit at a time and `make gatesim` simulates the netlist of
 the whole block, but no layout has finished and no gate-level run has been
 made (see Known issues).
@@ -125,8 +125,8 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
 | Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
-| Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.362 dB and 4.640 dB, gap 0.278 dB (3,000 frames per point, three points each) | within 0.3 dB | `make accuracy ACC_FRAMES=3000 ACC_PROCESSES=2 ACC_OPTIONS="--punct 1"` with the points of the model chapter |
-| Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.713 dB and 3.750 dB, gap 0.037 dB (1,000 frames per point) | within 0.3 dB | `make accuracy ACC_FRAMES=1000 ACC_OPTIONS="--short 40"` with the points of the model chapter |
+| Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.370 dB and 4.630 dB, gap 0.260 dB (5,000 frames per point, three and four points) | within 0.3 dB | `make accuracy ACC_OPTIONS="--punct 1"` with the models and points of the model chapter |
+| Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.706 dB and 3.762 dB, gap 0.056 dB (5,000 frames per point, three points each) | within 0.3 dB | `make accuracy ACC_OPTIONS="--short 40"` with the models and points of the model chapter |
 | RTL line coverage over the top-level runs | 98.0% (3,209 of 3,273) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 97.9% (1,281 of 1,308) | 90% | `make coverage` |
 | mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
@@ -182,15 +182,12 @@ or a weakness found by a probe.
   global routing with no hold violation and positive setup slack at both
   corners, and stopped in detailed routing. No other unit has been laid out.
   `make gatesim` has not been run on a netlist of the whole block.
-- With one punctured block column the fixed point as specified reaches FER
-  1e-2 at 4.640 dB against 4.362 dB for floating point, a gap of 0.278 dB
-  against the 0.3 dB target, with 3,000 frames per point rather than 5,000.
-  The 0.02 dB margin is within the spread of those frames. A model option
-  (erased-edge basis with regenerated punctured messages) reaches 4.483 dB
-  with no added SRAM, but needs RTL changes that have not been made (model
-  chapter, section Punctured and shortened decoding).
-- With 40 shortened symbols the gap is 0.037 dB, measured with 1,000 frames
-  per point rather than 5,000.
+- With one punctured block column the fixed point as specified is 0.260 dB
+  from floating point at FER 1e-2 (5,000 frames per point), within the
+  0.3 dB target by 0.04 dB. A model option (erased-edge basis with
+  regenerated punctured messages) reached a gap of 0.12 dB with 3,000 frames
+  per point and no added SRAM, but needs RTL changes that have not been made
+  (model chapter, section Punctured and shortened decoding).
 - The basis latency is 44 cycles on the default code, but up to 57 cycles in
   `make test_core` on codes with rows of degree 8 or less (core_g32_z8_r2 at
   LANES = 4, the Z = 21 cases), whose rows give the basis constructor less
