@@ -702,9 +702,7 @@ counted in the figures below. Reset recovery is not timed before placement,
 because the reset net is not yet buffered.
 
 The figures below were measured by ``make synth`` unit by unit, with each unit
-as the top. The whole ``nbl_top`` has not been synthesized to completion. Its
-generic synthesis alone takes more than 30 minutes, and a complete run has not
-been made. Unit ports carry 500 ps of input and output delay, so only
+as the top. Section "Whole block" below gives ``nbl_top``. Unit ports carry 500 ps of input and output delay, so only
 register-to-register paths are listed, where a RAM counts as a register. *Logic* is the arrival time less the
 clock-to-output delay of the launching register, and the stage budget is
 about 1.6 ns of logic.
@@ -859,6 +857,43 @@ The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
 The rows of ``nbl_dma`` and ``nbl_ratemat`` were measured before their burst
 issue, burst walk, geometry and beat packing moved into shared modules. The
 sum adds the rows as listed, each measured alone.
+
+Whole block
+^^^^^^^^^^^
+
+``make synth`` with ``nbl_top`` as the top synthesizes the whole block.
+``read_slang`` gives every instance a module of its own, so before mapping,
+``syn/dedup.tcl`` replaces the modules of lanes 1 to 7 by those of lane 0
+where their text is the same up to the lane index (all 385 of them at the
+default build), and ``syn/rams.tcl`` keeps each unit a module of its own.
+Each lane module is then mapped once. The run takes about 40 minutes for
+Yosys at 3.6 GB and as long again for OpenSTA, which reports the worst
+path that ends in each unit, all lanes together.
+
+The first run found two failing paths, both from the field-size register of
+``nbl_ctrl``. That register drove every lane of ``nbl_vnu`` and ``nbl_cnu``
+and ``nbl_perm``, and its inverter alone took 1.14 ns into 263 loads, so a
+path into ``nbl_vnu`` arrived with 0.745 ns of negative slack and one into
+``nbl_perm`` with 0.261 ns. Each of those units now registers its own copy
+(section "Variable-node datapath"). The figures of that first run were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - area (um2)
+     - flop bits
+     - RAM macros
+     - worst slack (ns)
+   * - ``nbl_top``, field register shared
+     - 1,056,286
+     - 130,709
+     - 100,073
+     - 12
+     - -0.745
+
+The run with the copies had not finished when this was written.
 
 Sharing the multipliers and rotators of ``nbl_perm`` between reads and writes
 measured 52,042 cells, 5,653 um2 and 2,628 flop bits, but it needs writes in

@@ -172,16 +172,23 @@ or a weakness found by a probe.
 - Sharing the multipliers and rotators of `nbl_perm` between reads and writes
   (5,653 um2 against 9,898) needs an odd lane latency, and the shared lane has
   12 cycles, so `nbl_perm` keeps separate read and write paths.
-- The whole block has not been synthesized: two runs of `make synth` on
-  `nbl_top` were stopped (one by the machine's memory limit) before their
-  netlist was written, and a third was still mapping with ABC, one lane
-  module at a time, after 3.5 hours at 7.5 GB. The glue of `nbl_core` and `nbl_top` is untimed. The
-  synthesis figures of `nbl_dma` and `nbl_ratemat` were taken before their
-  shared modules were factored out.
+- The whole block was synthesized once with `make synth` (1,056,286 cells,
+  130,709 um2, 100,073 flop bits), and two paths failed at 400 MHz, both
+  from the field-size register of `nbl_ctrl`, which drove every lane (worst
+  slack -0.745 ns). Each lane and `nbl_perm` now registers its own copy, and
+  the synthesis of the block with the copies had not finished when this was
+  written, so the whole block has no passing timing figure yet. The
+  synthesis figures of `nbl_dma` and `nbl_ratemat` alone were taken before
+  their shared modules were factored out.
 - No layout has finished. The one `make pnr` run, of `nbl_ctrl`, reached
   global routing with no hold violation and positive setup slack at both
   corners, and stopped in detailed routing. No other unit has been laid out.
-  `make gatesim` has not been run on a netlist of the whole block.
+  `make gatesim` has not been run on a netlist of the whole block: its
+  Icarus build of the netlist passed 10 GB of memory on a shared machine and
+  was stopped.
+- Release 1.0 is not named, because layouts, the gate-level checks and the
+  timing of the whole block are not complete. The `ID` register reads
+  revision 0.1.
 - With one punctured block column the fixed point as specified is 0.260 dB
   from floating point at FER 1e-2 (5,000 frames per point), within the
   0.3 dB target by 0.04 dB. A model option (erased-edge basis with
