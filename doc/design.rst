@@ -919,6 +919,8 @@ asked for up to 285 ps of hold delay on 2,576 endpoints after clock tree
 synthesis and stopped at the flow's buffer limit. The design is timed at two
 corners, WC (the slow NLDM libraries, 0.63 V, 100 C) and BC (the fast ones),
 and hold is repaired at both. Each run takes three threads (``PNR_THREADS``).
+The flow resumes from the results it finds in ``build/pnr/<unit>``, so you
+remove that folder before you repeat a run after a change to the set-up.
 
 The whole block is far larger than the flow can route in a working day, so
 it is laid out unit by unit. A unit that is still too large alone is built
@@ -947,21 +949,20 @@ flow's steps. The only timing exception is a false path from ``rst_n``,
 because the reset is asynchronous and is released through
 ``nbl_sync_reset`` at the top.
 
-The figures below come from the first ``make pnr`` run with the present
-constraints. Its detailed routing had not finished when they were taken, so
-they are those after global routing: the instances, area and utilization of
-the flow's global-route metrics, and the worst and total negative slack that
-OpenSTA gives at each corner on the global-routed database with placement
-parasitics. DRC, unrouted nets and the
-timing of the extracted, routed design are not yet measured. Runtime is the
-wall time of the flow's steps up to global routing on a shared, heavily
-loaded machine, and peak memory is that of the largest step.
+The table below gives every finished run. Each row is the output of
+``syn/pnr_report.py`` at the end of ``make pnr PNR_TOP=<unit>``, run with the
+build of the second column and ``PNR_THREADS=3``. *Instances* counts the
+standard cells and, after the plus sign, the RAM macros. Runtime is the wall
+time summed over the flow's steps and peak memory is that of the largest
+step. Both were measured on a shared machine whose load average stayed
+between 8 and 19, so runtimes are long.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - build
+     - hold repair margin (ps)
      - instances
      - area (um2)
      - utilization
@@ -969,25 +970,111 @@ loaded machine, and peak memory is that of the largest step.
      - setup TNS WC / BC (ps)
      - hold slack WC / BC (ps)
      - DRC
+     - unrouted nets
      - runtime
      - peak memory
+     - result
    * - ``nbl_ctrl``
      - LANES 8, NM 16, GF_PMAX 6
+     - 0
      - 23,670
      - 2,894.5
      - 42.0 %
-     - +1,003 / +1,213
+     - +1,006.5 / +1,221.5
      - 0 / 0
-     - +2.8 / +4.4
-     - not yet measured
-     - 75 min
-     - 0.85 GB
+     - +6.6 / +4.1
+     - 0
+     - 0
+     - 105.5 min
+     - 7.24 GB
+     - passed
+   * - ``nbl_out``
+     - LANES 8, NM 16, GF_PMAX 6
+     - 0
+     - 2,194
+     - 266.1
+     - 45.8 %
+     - +1,303.0 / +1,355.8
+     - 0 / 0
+     - +34.5 / +14.6
+     - 0
+     - 0
+     - 8.0 min
+     - 1.64 GB
+     - passed
+   * - ``nbl_ratemat``
+     - LANES 8, NM 16, GF_PMAX 6
+     - 0
+     - 5,889 + 9
+     - 3,774.8
+     - 41.5 %
+     - +840.4 / +1,247.3
+     - 0 / 0
+     - +37.7 / -5.4
+     - 0
+     - 0
+     - 25.5 min
+     - 3.82 GB
+     - failed, hold at BC
+   * - ``nbl_enc``
+     - LANES 8, NM 16, GF_PMAX 6
+     - 20
+     - 5,879
+     - 694.4
+     - 43.8 %
+     - +778.1 / +1,200.3
+     - 0 / 0
+     - +43.1 / +18.7
+     - 0
+     - 0
+     - 19.6 min
+     - 2.51 GB
+     - passed
+   * - ``nbl_ratemat``
+     - LANES 8, NM 16, GF_PMAX 6
+     - 20
+     - 6,214 + 9
+     - 3,798.5
+     - 41.7 %
+     - +853.3 / +1,248.4
+     - 0 / 0
+     - +37.5 / +14.9
+     - 0
+     - 0
+     - 28.1 min
+     - 3.72 GB
+     - passed
 
-The other units have not been laid out. ``nbl_cnu`` (one lane), ``nbl_app``
-(its 48 register-file macros at LANES 8), ``nbl_code``, ``nbl_host`` and
-``nbl_dma`` are the next runs, the last three at reduced sizes because each
-is past 40,000 cells alone. ``nbl_vnu``, ``nbl_symllr``, ``nbl_perm`` and
-``nbl_enc`` wait for their rewrites.
+The first run of ``nbl_ctrl`` was stopped in the first pass of detailed
+routing, where the router showed 1,220 violations at 40 %. That count is not
+a fault of the set-up. The first pass routes every net once, and the later
+passes rip up and reroute the nets around each violation, so a count of that
+size is normal there. In the run of the table the passes of the detailed
+router ended with 6,277, 711, 394, 3, 1, 1 and 0 violations. Global routing
+had left no overflow on any layer (M2 used 39 % and M3 32 % of their tracks),
+and the 787 pins of the unit fill 23 % of the pin slots. Utilization,
+density, layer limits and pin placement were therefore left as they were.
+Detailed routing takes most of the run (81 of 106 minutes for ``nbl_ctrl``)
+and most of the memory (7.4 GB with three threads).
+
+The first run of ``nbl_ratemat`` failed by 5.4 ps of hold at BC, on the
+path from a register to the write data of the first macro of its staging RAM
+(``u_stage_ram``). The flow repairs hold for the last time on the globally
+routed design, and had left that path at zero slack. Detailed routing then
+made the clock of the macro later than estimated, with 49 ps of wire delay on
+its leaf net. Since then ``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to
+20 ps, so the flow repairs every hold path to 20 ps and routing can take back
+that much. This changes no constraint. The second run of ``nbl_ratemat``,
+with the margin, passed. The rows with a margin of 0 were run before the
+change, and the runs of ``nbl_ctrl`` and ``nbl_out`` have not been
+repeated with it.
+
+The other units have not been laid out. ``nbl_symllr`` (8,459 cells in
+``make synth``) and ``nbl_app`` (48 register-file macros at LANES 8) are the
+next runs at full size. ``nbl_cnu`` (one lane, 30,690 cells) is below 40,000
+cells too and should take about as long as ``nbl_ctrl``. ``nbl_vnu``,
+``nbl_perm``, ``nbl_code``, ``nbl_host`` and ``nbl_dma`` are each past 40,000
+cells and need reduced sizes, which have not been chosen or run.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the

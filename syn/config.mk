@@ -19,6 +19,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export SKIP_LAST_GASP = 1
 
+# Repair hold to 20 ps above zero. The last repair sees global-route parasitics, and detailed routing of the
+# nbl_ratemat clock net to its RAM macros later took 5.4 ps of hold at BC from a path repaired to zero.
+export HOLD_SLACK_MARGIN = 20
+
 # RAM macros for layout, where the wrappers of syn/asap7 replace the behavioural ones
 ifeq ($(NBL_FLOW),pnr)
 NBL_MACROS = fakeram7_64x28 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64

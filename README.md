@@ -40,9 +40,10 @@ the staging and top-level tests come from it. The fixed point as specified
 reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
 per point, within 0.260 dB with one punctured block column and within
 0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
-pnr` lays out one unit at a time and `make gatesim` simulates the netlist of
-the whole block, but no layout has finished and no gate-level run has been
-made (see Known issues).
+pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc` and
+`nbl_ratemat` pass it at full size, and the other units have not been
+laid out. `make gatesim` simulates the netlist of the whole block, but no
+gate-level run has been made (see Known issues).
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -121,6 +122,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `nbl_enc` | 4,800 cells, 630 um2 (before: 21,772 cells, 2,027 um2; its table select moved to `nbl_top`) | | `make synth SYN_TOP=nbl_enc` |
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.759 ns (`nbl_dma`) | 0 or more | `make synth SYN_TOP=<unit>` |
 | longest stage logic, slow corner | 1.504 ns (`nbl_dma`), 1.474 ns in `nbl_vnu` | about 1.6 ns | `make synth SYN_TOP=<unit>` |
+| layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc` and `nbl_ratemat` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +4.1 ps in `nbl_ctrl` at BC), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 128,534 um2, 1,032,641 cells, 100,005 flop bits (before the shared lane: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
 | DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
@@ -180,10 +182,14 @@ or a weakness found by a probe.
   written, so the whole block has no passing timing figure yet. The
   synthesis figures of `nbl_dma` and `nbl_ratemat` alone were taken before
   their shared modules were factored out.
-- No layout has finished. The one `make pnr` run, of `nbl_ctrl`, reached
-  global routing with no hold violation and positive setup slack at both
-  corners, and stopped in detailed routing. No other unit has been laid out.
-  `make gatesim` has not been run on a netlist of the whole block: its
+- Only `nbl_ctrl`, `nbl_out`, `nbl_enc` and `nbl_ratemat` have been laid
+  out, and each passes `make pnr PNR_TOP=<unit>` at full size. The first run
+  of `nbl_ratemat` failed by 5.4 ps of hold at BC and passed once the flow
+  repaired hold to 20 ps. `nbl_ctrl` and `nbl_out` ran before that margin
+  and have not been repeated with it. `nbl_symllr`, `nbl_app` and `nbl_cnu`
+  have not been laid out, and `nbl_vnu`, `nbl_perm`, `nbl_code`, `nbl_host`
+  and `nbl_dma` still need reduced sizes for layout.
+- `make gatesim` has not been run on a netlist of the whole block: its
   Icarus build of the netlist passed 10 GB of memory on a shared machine and
   was stopped.
 - Release 1.0 is not named, because layouts, the gate-level checks and the
