@@ -866,34 +866,121 @@ Whole block
 ``syn/dedup.tcl`` replaces the modules of lanes 1 to 7 by those of lane 0
 where their text is the same up to the lane index (all 385 of them at the
 default build), and ``syn/rams.tcl`` keeps each unit a module of its own.
-Each lane module is then mapped once. The run takes about 40 minutes for
-Yosys at 3.6 GB and as long again for OpenSTA, which reports the worst
-path that ends in each unit, all lanes together.
+Each lane module is then mapped once. On a shared machine the run took
+32 minutes for Yosys at 2.1 GB and 52 minutes in all with OpenSTA, which
+reports the worst path that ends in each unit, all lanes together.
 
-The first run found two failing paths, both from the field-size register of
-``nbl_ctrl``. That register drove every lane of ``nbl_vnu`` and ``nbl_cnu``
-and ``nbl_perm``, and its inverter alone took 1.14 ns into 263 loads, so a
-path into ``nbl_vnu`` arrived with 0.745 ns of negative slack and one into
-``nbl_perm`` with 0.261 ns. Each of those units now registers its own copy
-(section "Variable-node datapath"). The figures of that first run were:
+The whole block meets 400 MHz at the slow corner. Every register-to-register
+path has at least 0.687 ns of slack, and the longest stage carries 1.595 ns
+of logic (``nbl_perm``). The table gives each unit inside the block, every
+lane counted, with the worst path that ends in it.
 
 .. list-table::
    :header-rows: 1
 
-   * - run
+   * - unit in ``nbl_top``
      - cells
      - area (um2)
      - flop bits
-     - RAM macros
-     - worst slack (ns)
-   * - ``nbl_top``, field register shared
-     - 1,056,286
-     - 130,709
-     - 100,073
-     - 12
-     - -0.745
+     - logic (ns)
+     - slack (ns)
+   * - ``nbl_vnu``, 8 lanes
+     - 368,128
+     - 45,281
+     - 27,720
+     - 1.548
+     - 0.737
+   * - ``nbl_cnu``, 8 lanes
+     - 223,264
+     - 29,105
+     - 28,200
+     - 0.946
+     - 1.355
+   * - ``nbl_perm``
+     - 83,597
+     - 9,489
+     - 5,363
+     - 1.595
+     - 0.687
+   * - ``nbl_dma``
+     - 77,484
+     - 10,282
+     - 12,085
+     - 0.902
+     - 1.397
+   * - ``nbl_code``
+     - 61,043
+     - 6,953
+     - 5,535
+     - 1.342
+     - 0.948
+   * - ``nbl_host``
+     - 59,858
+     - 8,357
+     - 11,315
+     - 1.024
+     - 1.265
+   * - ``nbl_ctrl``
+     - 21,684
+     - 2,761
+     - 2,579
+     - 0.943
+     - 1.346
+   * - ``nbl_symllr``
+     - 8,502
+     - 1,253
+     - 1,238
+     - 1.018
+     - 1.293
+   * - ``nbl_enc``
+     - 4,686
+     - 612
+     - 558
+     - 0.932
+     - 1.329
+   * - ``nbl_ratemat``
+     - 3,417
+     - 439
+     - 428
+     - 0.923
+     - 1.351
+   * - ``nbl_out``
+     - 1,543
+     - 221
+     - 266
+     - 0.800
+     - 1.461
+   * - ``nbl_app``
+     - 373
+     - 45
+     - 8
+     - 0.680
+     - 1.594
+   * - glue of ``nbl_core`` and ``nbl_top``
+     - 46,251
+     - 5,509
+     - 4,868
+     - 1.082
+     - 1.081
+   * - ``nbl_top``
+     - 959,830
+     - 120,307
+     - 100,163
+     - 1.595
+     - 0.687
 
-The run with the copies had not finished when this was written.
+The block has 12 RAM macros besides these cells. A unit inside the block
+measures less than the same unit synthesized alone, most of all a lane
+(5,660 um2 against 6,441). The difference has not been analysed.
+
+The first whole-block run found two failing paths, both from the field-size
+register of ``nbl_ctrl``. That register drove every lane of ``nbl_vnu`` and
+``nbl_cnu`` and ``nbl_perm``, and its inverter alone took 1.14 ns into 263
+loads, so a path into ``nbl_vnu`` arrived with 0.745 ns of negative slack and
+one into ``nbl_perm`` with 0.261 ns. Each of those units now registers its
+own copy (section "Variable-node datapath"). That first run measured
+1,056,286 cells, 130,709 um2 and 100,073 flop bits, with ``nbl_host``,
+``nbl_dma`` and ``nbl_cnu`` flattened into their parents.
 
 Sharing the multipliers and rotators of ``nbl_perm`` between reads and writes
 measured 52,042 cells, 5,653 um2 and 2,628 flop bits, but it needs writes in
@@ -1101,8 +1188,10 @@ run in turn:
 The verification chapter (section Layout and gate-level checks) gives the
 rules by which they pass.
 
-Neither check has yet run on a netlist of the whole block, because no
-synthesis of ``nbl_top`` had finished. Both simulators clock the ASAP7 flop
+Neither check has yet run on a netlist of the whole block. The Icarus build
+of the first whole-block netlist passed 10 GB of memory on a shared machine
+and was stopped, and the check was not repeated on the netlist with the
+field copies. Both simulators clock the ASAP7 flop
 models, whose clock and data reach the flop through the delayed signals of
 their timing checks. This was tried on one plain and one asynchronous-reset
 flop of the platform's models. Their testbenches were tried on

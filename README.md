@@ -34,8 +34,9 @@ Each lane has one variable-node datapath that serves phase 1 and phase 2 of
 its slot and also truncates the channel vectors of the APP init. Its
 recovery, front-end minimum, digit counters and compaction network are shared
 between the two cycles of a vector, so a lane measures 6,441 um2 against the
-goal of 7,000, and no stage of any unit has more than 1.6 ns of logic at the
-slow corner. The model implements HARQ combining, and the HARQ expectations of
+goal of 7,000. The whole block synthesizes to 120,307 um2 of standard cells
+and meets 400 MHz at the slow corner with at least 0.687 ns of slack, and no
+stage has more than 1.6 ns of logic. The model implements HARQ combining, and the HARQ expectations of
 the staging and top-level tests come from it. The fixed point as specified
 reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
 per point, within 0.260 dB with one punctured block column and within
@@ -121,6 +122,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `nbl_symllr` | 8,459 cells, 1,252 um2 (before: 63,180 cells, 7,992 um2) | | `make synth SYN_TOP=nbl_symllr` |
 | `nbl_enc` | 4,800 cells, 630 um2 (before: 21,772 cells, 2,027 um2; its table select moved to `nbl_top`) | | `make synth SYN_TOP=nbl_enc` |
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.759 ns (`nbl_dma`) | 0 or more | `make synth SYN_TOP=<unit>` |
+| whole block `nbl_top` at 400 MHz, slow corner | 959,830 cells, 120,307 um2, 100,163 flop bits and 12 RAM macros, worst setup slack +0.687 ns, longest stage 1.595 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.504 ns (`nbl_dma`), 1.474 ns in `nbl_vnu` | about 1.6 ns | `make synth SYN_TOP=<unit>` |
 | layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc` and `nbl_ratemat` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +4.1 ps in `nbl_ctrl` at BC), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 128,534 um2, 1,032,641 cells, 100,005 flop bits (before the shared lane: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
@@ -129,11 +131,11 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.370 dB and 4.630 dB, gap 0.260 dB (5,000 frames per point, three and four points) | within 0.3 dB | `make accuracy ACC_OPTIONS="--punct 1"` with the models and points of the model chapter |
 | Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.706 dB and 3.762 dB, gap 0.056 dB (5,000 frames per point, three points each) | within 0.3 dB | `make accuracy ACC_OPTIONS="--short 40"` with the models and points of the model chapter |
-| RTL line coverage over the top-level runs | 98.0% (3,209 of 3,273) | 90% | `make coverage` |
-| RTL branch coverage over the same runs | 97.9% (1,281 of 1,308) | 90% | `make coverage` |
+| RTL line coverage over the top-level runs | 98.0% (3,216 of 3,280) | 90% | `make coverage` |
+| RTL branch coverage over the same runs | 97.9% (1,283 of 1,310) | 90% | `make coverage` |
 | mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 8 cores | 21 minutes (1,239 s), of which the test step 17 minutes and the mutant step 4 | at most 30 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores | 22 minutes (1,321 s), of which the test step 19 minutes and the mutant step 3, on a machine shared with a whole-block synthesis and a layout run | at most 30 minutes | `.ci/run` |
 
 ## Memory
 
@@ -174,14 +176,9 @@ or a weakness found by a probe.
 - Sharing the multipliers and rotators of `nbl_perm` between reads and writes
   (5,653 um2 against 9,898) needs an odd lane latency, and the shared lane has
   12 cycles, so `nbl_perm` keeps separate read and write paths.
-- The whole block was synthesized once with `make synth` (1,056,286 cells,
-  130,709 um2, 100,073 flop bits), and two paths failed at 400 MHz, both
-  from the field-size register of `nbl_ctrl`, which drove every lane (worst
-  slack -0.745 ns). Each lane and `nbl_perm` now registers its own copy, and
-  the synthesis of the block with the copies had not finished when this was
-  written, so the whole block has no passing timing figure yet. The
-  synthesis figures of `nbl_dma` and `nbl_ratemat` alone were taken before
-  their shared modules were factored out.
+- The synthesis figures of `nbl_dma` and `nbl_ratemat` synthesized alone
+  were taken before their shared modules were factored out. Their figures
+  inside the whole block are current.
 - Only `nbl_ctrl`, `nbl_out`, `nbl_enc` and `nbl_ratemat` have been laid
   out, and each passes `make pnr PNR_TOP=<unit>` at full size. The first run
   of `nbl_ratemat` failed by 5.4 ps of hold at BC and passed once the flow
@@ -191,9 +188,9 @@ or a weakness found by a probe.
   and `nbl_dma` still need reduced sizes for layout.
 - `make gatesim` has not been run on a netlist of the whole block: its
   Icarus build of the netlist passed 10 GB of memory on a shared machine and
-  was stopped.
-- Release 1.0 is not named, because layouts, the gate-level checks and the
-  timing of the whole block are not complete. The `ID` register reads
+  was stopped, and it was not repeated on the present netlist.
+- Release 1.0 is not named, because the layouts and the gate-level checks
+  are not complete. The `ID` register reads
   revision 0.1.
 - With one punctured block column the fixed point as specified is 0.260 dB
   from floating point at FER 1e-2 (5,000 frames per point), within the
@@ -235,7 +232,7 @@ or a weakness found by a probe.
   row's test is the shortest test found to kill it.
 - The 2-core time of CI (76 minutes) was measured on the design before the
   lane's recovery, counters and compaction were shared. The 8-core time
-  (21 minutes) is of the present design.
+  (22 minutes) is of the present design.
 - A descriptor-fetch error has no tag, so the block fetches the same
   descriptor again after the error is cleared rather than completing it.
 - The core testbench reads internal signals of `nbl_ctrl` and `nbl_code` by
