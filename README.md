@@ -137,6 +137,30 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 22 minutes (1,321 s), of which the test step 19 minutes and the mutant step 3, on a machine shared with a whole-block synthesis and a layout run | at most 30 minutes | `.ci/run` |
 
+Area by unit, in um2 of standard cells at the slow corner. *Alone* is each
+unit synthesized as the top (`make synth SYN_TOP=<unit>`, lanes times 8),
+*in the block* is the same unit inside `make synth` of `nbl_top`, and the
+slack is that of the worst path ending in the unit inside the block. Before
+the shared variable-node datapath, the units measured 189,061 um2 alone, of
+which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
+
+| unit | alone | in the block | slack in the block (ns) |
+|---|---|---|---|
+| `nbl_vnu`, 8 lanes | 51,528 | 45,281 | +0.737 |
+| `nbl_cnu`, 8 lanes | 31,368 | 29,105 | +1.355 |
+| `nbl_dma` | 14,770 | 10,282 | +1.397 |
+| `nbl_perm` | 9,898 | 9,489 | +0.687 |
+| `nbl_host` | 8,390 | 8,357 | +1.265 |
+| `nbl_code` | 7,234 | 6,953 | +0.948 |
+| `nbl_ctrl` | 2,748 | 2,761 | +1.346 |
+| `nbl_symllr` | 1,252 | 1,253 | +1.293 |
+| `nbl_enc` | 630 | 612 | +1.329 |
+| `nbl_ratemat` | 437 | 439 | +1.351 |
+| `nbl_out` | 237 | 221 | +1.461 |
+| `nbl_app` | 45 | 45 | +1.594 |
+| glue of `nbl_core` and `nbl_top` | not synthesized alone | 5,509 | +1.081 |
+| total | 128,534 without the glue | 120,307 | +0.687 |
+
 ## Memory
 
 | memory | organization | bits |
