@@ -314,8 +314,12 @@ field size is set from the job before its init and changes only while the
 lanes are empty. Each lane of ``nbl_vnu`` and ``nbl_cnu``, and ``nbl_perm``,
 registers its own copy of the field size, because the one register in
 ``nbl_ctrl`` would otherwise drive several hundred gates across the core and
-fail timing in the whole block. The copies load from the input of that
-register, so they change in the same cycle as it. A channel vector can enter
+fail timing in the whole block. The copies load the value that register
+takes next (the job's field in the cycle a decode is accepted, its own value
+otherwise), so they change in the same cycle as it. They have no reset and
+take the register's reset value at the first clock edge while reset is held.
+``syn/rams.tcl`` keeps the units apart in synthesis, so that the copies are
+not merged back into one register. A channel vector can enter
 the lanes in the cycle after the job is accepted, so a copy that followed the
 register would be one cycle late for it. Each unit asserts in simulation
 that its copy equals the field whenever a vector enters. Symbols at or above q are outside the field: the front end

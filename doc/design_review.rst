@@ -12,8 +12,11 @@ of a vector. The chapter now answers all seven. For rows 27 to 30 the RTL
 already kept a safe rule, which the chapter states as built, and each of
 these rows has assertions in the module that owns the rule and a cover point
 that top-level tests hit. Each row gives the failing case, its severity, the
-fix now in the design and the test or run that covers it. The README lists
-which tests fail today.
+fix now in the design and the test or run that covers it. Rows 33 to 42 come
+from a review of the same kind of the copies of the field size in the lanes
+and ``nbl_perm``, made after the whole-block synthesis. Their fix column says
+what the RTL does where that was read, and no test was written for them one
+by one. The README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -382,3 +385,53 @@ which tests fail today.
        ``mixed_fields`` changes the field at every job, and ``init_lengths``
        and ``mixed_fields`` end outputs with partial rows, bit-exact with the
        model.
+   * - 33
+     - If a copy loaded from the field of the staged job rather than from the value the field register takes next, a job staged during a decode would change the lanes' field under the running decode.
+     - high
+     - The copies load ``field_next`` of ``nbl_ctrl``, which is the job's field in the cycle a decode is accepted in the idle state and the register's own value otherwise, so a copy equals the register in every cycle after the first clock of reset. The chapter states the rule.
+     - Every decode of ``make test_core`` and ``make test_top``, bit-exact with the model, with the assertion of each unit at every vector entry. No assertion compares a copy with the register in every cycle.
+   * - 34
+     - A channel vector entering in the cycle after the accept needs staging reads before the accept, and a done handshake and an accept in one cycle could let init rows overwrite rows that the previous output has not read.
+     - high
+     - Entry in the cycle after the accept does occur: with copies that followed the register one cycle late, the unit assertion fired in ``make test_core``. The accept cannot fall in the done cycle, because ``nbl_ctrl`` accepts a job only in its idle state. The pending-mark timing of the init gate against the done handshake was not analysed for this review.
+     - ``init_slow_output``, ``short_after_long`` and the cover point ``output_read_held_by_init``.
+   * - 35
+     - Output row reads through ``nbl_perm`` after its copy changed to the next job's field would convert the previous job's symbols in the wrong field.
+     - high, if it applied
+     - Output reads bypass ``nbl_perm``: ``nbl_ctrl_out`` takes the bank data directly with a field of its own, loaded from the field register while ``nbl_ctrl`` offers the done handshake.
+     - ``mixed_fields`` and ``init_slow_output``, bit-exact with the model.
+   * - 36
+     - A failed job passing execute as a bubble could reload the field of the output while the previous output is still running.
+     - high, if it applied
+     - Not checked against the RTL for this review.
+     - ``axi_err_out`` reaches errors next to outputs, but not with a field change.
+   * - 37
+     - The field of the output could take the next job's field if the accept fell in the done-handshake cycle.
+     - medium
+     - The output field samples the register's output in the done state, and the register changes only on an accept in the idle state, so the two cannot meet.
+     - ``mixed_fields``, bit-exact with the model.
+   * - 38
+     - ``nbl_out`` masks with the field of the job it retires, which could differ from the job whose rows it reads under AXI backpressure.
+     - medium
+     - Not checked against the RTL for this review.
+     - ``mixed_fields`` with random bus latency and backpressure.
+   * - 39
+     - A flow that flattens the core merges identical copies back into one register, which brings back the failing path.
+     - medium
+     - ``syn/rams.tcl`` keeps every unit a module of its own in ``make synth``, and ``make pnr`` lays out one unit at a time. No check counts the field flops in a netlist.
+     - ``make synth`` of ``nbl_top`` (outside CI), whose worst path no longer starts at the field register.
+   * - 40
+     - The unit assertions compare a copy with its input only when a vector enters, while the field is used for up to 44 cycles after entry.
+     - medium
+     - Not yet strengthened. The field register changes only on an accept, after the drain.
+     - None beyond the entry assertions.
+   * - 41
+     - The copies have no reset and load every cycle, so they are unknown until the first clock edge in reset.
+     - low
+     - The register in ``nbl_ctrl`` resets to 6, and the copies take that value at the first clock edge while reset is held.
+     - ``make gatesim`` (``gate_reset``) would check it, and has not been run on a netlist with the copies.
+   * - 42
+     - The chapter leaves undefined which event loads the field, the reset values, the earliest entry after the accept, the field source of ``nbl_enc``, ``nbl_symllr`` and ``nbl_code``, the handling of stale edge decisions of a larger field, and a synthesis rule that keeps the copies apart.
+     - low
+     - Partly answered in rows 33 to 41. The others are not yet defined in the chapter.
+     - None.
