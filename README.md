@@ -193,6 +193,13 @@ or a weakness found by a probe.
   formal proof covers them. The review named four of the nine rules, and the
   other five were taken from what the chapter left open, so they need not be
   the five that the review meant.
+- A review of the field copies in the lanes and `nbl_perm` on the design
+  chapter alone (rows 33 to 42 of the design review) found ten faults and
+  several undefined rules. Four do not apply to the RTL as built, and two
+  are answered in the chapter. Whether a failed job passing execute as a
+  bubble, or `nbl_out` under backpressure, can see the wrong field was not
+  checked against the RTL. The unit assertions compare a copy with its
+  input only when a vector enters, and no netlist check counts the copies.
 - The shared lane takes decode vectors in cycles of one parity only, because
   one recovery circuit serves both messages of a vector. The slot schedule
   keeps that parity, and an assertion in `nbl_vnu` checks it in simulation
