@@ -195,8 +195,10 @@ or a weakness found by a probe.
   the five that the review meant.
 - A review of the field copies in the lanes and `nbl_perm` on the design
   chapter alone (rows 33 to 42 of the design review) found ten faults and
-  several undefined rules. Four do not apply to the RTL as built, and two
-  are answered in the chapter. Whether a failed job passing execute as a
+  several undefined rules. Two do not apply to the RTL as built (output
+  reads bypass `nbl_perm`, and the output's field cannot take the next job's
+  field), and the chapter now states how the copies load, reset and stay
+  apart in synthesis. Whether a failed job passing execute as a
   bubble, or `nbl_out` under backpressure, can see the wrong field was not
   checked against the RTL. The unit assertions compare a copy with its
   input only when a vector enters, and no netlist check counts the copies.
