@@ -135,7 +135,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | RTL branch coverage over the same runs | 97.9% (1,283 of 1,310) | 90% | `make coverage` |
 | mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 8 cores | 22 minutes (1,321 s), of which the test step 19 minutes and the mutant step 3, on a machine shared with a whole-block synthesis and a layout run | at most 30 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores | 19 minutes (1,111 s), of which the test step 16 minutes and the mutant step 3, on a machine shared with a gate-level build | at most 30 minutes | `.ci/run` |
 
 Area by unit, in um2 of standard cells at the slow corner. *Alone* is each
 unit synthesized as the top (`make synth SYN_TOP=<unit>`, lanes times 8),
@@ -265,7 +265,7 @@ or a weakness found by a probe.
   row's test is the shortest test found to kill it.
 - The 2-core time of CI (76 minutes) was measured on the design before the
   lane's recovery, counters and compaction were shared. The 8-core time
-  (22 minutes) is of the present design.
+  (19 minutes) is of the present design.
 - A descriptor-fetch error has no tag, so the block fetches the same
   descriptor again after the error is cleared rather than completing it.
 - The core testbench reads internal signals of `nbl_ctrl` and `nbl_code` by
