@@ -1192,10 +1192,12 @@ run in turn:
 The verification chapter (section Layout and gate-level checks) gives the
 rules by which they pass.
 
-Neither check has yet run on a netlist of the whole block. The Icarus build
-of the first whole-block netlist passed 10 GB of memory on a shared machine
-and was stopped, and the check was not repeated on the netlist with the
-field copies. Both simulators clock the ASAP7 flop
+``make gate_reset`` has run on the netlist of the whole block with the field
+copies. Its Icarus build took about 17 minutes and more than 5 GB, and the
+check failed. At least one valid or ready bit of the AXI request was unknown
+in every cycle of reset and for the 200 cycles after it, while the AXI4-Lite
+response and ``irq`` were known. The cause has not been found.
+``make gate_test`` has not been run. Both simulators clock the ASAP7 flop
 models, whose clock and data reach the flop through the delayed signals of
 their timing checks. This was tried on one plain and one asynchronous-reset
 flop of the platform's models. Their testbenches were tried on

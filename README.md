@@ -43,8 +43,9 @@ per point, within 0.260 dB with one punctured block column and within
 0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
 pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc` and
 `nbl_ratemat` pass it at full size, and the other units have not been
-laid out. `make gatesim` simulates the netlist of the whole block, but no
-gate-level run has been made (see Known issues).
+laid out. `make gatesim` simulates the netlist of the whole block. Its reset
+check fails on an AXI request control bit that stays unknown, and its
+decode and encode have not been run (see Known issues).
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -219,9 +220,14 @@ or a weakness found by a probe.
   and have not been repeated with it. `nbl_symllr`, `nbl_app` and `nbl_cnu`
   have not been laid out, and `nbl_vnu`, `nbl_perm`, `nbl_code`, `nbl_host`
   and `nbl_dma` still need reduced sizes for layout.
-- `make gatesim` has not been run on a netlist of the whole block: its
-  Icarus build of the netlist passed 10 GB of memory on a shared machine and
-  was stopped, and it was not repeated on the present netlist.
+- `make gate_reset`, the first half of `make gatesim`, ran on the netlist of
+  the whole block with the field copies and failed: from the first cycle of
+  reset and for the 200 cycles after it, at least one valid or ready bit of
+  the AXI request stays unknown (207 failed checks), while the AXI4-Lite
+  response and `irq` are known. The cause has not been found. The AXI
+  request is not known to leave reset cleanly at gate level, which is a
+  possible hang. `make gate_test` (one decode and encode on the netlist)
+  has not been run.
 - Release 1.0 is not named, because the layouts and the gate-level checks
   are not complete. The `ID` register reads
   revision 0.1.
