@@ -23,6 +23,13 @@ export SKIP_LAST_GASP = 1
 # nbl_ratemat clock net to its RAM macros later took 5.4 ps of hold at BC from a path repaired to zero.
 export HOLD_SLACK_MARGIN = 20
 
+# nbl_app is 48 register-file macros and few cells. At 40 % the macros filled 65 % of the core with
+# their halos, and detailed placement found no site for 98 cells, tie cells and buffers at the
+# macro pins between the packed macros, so this unit gets a larger core.
+ifeq ($(DESIGN_NAME),nbl_app)
+export CORE_UTILIZATION = 25
+endif
+
 # RAM macros for layout, where the wrappers of syn/asap7 replace the behavioural ones
 ifeq ($(NBL_FLOW),pnr)
 NBL_MACROS = fakeram7_64x28 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64
