@@ -1135,6 +1135,20 @@ between 8 and 19, so runtimes are long.
      - 28.1 min
      - 3.72 GB
      - passed
+   * - ``nbl_symllr``
+     - LANES 8, NM 16, GF_PMAX 6
+     - 20
+     - 9,582 + 0
+     - 1,338.3
+     - 42.8 %
+     - +914.2 / +1,178.1
+     - 0 / 0
+     - +44.4 / +19.1
+     - 0
+     - 0
+     - 28.8 min
+     - 3.72 GB
+     - passed
 
 The first run of ``nbl_ctrl`` was stopped in the first pass of detailed
 routing, where the router showed 1,220 violations at 40 %. That count is not
@@ -1192,11 +1206,22 @@ run in turn:
 The verification chapter (section Layout and gate-level checks) gives the
 rules by which they pass.
 
-``make gate_reset`` has run on the netlist of the whole block with the field
-copies. Its Icarus build took about 17 minutes and more than 5 GB, and the
-check failed. At least one valid or ready bit of the AXI request was unknown
-in every cycle of reset and for the 200 cycles after it, while the AXI4-Lite
-response and ``irq`` were known. The cause has not been found.
+``make gate_reset`` passes on the netlist of the whole block with the field
+copies. Its Icarus build takes 5 to 17 minutes and more than 5 GB, depending
+on the load of the machine. Every valid and ready output and ``irq`` is known
+from the first checked reset cycle on, and 225 data bits of the two buses are
+still unknown after 200 cycles, which the check allows. A VCD of the same run
+shows the 51 field copies of the lanes and of ``nbl_perm`` at 6 (GF(64))
+from the first clock edge in reset.
+
+The first runs of the check failed on every cycle, although the VCD showed
+every control bit of the AXI request at 0 in reset. The cause is in Icarus
+Verilog 13.0, whose ``$isunknown`` returns 1 for the 248-bit AND of the
+request with its control mask even when every bit of the result is 0, while
+it returns 0 for the same value held in a variable. A short stand-alone test
+shows the same result. The testbench now masks each bus into a variable and
+checks it with a reduction XOR against X.
+
 ``make gate_test`` has not been run. Both simulators clock the ASAP7 flop
 models, whose clock and data reach the flop through the delayed signals of
 their timing checks. This was tried on one plain and one asynchronous-reset

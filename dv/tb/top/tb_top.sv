@@ -152,7 +152,9 @@ module tb_top;
     return count;
   endfunction
 
-  // Collect the cover properties of the design, which count only in a build with --coverage-user
+`ifndef NBL_GATE
+  // Collect the cover properties of the design, which count only in a build with --coverage-user.
+  // A netlist has none of them.
   int unsigned rank_below_p_lanes[LANES];
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_cover
     always_comb rank_below_p_lanes[lane] = dut.u_core.gen_lane[lane].u_cnu.u_basis.rank_below_p_hits;
@@ -163,6 +165,7 @@ module tb_top;
     foreach (rank_below_p_lanes[lane]) total += rank_below_p_lanes[lane];
     return total;
   endfunction
+`endif
 
   function automatic void cover_point(string name, longint unsigned count);
     $display("cover: %s %0d", name, count);
@@ -204,6 +207,7 @@ module tb_top;
     cover_point("tied_decodes", sb.tied_decodes);
     cover_point("lanes_wide_decodes", sb.lanes_wide_decodes);
     cover_point("eight_layer_decodes", sb.eight_layer_decodes);
+`ifndef NBL_GATE
     cover_point("rank_below_p", rank_below_p_total());
     cover_point("wrap_z63", dut.u_core.u_code.u_walk1.wrap_z63_hits + dut.u_core.u_code.u_walk2.wrap_z63_hits);
     cover_point("column_in_consecutive_layers", dut.u_core.u_code.column_in_consecutive_layers_hits);
@@ -215,6 +219,7 @@ module tb_top;
     cover_point("init_after_max_iter_drain", dut.u_core.u_ctrl.init_after_max_iter_drain_hits);
     cover_point("decode_read_after_init", dut.u_core.decode_read_after_init_hits);
     cover_point("phase1_held_by_check_nodes", dut.u_core.u_ctrl.phase1_held_by_check_nodes_hits);
+`endif
   endtask
 
   // Finish with the tally

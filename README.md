@@ -220,14 +220,11 @@ or a weakness found by a probe.
   and have not been repeated with it. `nbl_symllr`, `nbl_app` and `nbl_cnu`
   have not been laid out, and `nbl_vnu`, `nbl_perm`, `nbl_code`, `nbl_host`
   and `nbl_dma` still need reduced sizes for layout.
-- `make gate_reset`, the first half of `make gatesim`, ran on the netlist of
-  the whole block with the field copies and failed: from the first cycle of
-  reset and for the 200 cycles after it, at least one valid or ready bit of
-  the AXI request stays unknown (207 failed checks), while the AXI4-Lite
-  response and `irq` are known. The cause has not been found. The AXI
-  request is not known to leave reset cleanly at gate level, which is a
-  possible hang. `make gate_test` (one decode and encode on the netlist)
-  has not been run.
+- `make gate_reset` passes on the netlist of the whole block. Its first
+  runs failed only because Icarus Verilog 13.0 returns 1 from `$isunknown`
+  of a wide AND that is all 0, and the testbench now avoids that call (see
+  the design chapter, section Gate-level simulation). `make gate_test` (one
+  decode and encode on the netlist) has not passed yet.
 - Release 1.0 is not named, because the layouts and the gate-level checks
   are not complete. The `ID` register reads
   revision 0.1.
