@@ -44,8 +44,8 @@ per point, within 0.260 dB with one punctured block column and within
 pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc` and
 `nbl_ratemat` pass it at full size, and the other units have not been
 laid out. `make gatesim` simulates the netlist of the whole block. Its reset
-check fails on an AXI request control bit that stays unknown, and its
-decode and encode have not been run (see Known issues).
+check passes, and its decode and encode have not passed yet (see Known
+issues).
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
