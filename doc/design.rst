@@ -1211,7 +1211,7 @@ copies. Its Icarus build takes 5 to 17 minutes and more than 5 GB, depending
 on the load of the machine. Every valid and ready output and ``irq`` is known
 from the first checked reset cycle on, and 225 data bits of the two buses are
 still unknown after 200 cycles, which the check allows. A VCD of the same run
-shows the 51 field copies of the lanes and of ``nbl_perm`` at 6 (GF(64))
+shows the 17 field copies of the lanes and of ``nbl_perm`` (51 flops) at 6
 from the first clock edge in reset.
 
 The first runs of the check failed on every cycle, although the VCD showed

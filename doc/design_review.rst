@@ -429,7 +429,7 @@ by one. The README lists which tests fail today.
      - The copies have no reset and load every cycle, so they are unknown until the first clock edge in reset.
      - low
      - The register in ``nbl_ctrl`` resets to 6, and the copies take that value at the first clock edge while reset is held.
-     - ``make gate_reset`` on the netlist with the copies passes, and a VCD of the run shows all 51 copy bits at 6 from the first clock edge in reset.
+     - ``make gate_reset`` on the netlist with the copies passes, and a VCD of the run shows all 17 copies (51 flops) at 6 from the first clock edge in reset.
    * - 42
      - The chapter leaves undefined which event loads the field, the reset values, the earliest entry after the accept, the field source of ``nbl_enc``, ``nbl_symllr`` and ``nbl_code``, the handling of stale edge decisions of a larger field, and a synthesis rule that keeps the copies apart.
      - low
