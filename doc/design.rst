@@ -1011,13 +1011,17 @@ synthesis and stopped at the flow's buffer limit. The design is timed at two
 corners, WC (the slow NLDM libraries, 0.63 V, 100 C) and BC (the fast ones),
 and hold is repaired at both. Each run takes three threads (``PNR_THREADS``).
 The flow resumes from the results it finds in ``build/pnr/<unit>``, so you
-remove that folder before you repeat a run after a change to the set-up.
+remove that folder before you repeat a run after a change to the set-up. A
+reduced build gets a folder of its own, named after the unit and its build
+(``build/pnr/nbl_vnu_8_16_5_SIDE_W_12``), because the flow does not notice a
+change of parameters.
 
 The whole block is far larger than the flow can route in a working day, so
 it is laid out unit by unit. A unit that is still too large alone is built
 smaller through the configuration struct (``PNR_LANES``, ``PNR_NM``,
 ``PNR_GF_PMAX``) or through its own integer parameters (``PNR_PARAMS``, as
-name and value pairs). The table below gives the build of every run.
+name and value pairs). The table below gives the build of every run, and
+section "Reduced builds" gives the builds chosen for the larger units.
 
 For layout, the RAM wrappers of ``syn/asap7`` replace the behavioural ones
 of ``rtl``. A one-port wrapper is tiled from ``fakeram7_64x28`` or
@@ -1179,12 +1183,112 @@ The other units have not been laid out. ``nbl_symllr`` (8,459 cells in
 next runs at full size. ``nbl_cnu`` (one lane, 30,690 cells) is below 40,000
 cells too and should take about as long as ``nbl_ctrl``. ``nbl_vnu``,
 ``nbl_perm``, ``nbl_code``, ``nbl_host`` and ``nbl_dma`` are each past 40,000
-cells and need reduced sizes, which have not been chosen or run.
+cells, and section "Reduced builds" gives their sizes.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the
 block is not checked. The ports are constrained by the same 500 ps and 50 ps
 on every unit, which is not yet a budget split between neighbouring units.
+
+Reduced builds
+^^^^^^^^^^^^^^
+
+You choose the build of a unit past 40,000 cells with ``make pnr_synth``,
+which takes the variables of ``make pnr`` and runs only the flow's own
+synthesis step into the folder of that build. It prints the standard cells,
+the macros and the area of each from the flow's synthesis report, and fails
+when the report is missing or its totals cannot be read. A following ``make
+pnr`` with the same variables uses the same folder, so the flow resumes from
+that netlist. The counts differ
+from those of ``make synth``, because the flow synthesizes the unit alone,
+without ``syn/rams.tcl`` and with the RAM wrappers of ``syn/asap7``.
+
+A reduced build changes parameters only, never the RTL. ``PNR_PARAMS`` also
+gives ``nbl_vnu`` and ``nbl_perm`` the ``SIDE_W`` that ``nbl_core`` gives
+them, and ``nbl_dma`` the client buffers that ``nbl_top`` gives it, so that
+the rest of each unit is built as in the block. The table gives, for each
+unit, the build nearest to full size that measured below 40,000 cells, next
+to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
+``nbl_top`` (section "Whole block"). None of these builds has been laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - make variables
+     - cells
+     - area (um2)
+     - full size, ``make pnr_synth``
+     - full size, in ``nbl_top``
+   * - ``nbl_vnu`` (one lane)
+     - ``PNR_GF_PMAX=5 PNR_PARAMS="SIDE_W 12"``
+     - 27,641
+     - 3,434.8
+     - 52,266
+     - 46,016
+   * - ``nbl_perm``
+     - ``PNR_LANES=4 PNR_NM=12 PNR_PARAMS="SIDE_W 46"``
+     - 36,365
+     - 4,061.8
+     - 88,326
+     - 83,597
+   * - ``nbl_dma``
+     - ``PNR_PARAMS="RD_CLIENT_BEATS '{2,2,2} WR_CLIENT_BEATS '{2,2,2,2}"``
+     - 39,203
+     - 5,100.3
+     - 78,224
+     - 77,484
+   * - ``nbl_code``
+     - none below 40,000 cells
+     - 63,406 (``PNR_LANES=2 PNR_NM=8 PNR_GF_PMAX=5``)
+     - 7,191.5
+     - 63,342
+     - 61,043
+   * - ``nbl_host``
+     - none below 40,000 cells
+     - 56,342 (``PNR_LANES=2 PNR_NM=8 PNR_GF_PMAX=5 PNR_PARAMS="JOBS 1"``)
+     - 7,808.6
+     - 61,122
+     - 59,858
+
+The field size, not NM, sets the size of a lane of ``nbl_vnu``. At
+GF_PMAX 6 the lane measured 50,605 cells with NM 12 and 48,624 with NM 8,
+so it is laid out at GF_PMAX 5, a build that ``make test_vnu`` runs.
+
+``nbl_perm`` grows with LANES and with the width of a vector. At LANES 4 it
+measured 42,474 cells with NM 16 and GF_PMAX 6, 36,365 with NM 12 and 30,775
+with GF_PMAX 5. The build chosen keeps GF(64), the field of the default
+code. ``make test_vnu`` runs LANES 4, NM 12 and GF_PMAX 6, but ``make
+test_core``, which covers ``nbl_perm``, runs LANES 4 only with NM 16 and
+GF_PMAX 5. Note that this build still has 3,435 port bits (7,809 at full
+size), against the 787 pins of ``nbl_ctrl``, which filled 23 % of its pin
+slots, so its pins may need a larger core.
+
+Most of ``nbl_dma`` is its client buffers, each beat 128 flops and their read
+multiplexer. With the streams at 8 beats and the output and codeword buffers
+at 4 (``RD_CLIENT_BEATS '{2,8,8} WR_CLIENT_BEATS '{2,8,4,4}``) it measured
+56,232 cells. The build chosen gives every client 2 beats, which also limits
+every burst to 2 beats. It keeps ``MAX_BURST``, ``MAX_RD_OUT`` and
+``MAX_WR_OUT`` at 8 as in the block, so the burst counters and the open-burst
+accounting are those of the block, although 2-beat buffers never fill them.
+With these three also at 2 it measured 38,617 cells. ``make
+test_dma`` runs 2-beat buffers on one client of each engine only.
+
+No parameter brings ``nbl_host`` or ``nbl_code`` below 40,000 cells. Both are
+sized by the code envelope of ``nbl_pkg`` (four slots of 96 entries), which
+the configuration struct does not set. ``nbl_host`` holds the four slots and
+the shadow table in 9,600 flops, and its ``nbl_host_slots`` alone measured
+49,689 cells, so laying out its submodules one at a time does not help
+either. ``nbl_code`` keeps two edge orders per slot (3,840 flops) and takes
+all four slot tables at its ports (7,948 port bits in all), so its size
+hardly changes with the build. Two changes to the RTL would shrink both
+units, and neither has been made or measured:
+
+- the number of slots and the entries per slot as fields of the
+  configuration struct, so that a layout build can hold two slots;
+- the slot tables in RAM macros, read one entry a cycle by ``nbl_code`` and
+  ``nbl_enc``, which also removes the 7,680 table bits from the ports of
+  ``nbl_code`` and the table select from ``nbl_top``.
 
 Gate-level simulation
 ---------------------

@@ -74,13 +74,82 @@ def read_steps(logs):
     return seconds, peak, steps
 
 
+# Read the area of every macro from its Liberty file
+def read_macros(libs):
+    macros = {}
+    for lib in libs:
+        path = Path(lib)
+        if not path.exists():
+            fail(f"{path} missing")
+        text = path.read_text()
+        found = re.findall(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)\s*\{\s*area\s*:\s*([\d.]+)", text, re.M)
+        if not found:
+            fail(f"no cell area in {path}")
+        for name, area in found:
+            macros[name] = float(area)
+    return macros
+
+
+# Count the cells and macros of the whole design in the flow's synthesis statistics
+def synth_summary(reports, top, libs):
+    path = reports / "synth_stat.txt"
+    if not path.exists():
+        fail(f"{path} missing")
+    text = path.read_text()
+    macros = read_macros(libs)
+
+    # Take the totals of the hierarchy, or the top itself when the netlist is flat
+    start = text.find("=== design hierarchy ===")
+    if start < 0:
+        start = text.find(f"=== {top} ===")
+    if start < 0:
+        fail(f"no statistics of {top} in {path}")
+    section = text[start:].splitlines()
+
+    cells = None
+    area = None
+    macro_count = 0
+    macro_area = 0.0
+    for line in section:
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == "cells" and fields[0].isdigit():
+            cells = int(fields[0])
+            macro_count = 0
+            macro_area = 0.0
+        elif len(fields) == 3 and fields[2] in macros and fields[0].isdigit():
+            macro_count += int(fields[0])
+            macro_area += int(fields[0]) * macros[fields[2]]
+        match = re.match(rf"^\s*Chip area for (?:top )?module '\\?{re.escape(top)}': ([\d.]+)$", line)
+        if match:
+            area = float(match.group(1))
+            break
+    if cells is None or area is None:
+        fail(f"no cell count or chip area of {top} in {path}")
+
+    print(f"standard cells  {cells - macro_count}")
+    print(f"macros          {macro_count}")
+    print(f"cell area       {area - macro_area:.1f} um2")
+    print(f"macro area      {macro_area:.1f} um2")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--logs", required=True, type=Path)
+    parser.add_argument("--logs", type=Path)
     parser.add_argument("--reports", required=True, type=Path)
     parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--synth", action="store_true", help="report the synthesis step only")
+    parser.add_argument("--top")
+    parser.add_argument("--libs", default="", help="Liberty files of the macros")
     args = parser.parse_args()
     corners = args.corners.split()
+
+    if args.synth:
+        if not args.top or not args.libs.split():
+            fail("--synth needs --top and the Liberty files of the macros")
+        synth_summary(args.reports, args.top, args.libs.split())
+        return
+    if args.logs is None:
+        fail("--logs missing")
 
     # Size
     final = args.logs / "6_report.json"

@@ -6,7 +6,15 @@ PNR_NM ?= 16
 PNR_GF_PMAX ?= 6
 PNR_PARAMS ?=
 PNR_THREADS ?= 3
-PNR_WORK := $(abspath $(BUILD))/pnr/$(PNR_TOP)
+
+# Give a reduced build a folder of its own, because the flow resumes from whatever results it finds
+# there and does not see a change of parameters
+PNR_COMMA := ,
+PNR_SPACE := $(subst ,, )
+PNR_BUILD_NAME := $(subst $(PNR_SPACE),_,$(strip $(subst ',,$(subst {,,$(subst },,$(subst $(PNR_COMMA),-,\
+	$(PNR_LANES) $(PNR_NM) $(PNR_GF_PMAX) $(PNR_PARAMS)))))))
+PNR_FOLDER := $(PNR_TOP)$(if $(filter-out 8_16_6,$(PNR_BUILD_NAME)),_$(PNR_BUILD_NAME))
+PNR_WORK := $(abspath $(BUILD))/pnr/$(PNR_FOLDER)
 PNR_LOGS := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
 PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base
 
@@ -15,14 +23,15 @@ PNR_SOURCES := $(filter-out rtl/nbl_ram_1p.sv rtl/nbl_ram_2p.sv,$(shell cat $(RT
 	syn/asap7/nbl_ram_1p.sv syn/asap7/nbl_ram_2p.sv
 
 # Give the unit its build through the configuration struct, in the environment because the flow
-# quotes its command-line variables in single quotes
+# quotes its command-line variables in single quotes. For the same reason the flow gets none of the
+# variables of this make, or a PNR_PARAMS value with an array literal would break its commands.
 PNR_CFG := '{LANES:$(PNR_LANES),NM:$(PNR_NM),GF_PMAX:$(PNR_GF_PMAX),AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32}
 
 PNR_FLOW_ARGS = --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_TOP) SYN_ROOT=$(CURDIR) NBL_FLOW=pnr \
 	SYN_SOURCES="$(addprefix $(CURDIR)/,$(PNR_SOURCES))" NUM_CORES=$(PNR_THREADS)
 
-.PHONY: pnr pnr_check pnr_report pnr_rams
+.PHONY: pnr pnr_synth pnr_check pnr_report pnr_rams
 
 # Fail at once on a missing flow or macro
 pnr_check:
@@ -40,10 +49,21 @@ pnr: pnr_check pnr_rams
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX) $(PNR_PARAMS), log in $(PNR_WORK)/flow.log"
 	@start=$$(date +%s); \
-	TMPDIR=/tmp VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) finish > $(PNR_WORK)/flow.log 2>&1 \
+	TMPDIR=/tmp MAKEFLAGS= VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) finish > $(PNR_WORK)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_WORK)/flow.log; echo "pnr: flow failed"; exit 1; }; \
 	echo "pnr: flow done after $$(( $$(date +%s) - start )) s"
 	@$(MAKE) --no-print-directory pnr_report
+
+# Synthesize only, with the flow's own step, into the folder that make pnr resumes from
+pnr_synth: pnr_check
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr_synth: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX) $(PNR_PARAMS), log in $(PNR_WORK)/synth.log"
+	@start=$$(date +%s); \
+	TMPDIR=/tmp MAKEFLAGS= VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) synth > $(PNR_WORK)/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_WORK)/synth.log; echo "pnr_synth: synthesis failed"; exit 1; }; \
+	echo "pnr_synth: netlist ready after $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) syn/pnr_report.py --synth --top $(PNR_TOP) --reports $(PNR_REPORTS) \
+	  --libs "$$($(MAKE) $(PNR_FLOW_ARGS) print-ADDITIONAL_LIBS | sed -n 's/^ADDITIONAL_LIBS: *//p')"
 
 pnr_report:
 	@$(PYTHON) syn/pnr_report.py --logs $(PNR_LOGS) --reports $(PNR_REPORTS)

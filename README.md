@@ -43,9 +43,11 @@ per point, within 0.260 dB with one punctured block column and within
 0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
 pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc` and
 `nbl_ratemat` pass it at full size, and the other units have not been
-laid out. `make gatesim` simulates the netlist of the whole block. Its reset
-check passes, and its decode and encode have not passed yet (see Known
-issues).
+laid out. Reduced builds below 40,000 cells are chosen for `nbl_vnu`,
+`nbl_perm` and `nbl_dma` but not yet laid out, and `nbl_code` and
+`nbl_host` have none. `make gatesim` simulates the netlist of the whole
+block. Its reset check passes, and its decode and encode have not passed
+yet (see Known issues).
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -98,6 +100,7 @@ counts from `nproc`. Other targets:
 | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, and the FER of the RTL and of the model |
 | `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner, outside CI |
 | `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX` and `PNR_PARAMS` set a reduced build), outside CI |
+| `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, with the same variables and into the folder that `make pnr` resumes from, printing the standard cells, macros and area from the flow's report, outside CI |
 | `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays, outside CI |
 | `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus and one decode and encode in Verilator, after `make synth`, outside CI |
 | `make accuracy` | fixed point against floating point, 5,000 frames per point on one process per core, outside CI |
@@ -126,6 +129,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | whole block `nbl_top` at 400 MHz, slow corner | 959,830 cells, 120,307 um2, 100,163 flop bits and 12 RAM macros, worst setup slack +0.687 ns, longest stage 1.595 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.504 ns (`nbl_dma`), 1.474 ns in `nbl_vnu` | about 1.6 ns | `make synth SYN_TOP=<unit>` |
 | layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc` and `nbl_ratemat` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +4.1 ps in `nbl_ctrl` at BC), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| reduced builds for layout, past 40,000 cells at full size | chosen, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5, `nbl_perm` 36,365 at LANES 4 and NM 12, `nbl_dma` 39,203 with 2-beat client buffers; no build of `nbl_code` or `nbl_host` below 40,000 (smallest 63,342 at full size and 56,342 with one job) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 128,534 um2, 1,032,641 cells, 100,005 flop bits (before the shared lane: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
 | DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
@@ -218,8 +222,19 @@ or a weakness found by a probe.
   of `nbl_ratemat` failed by 5.4 ps of hold at BC and passed once the flow
   repaired hold to 20 ps. `nbl_ctrl` and `nbl_out` ran before that margin
   and have not been repeated with it. `nbl_symllr`, `nbl_app` and `nbl_cnu`
-  have not been laid out, and `nbl_vnu`, `nbl_perm`, `nbl_code`, `nbl_host`
-  and `nbl_dma` still need reduced sizes for layout.
+  have not been laid out.
+- The reduced builds of `nbl_vnu` (GF_PMAX 5), `nbl_perm` (LANES 4, NM 12)
+  and `nbl_dma` (every client buffer at 2 beats) are chosen by `make
+  pnr_synth` but not yet laid out. `nbl_perm` at LANES 4 and NM 12 is not a
+  build of `make test_core`, and the 2-beat buffers of every DMA client are
+  not a build of `make test_dma`.
+- No parameter brings `nbl_code` or `nbl_host` below 40,000 cells, so
+  neither can be laid out without a change to the RTL. Both are sized by
+  the four code slots of 96 entries, which are constants of `nbl_pkg`.
+  `nbl_code` measured 63,342 cells at full size and 63,406 at the smallest
+  build, and `nbl_host` 56,342 with one job at the smallest build. The
+  design chapter (section Reduced builds) names two changes that would
+  shrink them.
 - `make gate_reset` passes on the netlist of the whole block. Its first
   runs failed only because Icarus Verilog 13.0 returns 1 from `$isunknown`
   of a wide AND that is all 0, and the testbench now avoids that call (see
