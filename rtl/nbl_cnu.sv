@@ -171,6 +171,23 @@ module nbl_cnu #(
   assume property (@(posedge clk) disable iff (!rst_n) in_valid |-> lane_field == field_p)
   else $error("nbl_cnu: row in the cycle after a field change");
 
+  // Mark a row whose first vectors have entered and whose last has not
+  logic row_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_open <= 1'b0;
+    else if (flush) row_open <= 1'b0;
+    else if (accept) row_open <= !in_last;
+  end
+
+  // Keep the copy of the field while the unit holds a row, from its first vector to its state
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_open || !extract_ready || dev_valid || pending != '0 || !row_ready || out_valid
+      |-> $stable(
+      lane_field
+  ))
+  else $error("nbl_cnu: field copy changed to %0d while a row is held", lane_field);
+
   // At most two rows between input and basis constructor
   assert property (@(posedge clk) disable iff (!rst_n) pending <= 2'd2)
   else $error("nbl_cnu: pending row count overflow");

@@ -639,6 +639,34 @@ module nbl_core #(
   assert property (@(posedge clk) disable iff (!rst_n) !(init_fire && out_fire))
   else $error("nbl_core: init and output met on the channel-decision RAM");
 
+  // Follow the field of the output reads until their responses
+  logic [2:0] out_field_read;
+  logic [2:0] out_reads_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_field_read <= 3'd6;
+      out_reads_open <= '0;
+    end else begin
+      if (out_fire) out_field_read <= out_field_p;
+      out_reads_open <= out_reads_open + 3'(out_fire) - 3'(out_rsp_valid);
+    end
+  end
+
+  // Convert every row of an output with the field of its first row. Only a done handshake
+  // loads the output field, and it must fall between the last response of one output and the
+  // first row read of the next.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_fire && out_row != '0) || out_reads_open != '0 |-> out_field_p == out_field_read)
+  else
+    $error(
+        "nbl_core: output field changed from %0d to %0d within an output",
+        out_field_read,
+        out_field_p
+    );
+  assert property (@(posedge clk) disable iff (!rst_n) out_reads_open <= 3'd4)
+  else $error("nbl_core: %0d output reads open", out_reads_open);
+
   // Count output reads held back by an init write
   int unsigned output_read_held_by_init_hits = 0;
   output_read_held_by_init :

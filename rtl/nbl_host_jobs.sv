@@ -430,6 +430,25 @@ module nbl_host_jobs #(
   else $error("nbl_host_jobs: completion done without a write");
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_status == STATUS_OK || done_status == STATUS_MAX_ITER)
   else $error("nbl_host_jobs: decode status other than OK or MAX_ITER");
+
+  // Pass the core only decodes that have not failed, so a bubble never loads a field
+  assert property (@(posedge clk) disable iff (!rst_n) exec_valid
+      |-> exec_job.op == OP_DECODE && entry_status[exec_index] == STATUS_OK && !exec_bubble)
+  else
+    $error(
+        "nbl_host_jobs: job %0d offered to the core with status %0d",
+        exec_index,
+        entry_status[exec_index]
+    );
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid
+      |-> entry_job[out_index].op == OP_DECODE && !out_bubble)
+  else $error("nbl_host_jobs: job %0d offered to nbl_out without a decode", out_index);
+
+  // Count failed jobs that pass execute while an output starts or runs
+  int unsigned bubble_during_output_hits = 0;
+  bubble_during_output :
+  cover property (@(posedge clk) disable iff (!rst_n) exec_bubble && (ret_busy || out_take))
+    bubble_during_output_hits++;
 `endif
 
 endmodule

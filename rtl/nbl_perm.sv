@@ -258,6 +258,13 @@ module nbl_perm #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_split) <= LANES)
   else $error("nbl_perm: write split %0d above LANES", wr_split);
 
+  // Keep the copy of the field while a request is in either pipeline
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid_q != '0 || wr_valid_q != '0 |-> $stable(
+      perm_field
+  ))
+  else $error("nbl_perm: field copy changed to %0d with requests in flight", perm_field);
+
   // Keep every well-formed vector well formed. Idle lanes carry stale or undefined vectors,
   // so the inputs themselves are not checked.
   assert property (@(posedge clk) disable iff (!rst_n)

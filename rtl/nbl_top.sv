@@ -492,6 +492,70 @@ module nbl_top #(
   assert property (@(posedge clk) !rst_n_sync |-> !axi_req.ar_valid && !axi_req.aw_valid && !axi_req.w_valid)
   else $error("nbl_top: AXI4 master active in reset");
 
+  // Number the decodes as the core accepts them, as they finish and as nbl_out takes them
+  logic [31:0] decode_accepted;
+  logic [31:0] decode_done;
+  logic [31:0] decode_retired;
+  logic [2:0] decode_field;
+  logic [2:0] app_field;
+  logic [2:0] retire_field;
+  logic output_running;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      decode_accepted <= '0;
+      decode_done <= '0;
+      decode_retired <= '0;
+      decode_field <= '0;
+      app_field <= '0;
+      retire_field <= '0;
+      output_running <= 1'b0;
+    end else begin
+      if (core_job_valid && core_job_ready) begin
+        decode_accepted <= decode_accepted + 1;
+        decode_field <= core_job.p;
+      end
+      if (done_valid && done_ready) begin
+        decode_done <= decode_accepted;
+        app_field   <= decode_field;
+      end
+      if (ret_valid && ret_ready) begin
+        decode_retired <= decode_retired + 1;
+        retire_field   <= ret_job.p;
+        output_running <= 1'b1;
+      end else if (ret_done_valid) begin
+        output_running <= 1'b0;
+      end
+    end
+  end
+
+  // Read and mask the output rows of the decode that nbl_out retires, with its field
+  assert property (@(posedge clk) disable iff (!rst_n_sync) ret_valid && ret_ready
+      |-> decode_retired + 1 == decode_done && ret_job.p == app_field)
+  else
+    $error(
+        "nbl_top: nbl_out takes decode %0d while the APP holds decode %0d",
+        decode_retired + 1,
+        decode_done
+    );
+  assert property (@(posedge clk) disable iff (!rst_n_sync) out_valid || out_rsp_valid
+      |-> output_running && decode_retired == decode_done && retire_field == app_field)
+  else
+    $error(
+        "nbl_top: output row of decode %0d (field %0d) read for decode %0d (field %0d)",
+        decode_done,
+        app_field,
+        decode_retired,
+        retire_field
+    );
+
+  // Count decodes of another field accepted while an output runs
+  int unsigned field_change_during_output_hits = 0;
+  field_change_during_output :
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+      core_job_valid && core_job_ready && output_running && core_job.p != retire_field)
+    field_change_during_output_hits++;
+
   // Track an LLR fetch that has delivered a beat and a job in the core
   logic llr_beat_seen;
   logic core_busy;

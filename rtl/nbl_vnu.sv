@@ -406,6 +406,13 @@ module nbl_vnu #(
   assume property (@(posedge clk) disable iff (!rst_n) in_valid || init_valid |-> lane_field == field_p)
   else $error("nbl_vnu: vector in the cycle after a field change");
 
+  // Keep the copy of the field until the last vector in the lane has left it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(decode_quiet) < VNU_LAT || 32'(init_quiet) < INIT_LAT |-> $stable(
+      lane_field
+  ))
+  else $error("nbl_vnu: field copy changed to %0d with vectors in flight", lane_field);
+
   // Stored-vector invariants on the output
   assert property (@(posedge clk) disable iff (!rst_n) pack_valid |-> ($countones(
       out_vec.mask
