@@ -219,6 +219,8 @@ module tb_top;
     cover_point("init_after_max_iter_drain", dut.u_core.u_ctrl.init_after_max_iter_drain_hits);
     cover_point("decode_read_after_init", dut.u_core.decode_read_after_init_hits);
     cover_point("phase1_held_by_check_nodes", dut.u_core.u_ctrl.phase1_held_by_check_nodes_hits);
+    cover_point("bubble_during_output", dut.u_host.u_jobs.bubble_during_output_hits);
+    cover_point("field_change_during_output", dut.field_change_during_output_hits);
 `endif
   endtask
 

@@ -1477,6 +1477,75 @@ task automatic test_handover_bubble();
   end_checks();
 endtask
 
+// Failed jobs of other fields pass execute while an output runs, and the next decode sets another field
+task automatic test_bubble_field_change();
+  int gf64;
+  int gf32;
+  int gf16;
+  expect_t batch[$];
+  nbl_init();
+  gf64 = committed("core_g64_z21");
+  gf32 = committed("core_g32_z31");
+  gf16 = committed("core_g16_z15");
+  if (!case_fits(gf64) || !case_fits(gf32) || !case_fits(gf16)) return;
+  load_case_code(gf64, 0);
+  load_case_code(gf32, 1);
+  load_case_code(gf16, 2);
+
+  // Answer writes late, so an output stays in retirement while the next decode finishes
+  mem.write_latency_min = 3000;
+  mem.write_latency_max = 4000;
+
+  // GF(64), GF(32), GF(16) failing at beat 2 of its LLR fetch, GF(64), GF(32) failing, GF(16)
+  batch.push_back(sb.prepare_job(sb.job_of(gf64, 0), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(gf32, 0), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(gf16, 0), 2));
+  batch.push_back(sb.prepare_job(sb.job_of(gf64, 1), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(gf32, 1), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(gf16, 1), 2));
+  mem.store.add_fault(batch[2].in_addr + 32, batch[2].in_addr + 32, RESP_SLVERR, 1'b0);
+  mem.store.add_fault(batch[4].in_addr + 32, batch[4].in_addr + 32, RESP_DECERR, 1'b0);
+  batch[2].status = AXI_ERR;
+  batch[4].status = AXI_ERR;
+  note("GF(64), GF(32), failing GF(16), GF(64), failing GF(32), GF(16), with write responses late");
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  mem.store.clear_faults();
+  for (int unsigned i = 0; i < 10000 && mem.open_transfers() != 0; i++) @(posedge clk);
+  mem.set_stalls(stalls);
+
+  // Take W beats rarely, so each output reads its rows slowly while the next job passes
+  mem.w_ready_pct = 5;
+
+  // GF(64), GF(16) failing, GF(32), GF(16), GF(64) failing, GF(32)
+  batch.delete();
+  batch.push_back(sb.prepare_job(sb.job_of(gf64, 2), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(gf16, 2), 2));
+  batch.push_back(sb.prepare_job(sb.job_of(gf32, 2), 1));
+  batch.push_back(sb.prepare_job(sb.job_of(gf16, 3), 2));
+  batch.push_back(sb.prepare_job(sb.job_of(gf64, 3), 0));
+  batch.push_back(sb.prepare_job(sb.job_of(gf32, 3), 1));
+  mem.store.add_fault(batch[1].in_addr + 32, batch[1].in_addr + 32, RESP_SLVERR, 1'b0);
+  mem.store.add_fault(batch[4].in_addr + 32, batch[4].in_addr + 32, RESP_SLVERR, 1'b0);
+  batch[1].status = AXI_ERR;
+  batch[4].status = AXI_ERR;
+  note("GF(64), failing GF(16), GF(32), GF(16), failing GF(64), GF(32), with W beats taken at 5%");
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  nbl_drain();
+  mem.store.clear_faults();
+  for (int unsigned i = 0; i < 10000 && mem.open_transfers() != 0; i++) @(posedge clk);
+  mem.set_stalls(stalls);
+
+  // Check that the cases of the test were reached
+  check(dut.u_host.u_jobs.bubble_during_output_hits > 0, $sformatf(
+        "a failed job passed execute while an output started or ran (%0d times)",
+        dut.u_host.u_jobs.bubble_during_output_hits));
+  check(dut.field_change_during_output_hits > 0, $sformatf(
+        "a decode of another field was accepted while an output ran (%0d times)",
+        dut.field_change_during_output_hits));
+  end_checks();
+endtask
+
 // The init of the next job against an output that reads the APP slowly, with rows that need no staged LLRs
 task automatic test_init_slow_output();
   int long_default;
@@ -1562,6 +1631,7 @@ task automatic run_test(input string name);
     "init_lengths": test_init_lengths();
     "mixed_fields": test_mixed_fields();
     "handover_bubble": test_handover_bubble();
+    "bubble_field_change": test_bubble_field_change();
     "init_slow_output": test_init_slow_output();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase

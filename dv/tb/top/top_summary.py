@@ -40,6 +40,8 @@ EXPECTED_COVER = {
     "init_after_max_iter_drain": ["short_after_long", "back_to_back", "init_lengths"],
     "decode_read_after_init": ["init_lengths", "short_after_long"],
     "phase1_held_by_check_nodes": ["small_codes", "init_lengths", "short_after_long"],
+    "bubble_during_output": ["bubble_field_change", "handover_bubble", "axi_err_llr", "dec_enc_dec", "bad_code"],
+    "field_change_during_output": ["bubble_field_change", "mixed_fields", "init_slow_output", "small_codes"],
 }
 
 TALLY = re.compile(r"^(\d+) passed, (\d+) failed$")
