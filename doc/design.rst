@@ -322,7 +322,9 @@ take the register's reset value at the first clock edge while reset is held.
 not merged back into one register. A channel vector can enter
 the lanes in the cycle after the job is accepted, so a copy that followed the
 register would be one cycle late for it. Each unit asserts in simulation
-that its copy equals the field whenever a vector enters. Symbols at or above q are outside the field: the front end
+that its copy equals the field whenever a vector enters, and that the copy
+stays unchanged while the unit holds a vector, a row or a request that uses
+it. Symbols at or above q are outside the field: the front end
 still spends its cycle on the second half, but those symbols take no part in
 any minimum, decision or selection, the recovery gives them 0, and the pack
 leaves their mask bits clear. When q is at most NM (GF(16) at NM = 16) the
@@ -334,7 +336,15 @@ own, taken while each decode offers its done handshake and kept until the
 next one, and ``nbl_out`` masks the symbols with the field of the job that
 it retires. The next decode cannot end before the output has read every row
 (section "Job pipeline"), so both hold the field of job k for the whole of
-its output.
+its output. Only handshakes load these fields: the core's field while a
+decode offers its done handshake, the field of ``nbl_out`` on a retire
+handshake and the field register of ``nbl_ctrl`` on a job handshake. A job
+that has failed passes execute and retirement as a bubble inside
+``nbl_host``, with none of these handshakes, so it loads no field. Because
+a decode is offered to the core only after every job before it has entered
+retirement, ``nbl_out`` always takes the decode whose rows the APP holds.
+AXI backpressure on the output writes holds back its row reads and changes
+neither field.
 
 APP init through the lanes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -15,8 +15,10 @@ that top-level tests hit. Each row gives the failing case, its severity, the
 fix now in the design and the test or run that covers it. Rows 33 to 42 come
 from a review of the same kind of the copies of the field size in the lanes
 and ``nbl_perm``, made after the whole-block synthesis. Their fix column says
-what the RTL does where that was read, and no test was written for them one
-by one. The README lists which tests fail today.
+what the RTL does where that was read. Rows 36, 38 and 40 were later answered
+against the RTL with assertions, and rows 36 and 38 also with the top-level
+test ``bubble_field_change``. No test was written for the other rows one by
+one. The README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -403,8 +405,8 @@ by one. The README lists which tests fail today.
    * - 36
      - A failed job passing execute as a bubble could reload the field of the output while the previous output is still running.
      - high, if it applied
-     - Not checked against the RTL for this review.
-     - ``axi_err_out`` reaches errors next to outputs, but not with a field change.
+     - It cannot happen. ``nbl_host_jobs`` offers a job to the core only if it is a decode whose status is still OK, and moves a failed job past execute and retirement with its own pointers, so a bubble takes neither the job handshake of ``nbl_ctrl`` nor the retire handshake of ``nbl_out``. The output field of ``nbl_core`` loads only while a decode offers its done handshake, and the next done needs an init that holds its last row until the output has read every row. The field of ``nbl_out`` loads only on a retire handshake in its idle state. The field register of ``nbl_ctrl`` does change when the decode after the bubble is accepted, but output reads bypass the lanes and ``nbl_perm`` (row 35). The RTL of ``nbl_host_jobs``, ``nbl_symllr``, ``nbl_ctrl``, ``nbl_core``, ``nbl_ctrl_out``, ``nbl_out`` and ``nbl_top`` was read for this answer.
+     - The assertion of ``nbl_core`` that every row of an output is read and converted with the field of its first row, checked at every later row read and while any response is outstanding, and those of ``nbl_host_jobs`` that only decodes with status OK reach the core and ``nbl_out``. ``bubble_field_change`` in the top-level testbench passes failed GF(16), GF(32) and GF(64) jobs next to outputs of the other fields, with write responses late and then with W beats taken slowly, and every output and record matches the model. Its cover point ``bubble_during_output`` (a failed job or an encode passing execute while ``nbl_out`` takes or runs an earlier output) is hit 4 times by ``bubble_field_change`` and 12 times over the suite, ``handover_bubble`` among the other tests. ``axi_err_out`` reaches errors next to outputs without a field change.
    * - 37
      - The field of the output could take the next job's field if the accept fell in the done-handshake cycle.
      - medium
@@ -413,8 +415,8 @@ by one. The README lists which tests fail today.
    * - 38
      - ``nbl_out`` masks with the field of the job it retires, which could differ from the job whose rows it reads under AXI backpressure.
      - medium
-     - Not checked against the RTL for this review.
-     - ``mixed_fields`` with random bus latency and backpressure.
+     - It cannot differ. ``nbl_out`` loads its field from the job at the retire handshake and keeps it until it reports the retire, and every row read and response falls in between. A decode is offered to the core only after every job before it has entered retirement, so ``nbl_out`` always takes the last decode that finished, and the next decode cannot finish before the last row has been read. Backpressure on AW, W or B keeps ``nbl_out`` in its run state and holds back its row reads through the beat credit, and it changes neither field. A decode that finishes while the last output write is still open loads the core's field only after every row of that output has been masked.
+     - The assertions of ``nbl_top`` that ``nbl_out`` takes the decode whose rows the APP holds, with that decode's field, and that every output row read and response belongs to it. They count the decodes accepted, finished and retired in simulation only. ``bubble_field_change`` (write responses 3,000 to 4,000 cycles late, then W beats taken 5% of the time) and ``mixed_fields``, bit-exact with the model. The cover point ``field_change_during_output`` (a decode of another field accepted while an output runs) is hit 5 times by ``bubble_field_change``, 13 by ``mixed_fields`` and 68 over the suite.
    * - 39
      - A flow that flattens the core merges identical copies back into one register, which brings back the failing path.
      - medium
@@ -423,8 +425,8 @@ by one. The README lists which tests fail today.
    * - 40
      - The unit assertions compare a copy with its input only when a vector enters, while the field is used for up to 44 cycles after entry.
      - medium
-     - Not yet strengthened. The field register changes only on an accept, after the drain.
-     - None beyond the entry assertions.
+     - Each unit now also asserts that its copy does not change while it holds work that uses it. ``nbl_vnu`` checks it for 12 cycles after a decode vector and 9 after a channel vector enters, from the counts its assumptions already keep. ``nbl_cnu`` checks it while a row is open, in the extractor, counted as pending, in the basis constructor or offered as a state, with a one-bit mark of the open row. ``nbl_perm`` checks it while either valid pipeline holds a request. The counts and the mark sit in the assertion sections, so no logic was added to the design. The field register changes only on an accept, after the drain.
+     - ``make test_vnu`` (13,994 checks) and ``make test_cnu`` (13,931), whose runs change the field between groups of GF(16), GF(32) and GF(64) records, ``make test_core`` (454 checks in four builds) and all 25 tests of ``make test_top``, with no failure and the assertions on. No copy with a faulty field register was run against these assertions.
    * - 41
      - The copies have no reset and load every cycle, so they are unknown until the first clock edge in reset.
      - low

@@ -254,6 +254,14 @@ Tests
        that fails at beat 2 of its LLR fetch, or an encode, passes before
        the next decode. The finished decode must still write its own output
      -
+   * - ``bubble_field_change``
+     - GF(64), GF(32) and GF(16) decodes in turn, two of every six failing
+       at beat 2 of their LLR fetch, first with write responses 3,000 to
+       4,000 cycles late and then with W beats taken 5% of the time. A
+       failed job must pass execute while an output runs, and a decode of
+       another field must be accepted while an output runs. Every output
+       and record matches the model
+     - 36, 38
    * - ``init_slow_output``
      - default-code decodes whose output write beats are taken 5% of the
        time, each followed by a job with a punctured block column, a
@@ -314,12 +322,13 @@ Every run prints its cover points as lines ``cover: <name> <count>``, and
 point of the following table is never hit. The corner cases of the
 requirements are ``punctured_decodes`` (a fully punctured block column),
 ``tied_decodes`` and the five rows from ``rank_below_p`` to
-``llr_error_mid_fetch``. Those five and the six rows after them are ``cover
+``llr_error_mid_fetch``. Those five and the eight rows after them are ``cover
 property`` statements in the assertion sections of the modules named in the
-table, and the testbench prints their counts. The last six show that the
-tests reach the cases of the shared lane's rules on the one-port RAMs, the
-drain and the end of the init, whose assertions are named in the design
-review. A ``cover property`` counts only in a build
+table, and the testbench prints their counts. The six rows from
+``app_write_at_phase2_read`` show that the tests reach the cases of the
+shared lane's rules on the one-port RAMs, the drain and the end of the init,
+and the last two the cases of the output's field, whose assertions are named
+in the design review. A ``cover property`` counts only in a build
 with ``--coverage-user``, which both top-level builds have, so a build
 without it reports 0 and fails the run. The runs also print the peak
 number of outstanding reads, write beats sent ahead of their address and
@@ -422,6 +431,16 @@ write beats with WSTRB clear, which no test is required to reach.
      - a phase-1 group start held only because the check nodes hold two
        rows (``nbl_ctrl``)
      - ``small_codes``, ``init_lengths``, ``short_after_long``
+   * - ``bubble_during_output``
+     - a failed job or an encode that passes execute while ``nbl_out``
+       takes or runs the output of an earlier decode (``nbl_host_jobs``)
+     - ``bubble_field_change``, ``handover_bubble``, ``axi_err_llr``,
+       ``dec_enc_dec``, ``bad_code``
+   * - ``field_change_during_output``
+     - a decode accepted by the core while ``nbl_out`` runs an output of
+       another field (``nbl_top``)
+     - ``bubble_field_change``, ``mixed_fields``, ``init_slow_output`` and
+       most tests that change the field
 
 Code coverage
 -------------

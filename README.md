@@ -203,10 +203,13 @@ or a weakness found by a probe.
   several undefined rules. Two do not apply to the RTL as built (output
   reads bypass `nbl_perm`, and the output's field cannot take the next job's
   field), and the chapter now states how the copies load, reset and stay
-  apart in synthesis. Whether a failed job passing execute as a
-  bubble, or `nbl_out` under backpressure, can see the wrong field was not
-  checked against the RTL. The unit assertions compare a copy with its
-  input only when a vector enters, and no netlist check counts the copies.
+  apart in synthesis. Read against the RTL, a failed job passing execute
+  as a bubble cannot reload the output's field, and `nbl_out` under
+  backpressure masks with the field of the decode whose rows it reads.
+  Simulation assertions state both rules and the top-level test
+  `bubble_field_change` reaches them, and each unit now also asserts that
+  its copy stays unchanged while it holds work. No formal proof covers
+  these rules, and no netlist check counts the copies.
 - The shared lane takes decode vectors in cycles of one parity only, because
   one recovery circuit serves both messages of a vector. The slot schedule
   keeps that parity, and an assertion in `nbl_vnu` checks it in simulation
