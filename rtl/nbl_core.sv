@@ -639,30 +639,30 @@ module nbl_core #(
   assert property (@(posedge clk) disable iff (!rst_n) !(init_fire && out_fire))
   else $error("nbl_core: init and output met on the channel-decision RAM");
 
-  // Follow the field of the output reads until their responses
-  logic [2:0] out_field_read;
+  // Follow the field of the decode whose rows the APP holds, and the output reads in flight
+  logic [2:0] job_field;
+  logic [2:0] app_field;
   logic [2:0] out_reads_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_field_read <= 3'd6;
+      job_field <= 3'd6;
+      app_field <= 3'd6;
       out_reads_open <= '0;
     end else begin
-      if (out_fire) out_field_read <= out_field_p;
+      if (job_valid && job_ready) job_field <= job.p;
+      if (done_valid) app_field <= job_field;
       out_reads_open <= out_reads_open + 3'(out_fire) - 3'(out_rsp_valid);
     end
   end
 
-  // Convert every row of an output with the field of its first row. Only a done handshake
-  // loads the output field, and it must fall between the last response of one output and the
-  // first row read of the next.
+  // Convert every output row with the field of the decode that wrote it, from its read to its
+  // response. A later job, or a failed one passing as a bubble, must not change that field.
   assert property (@(posedge clk) disable iff (!rst_n)
-      (out_fire && out_row != '0) || out_reads_open != '0 |-> out_field_p == out_field_read)
+      out_fire || out_reads_open != '0 |-> out_field_p == app_field)
   else
     $error(
-        "nbl_core: output field changed from %0d to %0d within an output",
-        out_field_read,
-        out_field_p
+        "nbl_core: output row converted in field %0d, its decode used %0d", out_field_p, app_field
     );
   assert property (@(posedge clk) disable iff (!rst_n) out_reads_open <= 3'd4)
   else $error("nbl_core: %0d output reads open", out_reads_open);
