@@ -406,7 +406,7 @@ one. The README lists which tests fail today.
      - A failed job passing execute as a bubble could reload the field of the output while the previous output is still running.
      - high, if it applied
      - It cannot happen. ``nbl_host_jobs`` offers a job to the core only if it is a decode whose status is still OK, and moves a failed job past execute and retirement with its own pointers, so a bubble takes neither the job handshake of ``nbl_ctrl`` nor the retire handshake of ``nbl_out``. The output field of ``nbl_core`` loads only while a decode offers its done handshake, and the next done needs an init that holds its last row until the output has read every row. The field of ``nbl_out`` loads only on a retire handshake in its idle state. The field register of ``nbl_ctrl`` does change when the decode after the bubble is accepted, but output reads bypass the lanes and ``nbl_perm`` (row 35). The RTL of ``nbl_host_jobs``, ``nbl_symllr``, ``nbl_ctrl``, ``nbl_core``, ``nbl_ctrl_out``, ``nbl_out`` and ``nbl_top`` was read for this answer.
-     - The assertion of ``nbl_core`` that every row of an output is read and converted with the field of its first row, checked at every later row read and while any response is outstanding, and those of ``nbl_host_jobs`` that only decodes with status OK reach the core and ``nbl_out``. ``bubble_field_change`` in the top-level testbench passes failed GF(16), GF(32) and GF(64) jobs next to outputs of the other fields, with write responses late and then with W beats taken slowly, and every output and record matches the model. Its cover point ``bubble_during_output`` (a failed job or an encode passing execute while ``nbl_out`` takes or runs an earlier output) is hit 4 times by ``bubble_field_change`` and 12 times over the suite, ``handover_bubble`` among the other tests. ``axi_err_out`` reaches errors next to outputs without a field change.
+     - ``bubble_field_change`` in the top-level testbench passes failed GF(16), GF(32) and GF(64) jobs next to outputs of the other fields, with write responses late and then with W beats taken slowly, and every output and record matches the model. Its cover point ``bubble_during_output`` (a failed job or an encode passing execute while ``nbl_out`` takes or runs an earlier output) is hit 4 times by ``bubble_field_change`` and 12 times over the suite, ``handover_bubble`` among the other tests. The assertion of ``nbl_core`` that every output row is converted with the field of the decode that wrote it, from its read to its response (against a copy of the job's field kept in simulation from the job handshake to the done handshake), those of ``nbl_host_jobs`` that only decodes with status OK reach the core and ``nbl_out``, and those of ``nbl_top`` in row 38, which fail if anything but the decode that ``nbl_out`` retires takes the done handshake while its rows are read. A copy whose output field follows the field register stops on the assertion of ``nbl_core`` in ``bubble_field_change`` at the first row converted in the wrong field. An assertion that compared each row only with the row before it missed that copy, because the field changed before the first row was read, and only the scoreboard found its five wrong outputs.
    * - 37
      - The field of the output could take the next job's field if the accept fell in the done-handshake cycle.
      - medium
