@@ -1188,12 +1188,26 @@ with the margin, passed. The rows with a margin of 0 were run before the
 change, and the runs of ``nbl_ctrl`` and ``nbl_out`` have not been
 repeated with it.
 
-The other units have not been laid out. ``nbl_symllr`` (8,459 cells in
-``make synth``) and ``nbl_app`` (48 register-file macros at LANES 8) are the
-next runs at full size. ``nbl_cnu`` (one lane, 30,690 cells) is below 40,000
-cells too and should take about as long as ``nbl_ctrl``. ``nbl_vnu``,
-``nbl_perm``, ``nbl_code``, ``nbl_host`` and ``nbl_dma`` are each past 40,000
-cells, and section "Reduced builds" gives their sizes.
+``nbl_symllr`` passes at full size, with 3 threads. ``nbl_app`` (48
+register-file macros at LANES 8 and few cells) does not pass yet. At 40 %
+utilization the macros and their halos filled 65 % of the core, and
+detailed placement found no site for 98 cells, most of them tie cells and
+buffers at the macro pins, so ``syn/config.mk`` gives this unit 25 %. With
+the larger core, clock tree synthesis stopped at the flow's buffer limit
+after 3,098 hold buffers. The write data of the macros comes straight from
+the ports, the macro clock tree spans the larger core with 376 um of
+average sink wire, and the worst hold slack was -237.7 ps at a macro's
+``wdata_in``. The input delays count from the clock pin of one register of
+the unit, so the skew between that pin and the far macros appears as hold
+at every macro input. A set-up that references the macro clocks, or a
+smaller core with the tie cells spread out, has not been tried.
+
+``nbl_cnu`` (one lane, 30,690 cells) ran with 6 threads and reached the
+second pass of detailed routing (1,149 violations at 60 %) after 53
+minutes, where the kernel stopped the router for lack of memory at 11 GB
+while a gate-level build ran on the same machine. ``nbl_vnu``,
+``nbl_perm``, ``nbl_code``, ``nbl_host`` and ``nbl_dma`` are each past
+40,000 cells, and section "Reduced builds" gives their sizes.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the
