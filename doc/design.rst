@@ -1350,9 +1350,21 @@ it returns 0 for the same value held in a variable. A short stand-alone test
 shows the same result. The testbench now masks each bus into a variable and
 checks it with a reduction XOR against X.
 
-``make gate_test`` has not been run. Both simulators clock the ASAP7 flop
-models, whose clock and data reach the flop through the delayed signals of
-their timing checks. This was tried on one plain and one asynchronous-reset
-flop of the platform's models. Their testbenches were tried on
-stand-ins only: a Verilator lint with the RTL top in place of the
-netlist, and the Icarus testbench with a port-compatible stub.
+``make gate_test`` verilates each unit module of the netlist as a block of
+its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``
+giving the modules plain names). Verilated whole, the netlist had not
+written any C++ after 61 minutes. The combinational cells use the
+platform's Verilog models, which match their Liberty functions for every
+input combination of the 70 cell types in the netlist (checked in Verilator
+and Icarus by a throwaway testbench, not part of the repository). The two
+flop types use the models of ``dv/tb/gate/nbl_gate_flops.v``, written from
+their Liberty functions, because Verilator runs the platform's flop models
+out of order. In a chain of three asynchronous-reset flops the input reached
+the last flop within one clock edge, where Icarus shifts it by one flop per
+edge. With the platform's flop models, the netlist of ``nbl_host`` failed 6
+of the 1,452 checks of its unit test (four jobs ended with the wrong status),
+and the whole netlist completed both jobs of test ``gate`` with BAD_CODE.
+The netlist of ``nbl_host`` with every cell replaced by its Liberty
+function (Yosys ``read_liberty`` and ``flatten``), and the RTL of
+``nbl_host`` after the synthesis front end, pass all 1,452.
+

@@ -5,6 +5,12 @@ GATE_SYN := $(BUILD)/syn/nbl_top
 GATE_NETLIST ?= $(GATE_SYN)/results/asap7/nbl_top/base/1_2_yosys.v
 GATE_RAM_LIST ?= $(GATE_SYN)/objects/asap7/nbl_top/base/rams.json
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
+
+# Verilator runs the platform's flop models out of order: an asynchronous-reset flop passes its input
+# through within one clock edge, as a chain of three such flops shows, and the netlist of nbl_host
+# failed its unit test with those models. gate_test therefore takes the flops from nbl_gate_flops.v,
+# written from their Liberty functions, and only the combinational models from the platform.
+GATE_COMBINATIONAL = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
 GATE_MODELS := dv/tb/gate/nbl_gate_ram_1p.sv dv/tb/gate/nbl_gate_ram_2p.sv
 GATE_TIMEOUT ?= 14400
 GATE_JOBS ?= 3
@@ -22,6 +28,7 @@ gate_check:
 	@test -f $(GATE_NETLIST) || { echo "gate: netlist $(GATE_NETLIST) missing, run make synth first"; exit 1; }
 	@test -f $(GATE_RAM_LIST) || { echo "gate: RAM list $(GATE_RAM_LIST) missing"; exit 1; }
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@test $(words $(GATE_COMBINATIONAL)) -eq 4 || { echo "gate: four combinational cell model files expected"; exit 1; }
 	@command -v iverilog > /dev/null || { echo "gate: iverilog not found"; exit 1; }
 	@command -v $(VERILATOR) > /dev/null || { echo "gate: verilator not found"; exit 1; }
 	@echo "gate: netlist $(GATE_NETLIST), $(words $(GATE_CELLS)) cell model files"
@@ -51,12 +58,20 @@ gate_reset: gate_check $(GATE_WORK)/rams.sv $(GATE_WORK)/gate_fields.svh
 	@set -o pipefail; vvp -n $(GATE_WORK)/reset.vvp 2>&1 | tee $(GATE_WORK)/reset.log
 	@grep -q "^gate_reset: passed$$" $(GATE_WORK)/reset.log
 
+# Give every unit module a plain name and verilate it as a block of its own. Verilated whole, the
+# netlist had not written any C++ after 61 minutes.
+$(GATE_WORK)/blocks.v $(GATE_WORK)/blocks.vlt: $(GATE_NETLIST) dv/tb/gate/gate_blocks.py
+	@mkdir -p $(GATE_WORK)
+	@$(PYTHON) dv/tb/gate/gate_blocks.py $< --out $(GATE_WORK)/blocks.v --config $(GATE_WORK)/blocks.vlt
+
 # One top-level test on the netlist in Verilator
-gate_test: gate_check $(GATE_WORK)/rams.sv top_cases
+gate_test: gate_check $(GATE_WORK)/rams.sv $(GATE_WORK)/blocks.v top_cases
 	@echo "gate_test: verilator build, log in $(GATE_WORK)/test.build.log"
-	@$(VERILATOR) $(GATE_VFLAGS) rtl/nbl_pkg.sv $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv \
-	  $(GATE_NETLIST) $(GATE_WORK)/rams.sv $(GATE_MODELS) $(GATE_CELLS) --top-module tb_top \
-	  -Mdir $(GATE_WORK)/obj -o tb_gate > $(GATE_WORK)/test.build.log 2>&1 \
+	@rm -rf $(GATE_WORK)/obj
+	@$(VERILATOR) $(GATE_VFLAGS) --hierarchical $(GATE_WORK)/blocks.vlt rtl/nbl_pkg.sv $(TOPTB_BFM) \
+	  dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv $(GATE_WORK)/blocks.v $(GATE_WORK)/rams.sv $(GATE_MODELS) \
+	  $(GATE_COMBINATIONAL) dv/tb/gate/nbl_gate_flops.v --top-module tb_top -Mdir $(GATE_WORK)/obj -o tb_gate \
+	  > $(GATE_WORK)/test.build.log 2>&1 \
 	  || { tail -30 $(GATE_WORK)/test.build.log; echo "gate_test: build failed"; exit 1; }
 	@echo "gate_test: run"
 	@set -o pipefail; timeout $(GATE_TIMEOUT) $(GATE_WORK)/obj/tb_gate +TEST=gate +SEED=$(TOPTB_SEED) \
