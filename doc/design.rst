@@ -1056,7 +1056,7 @@ because the reset is asynchronous and is released through
 
 The table below gives every finished run. Each row is the output of
 ``syn/pnr_report.py`` at the end of ``make pnr PNR_TOP=<unit>``, run with the
-build of the second column and ``PNR_THREADS=3``. *Instances* counts the
+build of the second column and ``PNR_THREADS=3`` (6 for ``nbl_cnu``). *Instances* counts the
 standard cells and, after the plus sign, the RAM macros. Runtime is the wall
 time summed over the flow's steps and peak memory is that of the largest
 step. Both were measured on a shared machine whose load average stayed
@@ -1163,6 +1163,20 @@ between 8 and 19, so runtimes are long.
      - 28.8 min
      - 3.72 GB
      - passed
+   * - ``nbl_cnu`` (one lane)
+     - LANES 8, NM 16, GF_PMAX 6
+     - 20
+     - 31,039 + 0
+     - 4,008.1
+     - 40.5 %
+     - +1,107.1 / +1,287.6
+     - 0 / 0
+     - +40.9 / +22.6
+     - 0
+     - 0
+     - 75.1 min
+     - 10.49 GB
+     - passed
 
 The first run of ``nbl_ctrl`` was stopped in the first pass of detailed
 routing, where the router showed 1,220 violations at 40 %. That count is not
@@ -1202,10 +1216,13 @@ the unit, so the skew between that pin and the far macros appears as hold
 at every macro input. A set-up that references the macro clocks, or a
 smaller core with the tie cells spread out, has not been tried.
 
-``nbl_cnu`` (one lane, 30,690 cells) ran with 6 threads and reached the
-second pass of detailed routing (1,149 violations at 60 %) after 53
-minutes, where the kernel stopped the router for lack of memory at 11 GB
-while a gate-level build ran on the same machine. ``nbl_vnu``,
+``nbl_cnu`` (one lane) passes at full size. Its first run, with 6 threads,
+reached the second pass of detailed routing (1,149 violations at 60 %)
+after 53 minutes, where the kernel stopped the router for lack of memory at
+11 GB while a gate-level build ran on the same machine. The run of the table
+resumed that run from its globally routed design with the same set-up, so
+its runtime adds the steps of the first run up to global routing to those of
+the second from detailed routing on. ``nbl_vnu``,
 ``nbl_perm``, ``nbl_code``, ``nbl_host`` and ``nbl_dma`` are each past
 40,000 cells, and section "Reduced builds" gives their sizes.
 
