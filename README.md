@@ -222,10 +222,10 @@ or a weakness found by a probe.
   were taken before their shared modules were factored out. Their figures
   inside the whole block are current.
 - `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr` and
-  `nbl_cnu` (one lane) pass `make pnr PNR_TOP=<unit>` at full size. The first run of `nbl_ratemat`
-  failed by 5.4 ps of hold at BC and passed once the flow repaired hold to
-  20 ps. `nbl_ctrl` and `nbl_out` ran before that margin and have not been
-  repeated with it.
+  `nbl_cnu` (one lane) pass `make pnr PNR_TOP=<unit>` at full size. The
+  first run of `nbl_ratemat` failed by 5.4 ps of hold at BC and passed once
+  the flow repaired hold to 20 ps. `nbl_ctrl` and `nbl_out` ran before that
+  margin and have not been repeated with it.
 - `nbl_app` fails layout. Clock tree synthesis stops at the flow's buffer
   limit with -237.7 ps of hold at the write data of its macros, which come
   straight from the ports while the input delays count from the clock of
