@@ -137,11 +137,11 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.370 dB and 4.630 dB, gap 0.260 dB (5,000 frames per point, three and four points) | within 0.3 dB | `make accuracy ACC_OPTIONS="--punct 1"` with the models and points of the model chapter |
 | Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.706 dB and 3.762 dB, gap 0.056 dB (5,000 frames per point, three points each) | within 0.3 dB | `make accuracy ACC_OPTIONS="--short 40"` with the models and points of the model chapter |
-| RTL line coverage over the top-level runs | 98.0% (3,216 of 3,280) | 90% | `make coverage` |
-| RTL branch coverage over the same runs | 97.9% (1,283 of 1,310) | 90% | `make coverage` |
+| RTL line coverage over the top-level runs | 98.1% (3,253 of 3,317) | 90% | `make coverage` |
+| RTL branch coverage over the same runs | 98.0% (1,299 of 1,326) | 90% | `make coverage` |
 | mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 8 cores | 19 minutes (1,111 s), of which the test step 16 minutes and the mutant step 3, on a machine shared with a gate-level build | at most 30 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores | 19 minutes (1,150 s), of which the test step 16 minutes and the mutant step 3, on a machine shared with a gate-level build | at most 30 minutes | `.ci/run` |
 
 Area by unit, in um2 of standard cells at the slow corner. *Alone* is each
 unit synthesized as the top (`make synth SYN_TOP=<unit>`, lanes times 8),
