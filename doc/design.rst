@@ -1367,6 +1367,13 @@ it returns 0 for the same value held in a variable. A short stand-alone test
 shows the same result. The testbench now masks each bus into a variable and
 checks it with a reduction XOR against X.
 
+``make gate_test`` passes on the netlist of the whole block. Both jobs
+complete with the status, output and completion records of the reference
+model (12 checks), in the same cycles as the RTL built with ``NBL_GATE``:
+the decode is done at cycle 1,569, the encode at cycle 1,585, and the test
+ends after 1,929 cycles. The build took 37 minutes with one build job
+(``GATE_JOBS=1``) and 6 GB for its largest process, and the run 11 seconds.
+
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``
 giving the modules plain names). Verilated whole, the netlist had not

@@ -47,8 +47,7 @@ fails it on hold at its macros, and the other units have not been laid
 out. Reduced builds below 40,000 cells are chosen for `nbl_vnu`,
 `nbl_perm` and `nbl_dma` but not yet laid out, and `nbl_code` and
 `nbl_host` have none. `make gatesim` simulates the netlist of the whole
-block. Its reset check passes, and its decode and encode have not passed
-yet (see Known issues).
+block. Its reset check and its decode and encode pass.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -130,6 +129,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | whole block `nbl_top` at 400 MHz, slow corner | 959,830 cells, 120,307 um2, 100,163 flop bits and 12 RAM macros, worst setup slack +0.687 ns, longest stage 1.595 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.504 ns (`nbl_dma`), 1.474 ns in `nbl_vnu` | about 1.6 ns | `make synth SYN_TOP=<unit>` |
 | layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr` and `nbl_cnu` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +4.1 ps in `nbl_ctrl` at BC), failed by `nbl_app` (hold at its macros), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known; one decode and one encode of `g16_z8_r1`: both jobs match the model, in the same 1,929 cycles as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
 | reduced builds for layout, past 40,000 cells at full size | chosen, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5, `nbl_perm` 36,365 at LANES 4 and NM 12, `nbl_dma` 39,203 with 2-beat client buffers; no build of `nbl_code` or `nbl_host` below 40,000 (smallest 63,342 at full size and 56,342 with one job) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 128,534 um2, 1,032,641 cells, 100,005 flop bits (before the shared lane: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
 | DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
@@ -242,14 +242,16 @@ or a weakness found by a probe.
   build, and `nbl_host` 56,342 with one job at the smallest build. The
   design chapter (section Reduced builds) names two changes that would
   shrink them.
-- `make gate_reset` passes on the netlist of the whole block. Its first
-  runs failed only because Icarus Verilog 13.0 returns 1 from `$isunknown`
-  of a wide AND that is all 0, and the testbench now avoids that call (see
-  the design chapter, section Gate-level simulation). `make gate_test` (one
-  decode and encode on the netlist) has not passed yet.
-- Release 1.0 is not named, because the layouts and the gate-level checks
-  are not complete. The `ID` register reads
-  revision 0.1.
+- `make gatesim` passes on the netlist of the whole block, from the synthesis
+  of the RTL before the assertion-only changes of review rows 36, 38 and 40.
+  Its first reset runs failed only because Icarus Verilog 13.0 returns 1
+  from `$isunknown` of a wide AND that is all 0, and the testbench now
+  avoids that call. The decode and encode run in Verilator with flop models
+  written from the Liberty functions, because Verilator runs the platform's
+  flop models out of order (see the design chapter, section Gate-level
+  simulation).
+- Release 1.0 is not named, because the layouts are not complete. The
+  `ID` register reads revision 0.1.
 - With one punctured block column the fixed point as specified is 0.260 dB
   from floating point at FER 1e-2 (5,000 frames per point), within the
   0.3 dB target by 0.04 dB. A model option (erased-edge basis with
