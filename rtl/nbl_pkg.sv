@@ -15,6 +15,8 @@ package nbl_pkg;
     int unsigned AXI_ID_W;
     int unsigned LITE_ADDR_W;
     int unsigned LITE_DATA_W;
+    int unsigned SLOTS;
+    int unsigned SLOT_ENTRIES;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -25,7 +27,9 @@ package nbl_pkg;
       AXI_DATA_W: 128,
       AXI_ID_W: 4,
       LITE_ADDR_W: 12,
-      LITE_DATA_W: 32
+      LITE_DATA_W: 32,
+      SLOTS: 4,
+      SLOT_ENTRIES: 96
   };
 
   // Fixed-point constants

@@ -22,7 +22,9 @@ module nbl_lint_build #(
       AXI_DATA_W: nbl_pkg::CFG_DEFAULT.AXI_DATA_W,
       AXI_ID_W: nbl_pkg::CFG_DEFAULT.AXI_ID_W,
       LITE_ADDR_W: nbl_pkg::CFG_DEFAULT.LITE_ADDR_W,
-      LITE_DATA_W: nbl_pkg::CFG_DEFAULT.LITE_DATA_W
+      LITE_DATA_W: nbl_pkg::CFG_DEFAULT.LITE_DATA_W,
+      SLOTS: nbl_pkg::CFG_DEFAULT.SLOTS,
+      SLOT_ENTRIES: nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES
   };
 
   nbl_top #(

@@ -25,7 +25,7 @@ PNR_SOURCES := $(filter-out rtl/nbl_ram_1p.sv rtl/nbl_ram_2p.sv,$(shell cat $(RT
 # Give the unit its build through the configuration struct, in the environment because the flow
 # quotes its command-line variables in single quotes. For the same reason the flow gets none of the
 # variables of this make, or a PNR_PARAMS value with an array literal would break its commands.
-PNR_CFG := '{LANES:$(PNR_LANES),NM:$(PNR_NM),GF_PMAX:$(PNR_GF_PMAX),AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32}
+PNR_CFG := '{LANES:$(PNR_LANES),NM:$(PNR_NM),GF_PMAX:$(PNR_GF_PMAX),AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:4,SLOT_ENTRIES:96}
 
 PNR_FLOW_ARGS = --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_TOP) SYN_ROOT=$(CURDIR) NBL_FLOW=pnr \

@@ -14,7 +14,9 @@ module tb_cnu #(
       AXI_DATA_W: nbl_pkg::CFG_DEFAULT.AXI_DATA_W,
       AXI_ID_W: nbl_pkg::CFG_DEFAULT.AXI_ID_W,
       LITE_ADDR_W: nbl_pkg::CFG_DEFAULT.LITE_ADDR_W,
-      LITE_DATA_W: nbl_pkg::CFG_DEFAULT.LITE_DATA_W
+      LITE_DATA_W: nbl_pkg::CFG_DEFAULT.LITE_DATA_W,
+      SLOTS: nbl_pkg::CFG_DEFAULT.SLOTS,
+      SLOT_ENTRIES: nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES
   };
   localparam int unsigned P = PMAX;
   localparam int unsigned Q = 1 << P;

@@ -18,7 +18,9 @@ module tb_host #(
       AXI_DATA_W: 128,
       AXI_ID_W: 4,
       LITE_ADDR_W: 12,
-      LITE_DATA_W: 32
+      LITE_DATA_W: 32,
+      SLOTS: 4,
+      SLOT_ENTRIES: 96
   };
   localparam int unsigned JOBS = 4;
   localparam int unsigned WATCHDOG_CYCLES = 400000;

@@ -16,7 +16,9 @@ module tb_rsel;
       AXI_DATA_W: 128,
       AXI_ID_W: 4,
       LITE_ADDR_W: 12,
-      LITE_DATA_W: 32
+      LITE_DATA_W: 32,
+      SLOTS: 4,
+      SLOT_ENTRIES: 96
   };
   localparam int unsigned P = PMAX;
   localparam int unsigned Q = 1 << P;
