@@ -25,8 +25,9 @@ module nbl_axi_checker #(
   int unsigned errors = 0;
   string first_error = "";
 
-  // Cover counters
+  // Cover counters; the peak and the limit count the reads open between clock edges
   int unsigned reads_open_peak = 0;
+  longint unsigned reads_at_limit = 0;
   longint unsigned multiple_reads_open = 0;
   longint unsigned read_bursts = 0;
   longint unsigned write_bursts = 0;
@@ -175,7 +176,6 @@ module nbl_axi_checker #(
         read_bursts++;
         read_left[axi_req.ar.id].push_back(int'(axi_req.ar.len) + 1);
         reads_open++;
-        if (reads_open > reads_open_peak) reads_open_peak = reads_open;
         if (reads_open > 1) multiple_reads_open++;
       end
 
@@ -214,6 +214,10 @@ module nbl_axi_checker #(
           b_owed[axi_rsp.b.id]--;
         end
       end
+
+      // Peak of the reads open after this edge, and each time they reach the limit
+      if (reads_open > reads_open_peak) reads_open_peak = reads_open;
+      if (reads_open == MAX_READS && reads_open_q < MAX_READS) reads_at_limit++;
 
       write_fault_q <= write_fault;
       read_fault_q <= read_fault;

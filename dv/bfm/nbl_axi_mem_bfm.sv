@@ -27,12 +27,15 @@ module nbl_axi_mem_bfm #(
     logic [31:0] addr;
     int unsigned len;
     int unsigned beats;
-    logic [1:0]  resp;
+    logic [1:0] resp;
+    int record;
   } write_burst_t;
 
   typedef struct {
     logic [BEAT_BYTES*8-1:0] data;
-    logic [BEAT_BYTES-1:0]   strb;
+    logic [BEAT_BYTES-1:0] strb;
+    longint unsigned presented;
+    longint unsigned taken;
   } write_beat_t;
 
   typedef struct {
@@ -77,6 +80,8 @@ module nbl_axi_mem_bfm #(
   bit r_locked = 1'b0;
   bit b_busy = 1'b0;
   int unsigned b_id = 0;
+  bit w_presented = 1'b0;
+  longint unsigned w_since = 0;
 
   // Speed settings
   function automatic void set_stalls(bit enable);
@@ -137,6 +142,8 @@ module nbl_axi_mem_bfm #(
       end
     end
     if (beat.strb == '0) strobe_free_beats++;
+    store.record_beat(write_q[0].record, addr, nbl_bfm_pkg::RECORD_BYTES'(beat.strb),
+                      (nbl_bfm_pkg::RECORD_BYTES * 8)'(beat.data), beat.presented, beat.taken);
     write_q[0].beats++;
     write_beats++;
     if (write_q[0].beats == write_q[0].len + 1) begin
@@ -171,6 +178,7 @@ module nbl_axi_mem_bfm #(
     burst.beats = 0;
     burst.resp = store.fault_for(beat_address(aw.addr, 0),
                                  beat_address(aw.addr, burst.len) + BEAT_BYTES - 1, 1'b1);
+    burst.record = store.record_burst(aw.addr, burst.len, burst.id, burst.resp);
     write_q.push_back(burst);
     write_bursts++;
     store.log_event(nbl_bfm_pkg::EVENT_AW, beat_address(aw.addr, 0), beat_address(aw.addr, burst.len
@@ -178,10 +186,12 @@ module nbl_axi_mem_bfm #(
     while (early_beats.size() > 0 && write_q.size() > 0) store_beat(early_beats.pop_front());
   endfunction
 
-  function automatic void accept_write_beat(nbl_pkg::axi_w_t w);
+  function automatic void accept_write_beat(nbl_pkg::axi_w_t w, longint unsigned presented);
     write_beat_t beat;
     beat.data = w.data;
     beat.strb = w.strb;
+    beat.presented = presented;
+    beat.taken = cycle;
     if (write_q.size() == 0) early_beats.push_back(beat);
     else store_beat(beat);
   endfunction
@@ -218,9 +228,10 @@ module nbl_axi_mem_bfm #(
     end
     write_q.delete();
     early_beats.delete();
-    r_busy   = 1'b0;
-    r_locked = 1'b0;
-    b_busy   = 1'b0;
+    r_busy      = 1'b0;
+    r_locked    = 1'b0;
+    b_busy      = 1'b0;
+    w_presented = 1'b0;
   endfunction
 
   // Channel engine
@@ -240,12 +251,26 @@ module nbl_axi_mem_bfm #(
       // Take requests
       if (axi_req.ar_valid && axi_rsp.ar_ready) accept_read(axi_req.ar);
       if (axi_req.aw_valid && axi_rsp.aw_ready) accept_write_address(axi_req.aw);
-      if (axi_req.w_valid && axi_rsp.w_ready) accept_write_beat(axi_req.w);
+
+      // Note the cycle in which each write beat was first presented
+      if (axi_req.w_valid && !w_presented) begin
+        w_presented = 1'b1;
+        w_since = cycle;
+      end
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        accept_write_beat(axi_req.w, w_since);
+        w_presented = 1'b0;
+      end
 
       // Retire the beat and the response that were taken
       if (axi_rsp.r_valid && axi_req.r_ready) begin
         r_busy = 1'b0;
         read_beats++;
+        if (axi_rsp.r.resp != nbl_pkg::AXI_RESP_OKAY) begin
+          addr = beat_address(read_q[r_id][0].addr, read_q[r_id][0].beat);
+          store.log_event(nbl_bfm_pkg::EVENT_R_ERROR_TAKEN, addr, addr + BEAT_BYTES - 1, r_id,
+                          axi_rsp.r.resp);
+        end
         read_q[r_id][0].beat++;
         r_locked = 1'b1;
         if (read_q[r_id][0].beat > read_q[r_id][0].len) begin

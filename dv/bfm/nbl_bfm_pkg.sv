@@ -9,6 +9,10 @@ package nbl_bfm_pkg;
   localparam int unsigned EVENT_B = 3;
   localparam int unsigned EVENT_R_ERROR = 4;
   localparam int unsigned EVENT_B_ERROR = 5;
+  localparam int unsigned EVENT_R_ERROR_TAKEN = 6;
+
+  // Widest beat that the write record holds
+  localparam int unsigned RECORD_BYTES = 16;
 
   typedef struct {
     logic [31:0] low;
@@ -27,6 +31,33 @@ package nbl_bfm_pkg;
     logic [1:0] resp;
   } log_t;
 
+  // Address range, both ends inclusive
+  typedef struct {
+    logic [31:0] low;
+    logic [31:0] high;
+  } range_t;
+
+  // A write beat as stored: when W valid rose, when it was taken, where it went
+  typedef struct {
+    longint unsigned presented;
+    longint unsigned taken;
+    logic [31:0] addr;
+    logic [RECORD_BYTES-1:0] strb;
+    logic [RECORD_BYTES*8-1:0] data;
+    int unsigned burst;
+  } beat_record_t;
+
+  // A write burst as accepted on AW, with the beats it received
+  typedef struct {
+    longint unsigned accepted;
+    longint unsigned last_beat;
+    logic [31:0] addr;
+    int unsigned len;
+    int unsigned beats;
+    int unsigned id;
+    logic [1:0] resp;
+  } burst_record_t;
+
   // Host memory window with planted errors and a transfer log
   class nbl_host_memory;
     logic [31:0] base;
@@ -35,6 +66,14 @@ package nbl_bfm_pkg;
     fault_t faults[$];
     log_t events[$];
     longint unsigned cycle = 0;
+
+    // Write record, kept only while record_writes is set
+    bit record_writes = 1'b0;
+    beat_record_t beats_written[$];
+    burst_record_t bursts_written[$];
+
+    // Contents at the last snapshot
+    byte unsigned snapshot[];
 
     function new(logic [31:0] window_base, int unsigned window_size);
       base = window_base;
@@ -163,6 +202,96 @@ package nbl_bfm_pkg;
 
     function int unsigned count_writes(logic [31:0] low, logic [31:0] high);
       return count_events(EVENT_AW, low, high);
+    endfunction
+
+    // Start the write record afresh
+    function void start_write_record();
+      beats_written.delete();
+      bursts_written.delete();
+      record_writes = 1'b1;
+    endfunction
+
+    function void stop_write_record();
+      record_writes = 1'b0;
+    endfunction
+
+    // Record a burst on AW; returns its index in the record, or -1 when not recording
+    function int record_burst(logic [31:0] addr, int unsigned len, int unsigned id,
+                              logic [1:0] resp);
+      burst_record_t burst;
+      if (!record_writes) return -1;
+      burst.accepted = cycle;
+      burst.last_beat = 0;
+      burst.addr = addr;
+      burst.len = len;
+      burst.beats = 0;
+      burst.id = id;
+      burst.resp = resp;
+      bursts_written.push_back(burst);
+      return bursts_written.size() - 1;
+    endfunction
+
+    // Record a beat of a recorded burst
+    function void record_beat(int burst, logic [31:0] addr, logic [RECORD_BYTES-1:0] strb,
+                              logic [RECORD_BYTES*8-1:0] data, longint unsigned presented,
+                              longint unsigned taken);
+      beat_record_t beat;
+      if (burst < 0 || burst >= bursts_written.size()) return;
+      beat.presented = presented;
+      beat.taken = taken;
+      beat.addr = addr;
+      beat.strb = strb;
+      beat.data = data;
+      beat.burst = burst;
+      beats_written.push_back(beat);
+      bursts_written[burst].beats++;
+      bursts_written[burst].last_beat = taken;
+    endfunction
+
+    function bit in_ranges(logic [31:0] addr, ref range_t ranges[$]);
+      foreach (ranges[i]) if (addr >= ranges[i].low && addr <= ranges[i].high) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Bytes of recorded beats with their strobe set outside the ranges; the first one as text
+    function int unsigned strobed_outside(ref range_t ranges[$], output string first);
+      int unsigned count = 0;
+      first = "";
+      foreach (beats_written[i]) begin
+        for (int unsigned b = 0; b < RECORD_BYTES; b++) begin
+          if (beats_written[i].strb[b] && !in_ranges(beats_written[i].addr + b, ranges)) begin
+            if (count == 0)
+              first = $sformatf(
+                  "byte %h written in cycle %0d", beats_written[i].addr + b, beats_written[i].taken
+              );
+            count++;
+          end
+        end
+      end
+      return count;
+    endfunction
+
+    // Copy the whole window, to compare with later
+    function void take_snapshot();
+      snapshot = contents;
+    endfunction
+
+    // Bytes that differ from the snapshot outside the ranges; the first one as text
+    function int unsigned changed_outside(ref range_t ranges[$], output string first);
+      int unsigned count = 0;
+      first = "";
+      if (snapshot.size() != contents.size()) begin
+        first = "no snapshot taken";
+        return 1;
+      end
+      foreach (contents[i]) begin
+        if (contents[i] != snapshot[i] && !in_ranges(base + 32'(i), ranges)) begin
+          if (count == 0)
+            first = $sformatf("byte %h reads %h, was %h", base + 32'(i), contents[i], snapshot[i]);
+          count++;
+        end
+      end
+      return count;
     endfunction
   endclass
 
