@@ -19,8 +19,9 @@ Testbench structure
    * - file
      - content
    * - ``dv/bfm/nbl_bfm_pkg.sv``
-     - host memory store with planted errors and a transfer log, and the
-       request queue of the AXI4-Lite master
+     - host memory store with planted errors, a transfer log, a record of
+       every write burst and beat with its strobe and a snapshot of the
+       contents, and the request queue of the AXI4-Lite master
    * - ``dv/bfm/nbl_axi_mem_bfm.sv``
      - AXI4 slave memory with random latency, random ready and valid on every
        channel, reordering and interleaving across IDs, planted SLVERR and
@@ -29,7 +30,8 @@ Testbench structure
      - AXI4-Lite master with ``read`` and ``write`` tasks, random start delay,
        skew between AW and W and random response ready
    * - ``dv/bfm/nbl_axi_checker.sv``
-     - AXI4 protocol checker (concurrent assertions, listed below)
+     - AXI4 protocol checker (concurrent assertions, listed below) and the
+       count of reads outstanding
    * - ``dv/tb/top/tb_top.sv``
      - the testbench module, interrupt monitor and cycle watchdog
    * - ``dv/tb/top/tb_top_fw.svh``
@@ -185,6 +187,24 @@ Tests
        burst waits for W beats, and the checker verifies that every
        accepted AW receives all its W beats
      - 3
+   * - ``axi_err_wstrb``
+     - three failing jobs, each followed by a job that must match the model:
+       SLVERR on the B of the output burst at byte 256 of a default-code
+       decode, DECERR on the B of the HARQ write-back burst at byte 256, and
+       SLVERR on an LLR read 100 bytes before the end while the HARQ
+       write-back trails it. AR and AW are taken at once, W beats 5% of the
+       time, and write responses come 40 to 80 cycles after the last beat.
+       In each case a write burst of the failed job must wait for W beats
+       when the error is taken, and at least one of its beats after the
+       error must have WSTRB clear. After the error at most two beats of the
+       failed job may set a strobe (the beat on the W channel and one behind
+       it), and the failed job issues no AR or AW more than 16 cycles after
+       it. Both are allowances that the specification does not give. Every
+       burst gets all its beats, and the memory, compared with a snapshot
+       taken before the doorbell, is unchanged outside the output and HARQ
+       buffers of the two jobs and their two completion records. No byte
+       outside those has its strobe set
+     - 3
    * - ``fetch_err``
      - one-shot SLVERR on the fetch of descriptor 3 and DECERR on
        descriptor 5. Each time ``ERR_STATUS.FETCH``,
@@ -331,8 +351,8 @@ and the last two the cases of the output's field, whose assertions are named
 in the design review. A ``cover property`` counts only in a build
 with ``--coverage-user``, which both top-level builds have, so a build
 without it reports 0 and fails the run. The runs also print the peak
-number of outstanding reads, write beats sent ahead of their address and
-write beats with WSTRB clear, which no test is required to reach.
+number of outstanding reads and the write beats sent ahead of their
+address, which no test is required to reach.
 
 .. list-table::
    :header-rows: 1
@@ -343,6 +363,9 @@ write beats with WSTRB clear, which no test is required to reach.
    * - ``multiple_reads_open``
      - a read burst issued while another is outstanding (the limit is 8)
      - ``back_to_back``, ``harq``
+   * - ``zero_strobe_beats``
+     - a write beat with WSTRB clear
+     - ``axi_err_wstrb``, ``axi_err_aw``
    * - ``interleaved_read_beats``
      - a read beat of one ID inside a burst of another
      - every test with stalls

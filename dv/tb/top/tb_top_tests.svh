@@ -1633,6 +1633,296 @@ task automatic run_test(input string name);
     "handover_bubble": test_handover_bubble();
     "bubble_field_change": test_bubble_field_change();
     "init_slow_output": test_init_slow_output();
+    "axi_err_wstrb": test_axi_err_wstrb();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
+endtask
+
+// Allowances for the abort to reach the AXI ports, which the specification leaves open: beats of the
+// failed job with strobes after the error (the beat on the W channel and one behind it), and cycles
+// until its last AR or AW
+localparam int unsigned ABORT_BEATS = 2;
+localparam int unsigned ABORT_REACTION = 16;
+
+function automatic nbl_bfm_pkg::range_t span(logic [31:0] addr, int unsigned bytes);
+  nbl_bfm_pkg::range_t range;
+  range.low  = addr;
+  range.high = addr + bytes - 1;
+  return range;
+endfunction
+
+// Widen a range to the whole beats that hold it
+function automatic nbl_bfm_pkg::range_t beats_of(nbl_bfm_pkg::range_t range);
+  range.low  = range.low & ~32'hF;
+  range.high = range.high | 32'hF;
+  return range;
+endfunction
+
+function automatic bit overlaps(logic [31:0] low, logic [31:0] high,
+                                ref nbl_bfm_pkg::range_t ranges[$]);
+  foreach (ranges[i]) if (low <= ranges[i].high && ranges[i].low <= high) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Whether a burst touches the ranges
+function automatic bit burst_touches(nbl_bfm_pkg::burst_record_t burst,
+                                     ref nbl_bfm_pkg::range_t ranges[$]);
+  logic [31:0] low;
+  low = burst.addr & ~32'hF;
+  return overlaps(low, low + 32'(16 * burst.len + 15), ranges);
+endfunction
+
+// Output and HARQ buffers of a job, the buffers that the block writes
+function automatic void write_buffers(input expect_t entry, ref nbl_bfm_pkg::range_t ranges[$]);
+  ranges.push_back(span(entry.out_addr, entry.out_bytes));
+  if (entry.harq_addr != 0) ranges.push_back(span(entry.harq_addr, entry.harq_bytes));
+endfunction
+
+// First error response of a job taken at the ports since a cycle, -1 when none
+function automatic longint first_error_taken(input expect_t entry, input longint unsigned since);
+  nbl_bfm_pkg::range_t ranges[$];
+  write_buffers(entry, ranges);
+  ranges.push_back(span(entry.in_addr, entry.in_bytes));
+  foreach (ranges[i]) ranges[i] = beats_of(ranges[i]);
+  foreach (mem.store.events[i]) begin
+    if (mem.store.events[i].cycle >= since &&
+        ((mem.store.events[i].kind == nbl_bfm_pkg::EVENT_B && mem.store.events[i].resp != RESP_OKAY) ||
+         mem.store.events[i].kind == nbl_bfm_pkg::EVENT_R_ERROR_TAKEN) &&
+        overlaps(
+            mem.store.events[i].low, mem.store.events[i].high, ranges
+        ))
+      return mem.store.events[i].cycle;
+  end
+  return -1;
+endfunction
+
+// One failing job and the job behind it, with every write of the block recorded
+task automatic wstrb_case(input string what, input expect_t failed, input expect_t next,
+                          input logic [31:0] fault_at, input logic [1:0] resp, input bit on_write,
+                          inout int unsigned zero_total);
+  nbl_bfm_pkg::range_t failed_ranges[$];
+  nbl_bfm_pkg::range_t failed_reads[$];
+  nbl_bfm_pkg::range_t allowed[$];
+  longint unsigned start;
+  longint error_cycle;
+  int unsigned first_record;
+  int unsigned failed_bursts;
+  int unsigned open_at_error;
+  int unsigned zero_after;
+  int unsigned strobed_after;
+  int unsigned late_requests;
+  int unsigned short_bursts;
+  int unsigned count;
+  string first;
+  string first_late;
+  string first_request;
+  longint unsigned last_request;
+  longint unsigned last_strobed;
+
+  // Place both jobs, then snapshot memory and ring the doorbell
+  note($sformatf("%s, then a job that must complete", what));
+  failed.status = AXI_ERR;
+  mem.store.add_fault(fault_at, fault_at, resp, on_write);
+  first_record = cq_head;
+  launch(failed, 1'b0);
+  launch(next, 1'b0);
+  mem.store.take_snapshot();
+  mem.store.start_write_record();
+  start = mem.cycle;
+  nbl_doorbell();
+  nbl_drain();
+  for (int unsigned i = 0; i < 20000 && mem.open_transfers() != 0; i++) @(posedge clk);
+  mem.store.stop_write_record();
+  mem.store.clear_faults();
+
+  // Find the error at the ports
+  write_buffers(failed, failed_ranges);
+  foreach (failed_ranges[i]) failed_ranges[i] = beats_of(failed_ranges[i]);
+  failed_reads.push_back(beats_of(span(failed.in_addr, failed.in_bytes)));
+  if (failed.harq_addr != 0 && failed.combine)
+    failed_reads.push_back(beats_of(span(failed.harq_addr, failed.harq_bytes)));
+  error_cycle = first_error_taken(failed, start);
+  check(error_cycle > 0, $sformatf("%s: the error response was taken", what));
+
+  // Sort the beats of the failed job's bursts into those before and after the error
+  failed_bursts = 0;
+  open_at_error = 0;
+  late_requests = 0;
+  short_bursts  = 0;
+  first_request = "none";
+  last_request  = 0;
+  last_strobed  = 0;
+  foreach (mem.store.bursts_written[b]) begin
+    nbl_bfm_pkg::burst_record_t burst;
+    burst = mem.store.bursts_written[b];
+    if (burst.beats != burst.len + 1) short_bursts++;
+    if (!burst_touches(burst, failed_ranges)) continue;
+    failed_bursts++;
+    if (burst.accepted > last_request) last_request = burst.accepted;
+    if (error_cycle > 0 && burst.accepted > error_cycle + ABORT_REACTION) begin
+      if (late_requests == 0)
+        first_request = $sformatf("AW at %h in cycle %0d", burst.addr, burst.accepted);
+      late_requests++;
+    end
+  end
+  zero_after = 0;
+  strobed_after = 0;
+  first_late = "none";
+  for (int unsigned b = 0; b < mem.store.bursts_written.size(); b++) begin
+    nbl_bfm_pkg::burst_record_t burst;
+    int unsigned before_error;
+    burst = mem.store.bursts_written[b];
+    if (error_cycle <= 0 || burst.accepted > error_cycle) continue;
+    if (!burst_touches(burst, failed_ranges)) continue;
+    before_error = 0;
+    foreach (mem.store.beats_written[i])
+    if (mem.store.beats_written[i].burst == b && mem.store.beats_written[i].taken <= error_cycle)
+      before_error++;
+    if (before_error < burst.len + 1) open_at_error++;
+  end
+  foreach (mem.store.beats_written[i]) begin
+    nbl_bfm_pkg::beat_record_t beat;
+    beat = mem.store.beats_written[i];
+    if (error_cycle <= 0 || beat.taken <= error_cycle) continue;
+    if (!overlaps(beat.addr, beat.addr + 15, failed_ranges)) continue;
+    if (beat.strb == '0) begin
+      zero_after++;
+    end else begin
+      strobed_after++;
+      if (beat.presented > last_strobed) last_strobed = beat.presented;
+      if (strobed_after == ABORT_BEATS + 1)
+        first_late = $sformatf(
+            "beat at %h presented in cycle %0d, strobe %h", beat.addr, beat.presented, beat.strb
+        );
+    end
+  end
+
+  // Count the reads of the failed job issued well after the error
+  foreach (mem.store.events[i]) begin
+    nbl_bfm_pkg::log_t entry;
+    entry = mem.store.events[i];
+    if (error_cycle <= 0 || entry.kind != nbl_bfm_pkg::EVENT_AR) continue;
+    if (!overlaps(entry.low, entry.high, failed_reads)) continue;
+    if (entry.cycle > last_request) last_request = entry.cycle;
+    if (entry.cycle <= error_cycle + ABORT_REACTION) continue;
+    if (late_requests == 0)
+      first_request = $sformatf("AR at %h in cycle %0d", entry.low, entry.cycle);
+    late_requests++;
+  end
+  note($sformatf(
+       "%s: error taken in cycle %0d, %0d bursts of the failed job, %0d of them short of beats then",
+       what,
+       error_cycle,
+       failed_bursts,
+       open_at_error
+       ));
+  note($sformatf(
+       "%s: %0d beats after the error with WSTRB clear and %0d with strobes, the last presented %0d cycles after it",
+       what,
+       zero_after,
+       strobed_after,
+       last_strobed == 0 ? 0 : longint'(last_strobed) - error_cycle
+       ));
+  if (error_cycle > 0)
+    note($sformatf(
+         "%s: last AR or AW of the failed job %0d cycles after the error",
+         what,
+         longint'(last_request) - error_cycle
+         ));
+  zero_total += zero_after;
+
+  // Check the abort at the ports
+  check(open_at_error > 0, $sformatf(
+        "%s: a write burst of the failed job waited for W beats when the error came (%0d)",
+        what,
+        open_at_error
+        ));
+  check(zero_after > 0, $sformatf(
+        "%s: a write beat of the failed job after the error has WSTRB clear (%0d)", what, zero_after
+        ));
+  check(strobed_after <= ABORT_BEATS, $sformatf(
+        "%s: at most %0d beats of the failed job after the error set a strobe (%0d do, the first beyond %s)",
+        what,
+        ABORT_BEATS,
+        strobed_after,
+        first_late
+        ));
+  check(late_requests == 0, $sformatf(
+        "%s: the failed job issues no AR or AW more than %0d cycles after the error (%0d issued, first %s)",
+        what,
+        ABORT_REACTION,
+        late_requests,
+        first_request
+        ));
+  check(short_bursts == 0, $sformatf(
+        "%s: every burst accepted on AW received all its beats (%0d of %0d short)",
+        what,
+        short_bursts,
+        mem.store.bursts_written.size()
+        ));
+
+  // Memory outside the buffers of both jobs and their two records is unchanged
+  write_buffers(failed, allowed);
+  write_buffers(next, allowed);
+  for (int unsigned r = 0; r < 2; r++)
+    allowed.push_back(span(CQ_ADDR + 32'(16 * ((first_record + r) % cq_size)), 16));
+  count = mem.store.changed_outside(allowed, first);
+  check(count == 0, $sformatf(
+        "%s: memory outside the two jobs' output and HARQ buffers and records unchanged (%0d bytes differ, first %s)",
+        what,
+        count,
+        first
+        ));
+  count = mem.store.strobed_outside(allowed, first);
+  check(count == 0, $sformatf(
+        "%s: no byte outside those buffers and records has its strobe set (%0d do, first %s)",
+        what,
+        count,
+        first
+        ));
+endtask
+
+// Write bursts accepted on AW wait for W beats when an error ends their job: the rest carry WSTRB = 0
+task automatic test_axi_err_wstrb();
+  int quick;
+  int tiny;
+  int unsigned zero_total;
+  expect_t failed;
+  expect_t next;
+  nbl_init();
+  quick = committed("et1_hi_g64_r56");
+  tiny  = committed("core_g64_z21");
+  if (!case_fits(quick) || !case_fits(tiny)) return;
+  load_case_code(quick, 0);
+  load_case_code(tiny, 1);
+
+  // Take AR and AW at once, W beats rarely, and answer writes after W has moved on to the next burst
+  mem.ar_ready_pct = 100;
+  mem.aw_ready_pct = 100;
+  mem.w_ready_pct = 5;
+  mem.b_valid_pct = 100;
+  mem.write_latency_min = 40;
+  mem.write_latency_max = 80;
+  zero_total = 0;
+
+  // SLVERR on an output burst of a default-code decode, with bursts behind it
+  failed = sb.prepare_job(sb.job_of(quick, 0), 0);
+  next = sb.prepare_job(sb.job_of(quick, 1), 0);
+  wstrb_case("SLVERR on the B of the output burst at byte 256", failed, next, failed.out_addr + 256,
+             RESP_SLVERR, 1'b1, zero_total);
+
+  // DECERR on a HARQ write-back burst, with bursts behind it
+  failed = sb.prepare_job(sb.job_of(tiny, 0), 1, 1'b1);
+  next   = sb.prepare_job(sb.job_of(tiny, 1), 1, 1'b1);
+  wstrb_case("DECERR on the B of the HARQ burst at byte 256", failed, next, failed.harq_addr + 256,
+             RESP_DECERR, 1'b1, zero_total);
+
+  // SLVERR on a late LLR read while the HARQ write-back trails it
+  failed = sb.prepare_job(sb.job_of(tiny, 2), 1, 1'b1);
+  next   = sb.prepare_job(sb.job_of(tiny, 3), 1, 1'b1);
+  wstrb_case("SLVERR on an LLR read 100 bytes before the end, HARQ write-back open", failed, next,
+             failed.in_addr + failed.in_bytes - 100, RESP_SLVERR, 1'b0, zero_total);
+  note($sformatf("%0d write beats with WSTRB clear after an error", zero_total));
+  mem.set_stalls(stalls);
+  end_checks();
 endtask

@@ -9,6 +9,7 @@ import sys
 # Cover points that the test plan expects, with the tests that hit them
 EXPECTED_COVER = {
     "multiple_reads_open": ["back_to_back", "harq"],
+    "zero_strobe_beats": ["axi_err_wstrb", "axi_err_aw"],
     "interleaved_read_beats": ["awgn_decode", "harq", "small_codes"],
     "read_slverr": ["axi_err_llr", "axi_err_aw"],
     "read_decerr": ["axi_err_llr"],
