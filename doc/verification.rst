@@ -205,6 +205,14 @@ Tests
        buffers of the two jobs and their two completion records. No byte
        outside those has its strobe set
      - 3
+   * - ``read_limit``
+     - the six HARQ pairs of ``harq`` behind one doorbell, with a read
+       latency of 200 to 400 cycles and AR and R without stalls, so that the
+       combined decodes read the LLR and HARQ streams while descriptors are
+       fetched. The reads outstanding must reach 8 (``reads_at_limit``) and
+       never exceed it, and every record, output and HARQ buffer matches the
+       model
+     -
    * - ``fetch_err``
      - one-shot SLVERR on the fetch of descriptor 3 and DECERR on
        descriptor 5. Each time ``ERR_STATUS.FETCH``,
@@ -352,7 +360,11 @@ in the design review. A ``cover property`` counts only in a build
 with ``--coverage-user``, which both top-level builds have, so a build
 without it reports 0 and fails the run. The runs also print the peak
 number of outstanding reads and the write beats sent ahead of their
-address, which no test is required to reach.
+address, which no test is required to reach. A read is outstanding from the
+clock edge at which its AR is taken to the edge at which its last R beat is
+taken, and the peak and ``reads_at_limit`` count the reads outstanding
+between two edges. The summary gives the peak over the runs that passed
+and over all runs.
 
 .. list-table::
    :header-rows: 1
@@ -363,6 +375,11 @@ address, which no test is required to reach.
    * - ``multiple_reads_open``
      - a read burst issued while another is outstanding (the limit is 8)
      - ``back_to_back``, ``harq``
+   * - ``reads_at_limit``
+     - the reads outstanding reaching 8, counted at the AXI4 ports by
+       ``nbl_axi_checker`` and printed by ``read_limit``, which fails when
+       it is 0
+     - ``read_limit``
    * - ``zero_strobe_beats``
      - a write beat with WSTRB clear
      - ``axi_err_wstrb``, ``axi_err_aw``

@@ -29,14 +29,15 @@ TOPTB_SIM_OPT ?= -O2
 # Tests of the integrated design, each a separate run, the longest first so that make -j finishes early
 TOPTB_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_codes awgn_decode back_to_back \
 	early_stop_next throughput commit_behind_full dec_enc_dec encode short_after_long reset_mid axi_err_llr \
-	axi_err_wstrb axi_err_out handover_bubble bubble_field_change load_cpl_full fetch_err cpl_err axi_err_aw \
-	bad_code harq regs
+	axi_err_wstrb axi_err_out handover_bubble bubble_field_change load_cpl_full fetch_err cpl_err read_limit \
+	axi_err_aw bad_code harq regs
 TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 
 # Tests that fail on the design for a listed reason: they run and are reported, and their failure does not fail
 # test_top. Empty once they pass.
 # axi_err_wstrb: after an error the failed job still issues reads, or HARQ bursts with strobes set
-TOPTB_KNOWN ?= axi_err_wstrb
+# read_limit: the DMA of this tree reaches at most 5 reads outstanding (6 with other seeds)
+TOPTB_KNOWN ?= axi_err_wstrb read_limit
 
 # Wall-clock guard for a simulation that stops advancing time, where the cycle watchdog cannot fire. The longest
 # run, mixed_fields, takes about 250 s on one core.

@@ -1634,6 +1634,7 @@ task automatic run_test(input string name);
     "bubble_field_change": test_bubble_field_change();
     "init_slow_output": test_init_slow_output();
     "axi_err_wstrb": test_axi_err_wstrb();
+    "read_limit": test_read_limit();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1924,5 +1925,45 @@ task automatic test_axi_err_wstrb();
              failed.in_addr + failed.in_bytes - 100, RESP_SLVERR, 1'b0, zero_total);
   note($sformatf("%0d write beats with WSTRB clear after an error", zero_total));
   mem.set_stalls(stalls);
+  end_checks();
+endtask
+
+// Long read latency on combined decodes behind one doorbell: the block reaches 8 reads outstanding
+task automatic test_read_limit();
+  int c;
+  expect_t first;
+  expect_t second;
+  int unsigned pairs;
+  nbl_init();
+  c = generated("harq_g64_z21");
+  if (!case_fits(c)) return;
+  load_case_code(c, 2);
+  mem.ar_ready_pct = 100;
+  mem.r_valid_pct = 100;
+  mem.read_latency_min = 200;
+  mem.read_latency_max = 400;
+  pairs = sb.cases[c].jobs / 2;
+  note($sformatf("%0d HARQ pairs behind one doorbell, read latency 200 to 400 cycles", pairs));
+  for (int unsigned pair = 0; pair < pairs; pair++) begin
+    first = sb.prepare_job(sb.job_of(c, 2 * pair), 2, 1'b1);
+    second = sb.prepare_job(sb.job_of(c, 2 * pair + 1), 2, 1'b1);
+    second.harq_addr = first.harq_addr;
+    first.check_harq = 1'b0;
+    check(!first.combine && second.combine, "attempts combine as the case says");
+    launch(first, 1'b0);
+    launch(second, pair == pairs - 1);
+  end
+  nbl_drain();
+  mem.set_stalls(stalls);
+  cover_point("reads_at_limit", protocol.reads_at_limit);
+  note($sformatf(
+       "at most %0d reads outstanding, %0d times at the limit of 8",
+       protocol.reads_open_peak,
+       protocol.reads_at_limit
+       ));
+  check(protocol.reads_at_limit > 0, $sformatf(
+        "8 reads outstanding reached (peak %0d)", protocol.reads_open_peak));
+  check(protocol.reads_open_peak <= 8, $sformatf(
+        "never more than 8 reads outstanding (peak %0d)", protocol.reads_open_peak));
   end_checks();
 endtask

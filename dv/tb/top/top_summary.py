@@ -9,6 +9,7 @@ import sys
 # Cover points that the test plan expects, with the tests that hit them
 EXPECTED_COVER = {
     "multiple_reads_open": ["back_to_back", "harq"],
+    "reads_at_limit": ["read_limit"],
     "zero_strobe_beats": ["axi_err_wstrb", "axi_err_aw"],
     "interleaved_read_beats": ["awgn_decode", "harq", "small_codes"],
     "read_slverr": ["axi_err_llr", "axi_err_aw"],
@@ -150,7 +151,8 @@ def main(argv=None):
                 totals[point] = totals.get(point, 0) + count
     peak = max((result["cover"].get("reads_open_peak", 0) for result in results if result["passed"]),
                default=0)
-    log(f"cover: reads_open_peak {peak} (highest over the runs)")
+    peak_all = max((result["cover"].get("reads_open_peak", 0) for result in results), default=0)
+    log(f"cover: reads_open_peak {peak} (highest over the runs that passed, {peak_all} over all runs)")
     for point, hitters in EXPECTED_COVER.items():
         total = totals.get(point, 0)
         if total > 0:
