@@ -631,48 +631,183 @@ check state 147 bits (6-bit syndrome, 3-bit rank, 36-bit coordinate matrix
 and six elements of min1, min2 and edge position). Code slots, trellis
 tables, the pending marks and FIFOs are flops.
 
+DMA buffers
+^^^^^^^^^^^
+
 Both DMA engines issue bursts through ``nbl_dma_issue``, which serves the
 clients in turn, builds the address beat, queues it and counts the open
 bursts. Every client walks its request in bursts that never cross its burst
-boundary with ``nbl_dma_burst``.
+boundary with ``nbl_dma_burst``. The client buffers are flops.
 
-The DMA buffers are flops as well. Each client reserves buffer space for a
-whole burst before the burst is issued, so a read client holds the beats of
-its open bursts and a write client collects a burst before it claims the bus.
-The LLR and HARQ streams get two bursts of 8 beats each, so that one burst
-streams while the next is in flight. The output and codeword writes, which
-move fewer than 100 beats per job, get one burst. The descriptor fetch and
-the completion writes get 2 beats, which also limits their bursts to 2 beats.
-With the realignment registers and the channel queues this comes to about
-11,000 bits.
+Two rules keep a client whose buffer is full from holding back the data of
+another client:
+
+- A read client reserves buffer space for every beat of a burst before the
+  burst is issued. RREADY is therefore high in every cycle from the second
+  cycle after reset, and a read beat never waits for its client. The space
+  returns when a beat moves from the buffer to the client's two-beat output
+  queue.
+- A write client claims a burst only once all its beats are in its buffer.
+  The burst at the head of the W order therefore always has its beats, and
+  W never waits for a client.
+
+A burst also leaves the count of open bursts when its last beat enters the
+buffer (reads) or its response arrives (writes), never when a client takes
+its data, so a stalled client holds none of the 8 read slots beyond the time
+its data is on the bus. ``nbl_dma_rd`` asserts that RREADY stays high and
+``nbl_dma_rd_client`` that a burst is granted only against reserved space
+and that every beat finds it. ``nbl_dma_wr`` asserts that the burst at the
+head of the W order has its beats, and ``nbl_dma_wr_client`` that a burst is
+claimed only with all its beats buffered.
+
+The first rule matters most for the two input streams. The R channel
+interleaves the LLR and HARQ streams, and ``nbl_ratemat`` consumes the two
+together. If a full HARQ buffer could hold RREADY low, the LLR beats behind
+the waiting HARQ beat could never arrive, the rate matcher would wait for
+them forever, and the staging would hang. Read data that may wait on RREADY
+would need the same reservation to avoid that case, and with it, it saves no
+buffer, so the block does not use it.
+
+Each buffer holds the beats that its client moves in one round trip of the
+bus at the client's peak rate, rounded up to whole bursts, and at least one
+burst. The peak rates come from the units behind the clients. The rate
+matcher walks one bit LLR a cycle, so the LLR and HARQ streams and the HARQ
+write-back each move at most one beat in 16 cycles, and the encoder writes
+one codeword symbol a cycle, which is also one beat in 16 cycles. The init of
+the next job issues a row every LANES/S = 4 cycles only after ``nbl_out``
+has read it, so the output must write one beat (two rows at LANES = 8) every
+8 cycles to never hold the init back.
+
+A read client with a buffer of B beats and bursts of b beats issues a burst
+when b beats are free. At that moment B - b beats are in flight or buffered
+and 2 wait in the output queue, and at one beat in 16 cycles they last
+16 x (B - b + 2) cycles. The stream keeps up with the walk while the round
+trip from issue to the last beat in the buffer is shorter than that, which
+is 128 cycles for B = 8 and b = 2. The staging of the default code moves 567
+beats per stream and must end within one decode, about 29,600 cycles after
+the staging RAM is released, so it stays in time up to a round trip of
+29,600 x 8 / 567 = 417 cycles. The descriptor fetch reads one 32-byte
+descriptor per job, well ahead of the job table, and needs one burst.
+
+A write burst leaves the buffer on W, which never waits for its response,
+so a write buffer covers only the claim and the W channel, and one burst is
+enough. A two-beat write buffer refills within 4 cycles of a claim at a free
+W channel, against the 16 cycles in which the fastest write client, the
+output, makes two beats at the pace that the init needs. The response latency counts against the open-write
+limit ``MAX_WR_OUT`` of 8 bursts instead. Eight bursts of 2 beats cover a
+response latency of 256 cycles for the HARQ write-back or the codeword at
+one beat in 16 cycles, and 128 cycles for the output at one beat in 8. A
+completion record is one beat and gets one burst of 2 beats, the smallest
+burst that ``nbl_dma_burst`` builds.
+
+Every client of the block therefore uses bursts of 2 beats (``MAX_BURST`` =
+2), within the 8 beats that the interface allows. The limit of 8 reads
+outstanding follows from the same figures. Each stream keeps 8 / 2 = 4
+bursts open, so the two streams of a combining decode reach the limit of 8
+together, with the descriptor fetch as a ninth candidate. A decode without
+combining, and an encode, read one stream and reach 5 with the fetch. At the
+limit, 16 beats in flight at the two streams' joint rate of one beat in 8
+cycles cover the round trip of 128 cycles above. The defaults of
+``nbl_dma`` are the block's build, so ``make synth SYN_TOP=nbl_dma``
+measures the DMA as ``nbl_top`` builds it.
 
 .. list-table::
    :header-rows: 1
 
    * - DMA client
-     - buffer
+     - beats per default-code job
+     - peak rate (beats per cycle)
+     - burst (beats)
+     - buffer (beats)
      - bits
-   * - descriptor fetch (read)
-     - 2 beats
+     - latency covered at the peak rate (cycles)
+   * - descriptor fetch (read, client 0)
+     - 2
+     - one descriptor per job
+     - 2
+     - 2
      - 256
-   * - LLR and information stream (read)
-     - 16 beats
-     - 2,048
-   * - HARQ stream (read)
-     - 16 beats
-     - 2,048
-   * - completion records (write)
-     - 2 beats
+     -
+   * - LLR and information stream (read, client 1)
+     - 567 (an encode 79)
+     - 1/16
+     - 2
+     - 8
+     - 1,024
+     - read round trip 128
+   * - HARQ stream (read, client 2)
+     - 567
+     - 1/16
+     - 2
+     - 8
+     - 1,024
+     - read round trip 128
+   * - completion records (write, client 0)
+     - 1
+     - one record per job
+     - 2
+     - 2
      - 256
-   * - HARQ write-back
-     - 16 beats
-     - 2,048
-   * - decoded output
-     - 8 beats
-     - 1,024
-   * - codeword
-     - 8 beats
-     - 1,024
+     -
+   * - HARQ write-back (write, client 1)
+     - 567
+     - 1/16
+     - 2
+     - 2
+     - 256
+     - write response 256
+   * - decoded output (write, client 2)
+     - 79
+     - 1/8
+     - 2
+     - 2
+     - 256
+     - write response 128
+   * - codeword (write, client 3)
+     - 95
+     - 1/16
+     - 2
+     - 2
+     - 256
+     - write response 256
+   * - total
+     -
+     -
+     -
+     - 26
+     - 3,328
+     -
+
+The buffers held 68 beats before (16 for each stream and for the HARQ
+write-back, 8 for the output and the codeword, 2 for each ring client, in
+bursts of up to 8 beats), of which two bursts of 8 per stream gave 2 open
+bursts each and 5 in all. Each read client also has its two-beat output
+queue and a realignment register, and each write client a realignment
+register, which the table does not count.
+
+An error response ends only the request that it belongs to. Take an LLR
+beat that returns SLVERR while the HARQ buffer is full, because the rate
+matcher waits for LLR data. The beat still enters the LLR buffer, whose
+space was reserved. The LLR client issues no further bursts, takes the data
+of its open bursts and delivers zero beats for the rest of its request, so
+the walk goes on with the HARQ data until the LLR request ends with its
+error. The rate matcher then cancels the HARQ read and the write-back and
+drains their data without using it. No beat of one stream waits for the
+other, and the descriptor fetch and the write clients are not involved. An
+error on a write response stops the write client in the same way: its
+claimed bursts go out with WSTRB clear, its unclaimed beats are dropped, and
+it takes the rest of its client's data without storing it. A client whose
+buffer is full when another client fails is therefore neither stopped nor
+blocked, and it continues as soon as its own consumer or producer moves.
+
+A reset in mid-burst clears every buffer, reservation, open-burst count and
+queue of the DMA at once. The DMA is reset with the block, so its AXI peers
+are reset with it and discard the bursts in flight (section "Reset"). RREADY,
+BREADY and every VALID of the master stay low while the DMA is in reset, and
+the engines open their channels on the second cycle after the internal
+reset ends. A stale beat of a burst issued before the reset would find no
+reservation, and ``nbl_dma_rd_client`` asserts that no beat arrives without
+one.
 
 Throughput budget
 -----------------
@@ -682,8 +817,9 @@ iteration is 4 layers x 8 groups x 22.5 edges on average x 4 cycles = 2,880
 cycles, and 10 iterations take 28,800. The requirement of 32,000 cycles per
 codeword leaves 3,200 cycles for the APP init (756 cycles at LANES/4 = 2
 symbols per cycle), the stalls at 40 layer boundaries and the final drain.
-The AXI traffic per job is about 1,740 beats, which the staging of the next
-job completes well inside one decode.
+A combining decode with HARQ write-back moves 1,783 beats over AXI (section
+"DMA buffers"), and the staging of the next job ends inside one decode while
+the read round trip stays within 417 cycles.
 
 Reset
 -----
