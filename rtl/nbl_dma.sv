@@ -4,17 +4,14 @@ module nbl_dma #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter type axi_req_t = nbl_pkg::axi_req_t,
     parameter type axi_rsp_t = nbl_pkg::axi_rsp_t,
-    parameter int unsigned N_RD = 3,
-    parameter int unsigned N_WR = 4,
-    parameter int unsigned MAX_BURST = 8,
+    parameter int unsigned N_RD = nbl_pkg::DMA_RD_CLIENTS,
+    parameter int unsigned N_WR = nbl_pkg::DMA_WR_CLIENTS,
+    parameter int unsigned MAX_BURST = nbl_pkg::DMA_BURST_BEATS,
     parameter int unsigned MAX_RD_OUT = 8,
     parameter int unsigned MAX_WR_OUT = 8,
-    // Two bursts per client, so one burst streams while the next is in flight
-    parameter int unsigned RD_BUF_BEATS = 16,
-    parameter int unsigned WR_BUF_BEATS = 16,
-    // Buffer of each client, smaller for clients that move little
-    parameter int unsigned RD_CLIENT_BEATS[N_RD] = '{default: RD_BUF_BEATS},
-    parameter int unsigned WR_CLIENT_BEATS[N_WR] = '{default: WR_BUF_BEATS},
+    // Buffer of each client, by default those of the block
+    parameter int unsigned RD_CLIENT_BEATS[N_RD] = nbl_pkg::DMA_RD_BEATS,
+    parameter int unsigned WR_CLIENT_BEATS[N_WR] = nbl_pkg::DMA_WR_BEATS,
     parameter int unsigned BYTES_W = 16,
     localparam int unsigned DATA_W = CFG.AXI_DATA_W,
     localparam int unsigned ADDR_W = CFG.AXI_ADDR_W
@@ -68,7 +65,6 @@ module nbl_dma #(
       .N_RD(N_RD),
       .MAX_BURST(MAX_BURST),
       .MAX_OUT(MAX_RD_OUT),
-      .BUF_BEATS(RD_BUF_BEATS),
       .CLIENT_BEATS(RD_CLIENT_BEATS),
       .BYTES_W(BYTES_W)
   ) u_rd (
@@ -97,7 +93,6 @@ module nbl_dma #(
       .N_WR(N_WR),
       .MAX_BURST(MAX_BURST),
       .MAX_OUT(MAX_WR_OUT),
-      .BUF_BEATS(WR_BUF_BEATS),
       .CLIENT_BEATS(WR_CLIENT_BEATS),
       .BYTES_W(BYTES_W)
   ) u_wr (

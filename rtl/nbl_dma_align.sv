@@ -2,7 +2,8 @@
 
 module nbl_dma_align #(
     parameter  int unsigned DATA_W   = 128,
-    localparam int unsigned OFFSET_W = $clog2(DATA_W / 8)
+    localparam int unsigned BYTE_W   = 8,
+    localparam int unsigned OFFSET_W = $clog2(DATA_W / BYTE_W)
 ) (
     input  logic [  DATA_W-1:0] upper,
     input  logic [  DATA_W-1:0] lower,
@@ -11,6 +12,8 @@ module nbl_dma_align #(
 );
 
   // Select bytes shift to shift + DATA_W/8 - 1 of the pair
-  assign aligned = DATA_W'({upper, lower} >> {shift, 3'b000});
+  localparam int unsigned BIT_SHIFT_W = $clog2(BYTE_W);
+
+  assign aligned = DATA_W'({upper, lower} >> {shift, BIT_SHIFT_W'(0)});
 
 endmodule

@@ -21,7 +21,7 @@ module nbl_dma_arb #(
     grant_index = last;
     for (int unsigned step = 1; step <= N; step++) begin
       int unsigned candidate;
-      candidate = 32'(last) + step;
+      candidate = int'(last) + step;
       if (candidate >= N) candidate = candidate - N;
       if (!found && request[candidate]) begin
         found = 1'b1;
@@ -62,14 +62,14 @@ module nbl_dma_arb #(
 
   // No client waits for more than one grant to each other client
   for (genvar c = 0; c < N; c++) begin : g_fair
-    assert property (32'(passed_over[c]) < N)
+    assert property (int'(passed_over[c]) < N)
     else $error("nbl_dma_arb: client %0d passed over %0d times", c, passed_over[c]);
   end
 
   // Grant and pointer
   assert property (grant_valid |-> request[grant_index])
   else $error("nbl_dma_arb: grant to a client without a request");
-  assert property (32'(last) < N)
+  assert property (int'(last) < N)
   else $error("nbl_dma_arb: pointer out of range");
 `endif
 

@@ -47,9 +47,9 @@ module nbl_dma_burst #(
 `ifndef SYNTHESIS
   // Grants only for bursts that remain, never past the boundary
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> !start && left != '0
-      && beats != '0 && 32'(beats) <= PAGE_BEATS)
+      && beats != '0 && int'(beats) <= PAGE_BEATS)
   else $error("nbl_dma_burst: grant without a burst to issue");
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(beats) <= MAX_BURST)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(beats) <= MAX_BURST)
   else $error("nbl_dma_burst: burst longer than MAX_BURST");
 
   // Power-of-two page

@@ -28,8 +28,11 @@ module nbl_dma_issue #(
     output axi_req_t                             ax_beat
 );
 
-  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned BEAT_BYTES = DATA_W / BYTE_W;
   localparam int unsigned SIZE = $clog2(BEAT_BYTES);
+  localparam int unsigned AX_DEPTH = 2;
+  localparam int unsigned AX_COUNT_W = $clog2(AX_DEPTH + 1);
 
   // Build a whole request to fill one address channel
   /* verilator lint_off UNUSEDSIGNAL */
@@ -38,13 +41,15 @@ module nbl_dma_issue #(
   localparam int unsigned ID_W = $bits(entry.ar.id);
   localparam int unsigned AXI_ADDR_W = $bits(entry.ar.addr);
   localparam int unsigned AX_W = $bits(entry.ar);
+  localparam int unsigned LEN_W = $bits(entry.ar.len);
+  localparam int unsigned SIZE_W = $bits(entry.ar.size);
 
   logic grant_valid;
   logic in_ready;
   logic [AX_W-1:0] ax_data;
   // Queue level unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] ax_count;
+  logic [AX_COUNT_W-1:0] ax_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Serve clients in turn while fewer than MAX_OUT bursts are open
@@ -73,13 +78,13 @@ module nbl_dma_issue #(
     entry = '0;
     entry.ar.id = ID_W'(push_client);
     entry.ar.addr = AXI_ADDR_W'(issue_addr[push_client]);
-    entry.ar.len = 8'(push_beats - 1'b1);
-    entry.ar.size = 3'(SIZE);
+    entry.ar.len = LEN_W'(push_beats - 1'b1);
+    entry.ar.size = SIZE_W'(SIZE);
     entry.ar.burst = nbl_pkg::AXI_BURST_INCR;
   end
 
   nbl_fifo #(
-      .DEPTH(2),
+      .DEPTH(AX_DEPTH),
       .WIDTH(AX_W)
   ) u_ax (
       .clk(clk),
@@ -111,9 +116,14 @@ module nbl_dma_issue #(
   endclocking
   default disable iff (!rst_n);
 
-  logic [12:0] ax_end;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
+  localparam int unsigned END_W = PAGE_W + 1;
 
-  assign ax_end = 13'(ax_beat.ar.addr[11:0]) + (13'(ax_beat.ar.len) + 13'd1) * 13'(BEAT_BYTES);
+  logic [END_W-1:0] ax_end;
+
+  // End of the burst within its 4 KB page
+  assign ax_end = END_W'(ax_beat.ar.addr[PAGE_W-1:0]) + (END_W'(ax_beat.ar.len) + 1'b1) * END_W'(BEAT_BYTES);
 
   // Address channel handshake
   assert property (ax_valid && !ax_ready |=> ax_valid && $stable(ax_data))
@@ -122,7 +132,7 @@ module nbl_dma_issue #(
   else $error("nbl_dma_issue: address channel active in reset");
 
   // Burst shape
-  assert property (ax_valid |-> 32'(ax_beat.ar.len) < MAX_BURST && ax_end <= 13'd4096)
+  assert property (ax_valid |-> int'(ax_beat.ar.len) < MAX_BURST && ax_end <= END_W'(PAGE_BYTES))
   else $error("nbl_dma_issue: burst crosses a 4 KB boundary");
 
   // Outstanding bounds

@@ -4,11 +4,10 @@ module nbl_dma_rd #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter type axi_req_t = nbl_pkg::axi_req_t,
     parameter type axi_rsp_t = nbl_pkg::axi_rsp_t,
-    parameter int unsigned N_RD = 3,
-    parameter int unsigned MAX_BURST = 8,
+    parameter int unsigned N_RD = nbl_pkg::DMA_RD_CLIENTS,
+    parameter int unsigned MAX_BURST = nbl_pkg::DMA_BURST_BEATS,
     parameter int unsigned MAX_OUT = 8,
-    parameter int unsigned BUF_BEATS = 16,
-    parameter int unsigned CLIENT_BEATS[N_RD] = '{default: BUF_BEATS},
+    parameter int unsigned CLIENT_BEATS[N_RD] = nbl_pkg::DMA_RD_BEATS,
     parameter int unsigned BYTES_W = 16,
     localparam int unsigned DATA_W = CFG.AXI_DATA_W,
     localparam int unsigned ADDR_W = CFG.AXI_ADDR_W
@@ -37,6 +36,7 @@ module nbl_dma_rd #(
   localparam int unsigned CLIENT_W = (N_RD > 1) ? $clog2(N_RD) : 1;
   localparam int unsigned OUT_W = $clog2(MAX_OUT + 1);
   localparam int unsigned ID_W = $bits(axi_rsp.r.id);
+  localparam int unsigned RESP_ERROR = 1;
 
   // Client issue requests
   logic [N_RD-1:0] issue_valid;
@@ -99,7 +99,8 @@ module nbl_dma_rd #(
     axi_req.r_ready = r_ready;
   end
 
-  // Register read beats, always ready because the clients reserve space at issue
+  // Register read beats, always ready because the clients reserve space at issue. A client whose
+  // buffer is full then never holds back the beats of another, which the rate matcher may wait for.
   assign r_fire = axi_rsp.r_valid && r_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,7 +117,7 @@ module nbl_dma_rd #(
       beat_valid <= r_fire;
       if (r_fire) begin
         beat_id   <= axi_rsp.r.id;
-        beat_err  <= axi_rsp.r.resp[1];
+        beat_err  <= axi_rsp.r.resp[RESP_ERROR];
         beat_last <= axi_rsp.r.last;
       end
     end
@@ -126,7 +127,7 @@ module nbl_dma_rd #(
     if (r_fire) beat_data <= axi_rsp.r.data;
   end
 
-  assign beat_known = (32'(beat_id) < N_RD);
+  assign beat_known = (int'(beat_id) < N_RD);
 
   // Clients
   for (genvar c = 0; c < N_RD; c++) begin : g_client
@@ -191,10 +192,35 @@ module nbl_dma_rd #(
   // Outstanding bounds
   assert property (bus_open <= (OUT_W + 1)'(MAX_OUT))
   else $error("nbl_dma_rd: more than MAX_OUT bursts open on the bus");
-  assert property (r_fire |-> bus_open != '0 && 32'(axi_rsp.r.id) < N_RD)
+  assert property (r_fire |-> bus_open != '0 && int'(axi_rsp.r.id) < N_RD)
   else $error("nbl_dma_rd: read beat without an open burst");
-  assert property (32'(outstanding) >= 32'(bus_open))
+  assert property (int'(outstanding) >= int'(bus_open))
   else $error("nbl_dma_rd: bus bursts not counted");
+
+  // No full buffer holds back another client: R is ready in every cycle after reset
+  assert property (running |=> r_ready)
+  else $error("nbl_dma_rd: RREADY low for a client");
+
+  logic [N_RD-1:0] held;
+  logic [N_RD-1:0] beat_owner;
+
+  // Mark the clients whose consumers hold back their data
+  assign held = rd_data_valid & ~rd_data_ready;
+  assign beat_owner = N_RD'(1) << axi_rsp.r.id;
+
+  // Count the read limit reached, and beats and errors taken beside a held client
+  int unsigned reads_at_limit_hits = 0;
+  reads_at_limit :
+  cover property (outstanding == OUT_W'(MAX_OUT)) reads_at_limit_hits++;
+
+  int unsigned read_beside_held_client_hits = 0;
+  read_beside_held_client :
+  cover property (r_fire && (held & ~beat_owner) != '0) read_beside_held_client_hits++;
+
+  int unsigned read_error_beside_held_client_hits = 0;
+  read_error_beside_held_client :
+  cover property (r_fire && axi_rsp.r.resp[RESP_ERROR] && (held & ~beat_owner) != '0)
+    read_error_beside_held_client_hits++;
 `endif
 
 endmodule

@@ -7,7 +7,8 @@ module nbl_dma_rd_client #(
     parameter int unsigned MAX_BURST = 8,
     parameter int unsigned PAGE_BEATS = MAX_BURST,
     parameter int unsigned BUF_BEATS = 16,
-    localparam int unsigned BEAT_BYTES = DATA_W / 8,
+    localparam int unsigned BYTE_W = 8,
+    localparam int unsigned BEAT_BYTES = DATA_W / BYTE_W,
     localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES),
     localparam int unsigned BEATS_W = BYTES_W - OFFSET_W + 1,
     localparam int unsigned BURST_W = $clog2(MAX_BURST + 1),
@@ -37,6 +38,8 @@ module nbl_dma_rd_client #(
 
   localparam int unsigned SPAN_W = BYTES_W + 1;
   localparam int unsigned OUT_W = DATA_W + 1;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // Request state
   logic running;
@@ -79,7 +82,7 @@ module nbl_dma_rd_client #(
   logic [OUT_W-1:0] out_data;
   // Queue level unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] out_count;
+  logic [OUT_COUNT_W-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Realign path
@@ -225,7 +228,7 @@ module nbl_dma_rd_client #(
 
   always_comb begin
     for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
-      keep_mask[8*b+:8] = (emit_last && !tail_keep[b]) ? 8'h00 : 8'hff;
+      keep_mask[BYTE_W*b+:BYTE_W] = (emit_last && !tail_keep[b]) ? '0 : '1;
     end
   end
 
@@ -253,7 +256,7 @@ module nbl_dma_rd_client #(
 
   // Hold two beats for the client
   nbl_fifo #(
-      .DEPTH(2),
+      .DEPTH(OUT_DEPTH),
       .WIDTH(OUT_W)
   ) u_out (
       .clk(clk),
@@ -313,10 +316,14 @@ module nbl_dma_rd_client #(
   // Buffer bounds
   assert property (beat_valid |-> buf_in_ready && active)
   else $error("nbl_dma_rd_client: read beat without reserved space");
-  assert property (32'(buf_count) + 32'(credit) <= BUF_BEATS)
+  assert property (int'(buf_count) + int'(credit) <= BUF_BEATS)
   else $error("nbl_dma_rd_client: reservation out of range");
   assert property (pop_last |-> credit == CREDIT_W'(BUF_BEATS))
   else $error("nbl_dma_rd_client: read data left at done");
+
+  // No full buffer holds back another client: a burst is granted only against reserved space
+  assert property (issue_grant |-> issue_valid && CREDIT_W'(issue_beats) <= credit)
+  else $error("nbl_dma_rd_client: burst granted without its buffer space");
 `endif
 
 endmodule

@@ -4,11 +4,10 @@ module nbl_dma_wr #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter type axi_req_t = nbl_pkg::axi_req_t,
     parameter type axi_rsp_t = nbl_pkg::axi_rsp_t,
-    parameter int unsigned N_WR = 4,
-    parameter int unsigned MAX_BURST = 8,
+    parameter int unsigned N_WR = nbl_pkg::DMA_WR_CLIENTS,
+    parameter int unsigned MAX_BURST = nbl_pkg::DMA_BURST_BEATS,
     parameter int unsigned MAX_OUT = 8,
-    parameter int unsigned BUF_BEATS = 16,
-    parameter int unsigned CLIENT_BEATS[N_WR] = '{default: BUF_BEATS},
+    parameter int unsigned CLIENT_BEATS[N_WR] = nbl_pkg::DMA_WR_BEATS,
     parameter int unsigned BYTES_W = 16,
     localparam int unsigned DATA_W = CFG.AXI_DATA_W,
     localparam int unsigned ADDR_W = CFG.AXI_ADDR_W
@@ -32,12 +31,17 @@ module nbl_dma_wr #(
     input  logic     [N_WR-1:0]              wr_cancel
 );
 
-  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned BEAT_BYTES = DATA_W / BYTE_W;
   localparam int unsigned BURST_W = $clog2(MAX_BURST + 1);
   localparam int unsigned CLIENT_W = (N_WR > 1) ? $clog2(N_WR) : 1;
   localparam int unsigned OUT_W = $clog2(MAX_OUT + 1);
   localparam int unsigned SEQ_W = CLIENT_W + BURST_W;
   localparam int unsigned ID_W = $bits(axi_rsp.b.id);
+  localparam int unsigned RESP_ERROR = 1;
+  localparam int unsigned SEQ_COUNT_W = $clog2(MAX_OUT + 1);
+  localparam int unsigned W_DEPTH = 2;
+  localparam int unsigned W_COUNT_W = $clog2(W_DEPTH + 1);
 
   // Build a whole request to fill the data channel alone
   /* verilator lint_off UNUSEDSIGNAL */
@@ -73,7 +77,7 @@ module nbl_dma_wr #(
   logic [SEQ_W-1:0] seq_data;
   // Queue level unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(MAX_OUT+1)-1:0] seq_count;
+  logic [SEQ_COUNT_W-1:0] seq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CLIENT_W-1:0] seq_client;
   logic [BURST_W-1:0] seq_beats;
@@ -85,7 +89,7 @@ module nbl_dma_wr #(
   logic [W_W-1:0] w_data;
   // Queue level unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] w_count;
+  logic [W_COUNT_W-1:0] w_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Response stage
@@ -168,7 +172,7 @@ module nbl_dma_wr #(
   end
 
   nbl_fifo #(
-      .DEPTH(2),
+      .DEPTH(W_DEPTH),
       .WIDTH(W_W)
   ) u_w (
       .clk(clk),
@@ -209,12 +213,12 @@ module nbl_dma_wr #(
       resp_valid <= b_fire;
       if (b_fire) begin
         resp_id  <= axi_rsp.b.id;
-        resp_err <= axi_rsp.b.resp[1];
+        resp_err <= axi_rsp.b.resp[RESP_ERROR];
       end
     end
   end
 
-  assign resp_known = (32'(resp_id) < N_WR);
+  assign resp_known = (int'(resp_id) < N_WR);
 
   // Clients
   for (genvar c = 0; c < N_WR; c++) begin : g_client
@@ -312,10 +316,37 @@ module nbl_dma_wr #(
   else $error("nbl_dma_wr: data beat sent without a claimed beat");
 
   // Outstanding bounds
-  assert property (b_fire |-> bus_open != '0 && 32'(axi_rsp.b.id) < N_WR)
+  assert property (b_fire |-> bus_open != '0 && int'(axi_rsp.b.id) < N_WR)
   else $error("nbl_dma_wr: response without an open burst");
-  assert property (32'(outstanding) >= 32'(bus_open))
+  assert property (int'(outstanding) >= int'(bus_open))
   else $error("nbl_dma_wr: bus bursts not counted");
+
+  // No full buffer holds back another client: the burst at the head of the W order has its beats
+  assert property (seq_valid |-> send_valid[seq_client])
+  else $error("nbl_dma_wr: W waits for the beats of client %0d", seq_client);
+
+  logic [N_WR-1:0] waiting;
+  logic [N_WR-1:0] send_owner;
+  logic [N_WR-1:0] resp_owner;
+
+  // Mark the clients whose producers wait with a beat
+  assign waiting = wr_data_valid & ~wr_data_ready;
+  assign send_owner = N_WR'(1) << seq_client;
+  assign resp_owner = N_WR'(1) << axi_rsp.b.id;
+
+  // Count the write limit reached, and beats and errors beside a waiting client
+  int unsigned writes_at_limit_hits = 0;
+  writes_at_limit :
+  cover property (outstanding == OUT_W'(MAX_OUT)) writes_at_limit_hits++;
+
+  int unsigned write_beside_waiting_client_hits = 0;
+  write_beside_waiting_client :
+  cover property (w_send && (waiting & ~send_owner) != '0) write_beside_waiting_client_hits++;
+
+  int unsigned write_error_beside_waiting_client_hits = 0;
+  write_error_beside_waiting_client :
+  cover property (b_fire && axi_rsp.b.resp[RESP_ERROR] && (waiting & ~resp_owner) != '0)
+    write_error_beside_waiting_client_hits++;
 `endif
 
 endmodule

@@ -8,7 +8,8 @@ module nbl_dma_wr_client #(
     parameter int unsigned PAGE_BEATS = MAX_BURST,
     parameter int unsigned BUF_BEATS = 16,
     parameter int unsigned MAX_OPEN = 8,
-    localparam int unsigned BEAT_BYTES = DATA_W / 8,
+    localparam int unsigned BYTE_W = 8,
+    localparam int unsigned BEAT_BYTES = DATA_W / BYTE_W,
     localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES),
     localparam int unsigned BURST_W = $clog2(MAX_BURST + 1)
 ) (
@@ -287,6 +288,10 @@ module nbl_dma_wr_client #(
   else $error("nbl_dma_wr_client: response without an open burst");
   assert property (resp_pending <= OPEN_W'(MAX_OPEN))
   else $error("nbl_dma_wr_client: too many open bursts");
+
+  // No full buffer holds back another client: a burst is claimed only with all its beats buffered
+  assert property (issue_grant |-> issue_valid && CREDIT_W'(issue_beats) <= unclaimed)
+  else $error("nbl_dma_wr_client: burst claimed before its beats");
 `endif
 
 endmodule

@@ -320,6 +320,14 @@ package nbl_pkg;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
+  // DMA of the block: descriptor fetch, input stream and HARQ stream on the read engine,
+  // completions, HARQ write-back, output and codeword on the write engine, each buffer in beats
+  localparam int unsigned DMA_RD_CLIENTS = 3;
+  localparam int unsigned DMA_WR_CLIENTS = 4;
+  localparam int unsigned DMA_BURST_BEATS = 2;
+  localparam int unsigned DMA_RD_BEATS[DMA_RD_CLIENTS] = '{2, 8, 8};
+  localparam int unsigned DMA_WR_BEATS[DMA_WR_CLIENTS] = '{2, 2, 2, 2};
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -48,15 +48,11 @@ module nbl_top #(
   localparam int unsigned WR_OUTPUT = 2;
   localparam int unsigned WR_CODEWORD = 3;
 
-  // Size the DMA buffers in beats: two bursts for the streams, one burst for the output and
-  // codeword writes, and one descriptor or completion record for the ring clients
-  localparam int unsigned RD_CLIENT_BEATS[N_RD] = '{RD_FETCH: 2, RD_INPUT: 16, RD_HARQ: 16};
-  localparam int unsigned WR_CLIENT_BEATS[N_WR] = '{
-      WR_COMPLETION: 2,
-      WR_HARQ: 16,
-      WR_OUTPUT: 8,
-      WR_CODEWORD: 8
-  };
+  // Size the DMA buffers in beats: four 2-beat bursts for each input stream, so that the two
+  // reach 8 reads together, and one 2-beat burst for every other client
+  localparam int unsigned DMA_BURST = nbl_pkg::DMA_BURST_BEATS;
+  localparam int unsigned RD_CLIENT_BEATS[N_RD] = nbl_pkg::DMA_RD_BEATS;
+  localparam int unsigned WR_CLIENT_BEATS[N_WR] = nbl_pkg::DMA_WR_BEATS;
 
   logic                                             rst_n_sync;
 
@@ -241,6 +237,7 @@ module nbl_top #(
       .axi_rsp_t      (axi_rsp_t),
       .N_RD           (N_RD),
       .N_WR           (N_WR),
+      .MAX_BURST      (DMA_BURST),
       .RD_CLIENT_BEATS(RD_CLIENT_BEATS),
       .WR_CLIENT_BEATS(WR_CLIENT_BEATS)
   ) u_dma (

@@ -10,27 +10,29 @@ module nbl_dma_fv #(
     parameter int unsigned REQ_BYTES_W = 5,
     parameter int unsigned ADDR_BITS = 13,
     parameter bit READS = 1'b1,
-    parameter bit WRITES = 1'b1
+    parameter bit WRITES = 1'b1,
+    localparam int unsigned ADDR_IN_W = 32,
+    localparam int unsigned RESP_W = $bits(nbl_pkg::AXI_RESP_OKAY)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [N_RD-1:0]                  rd_start,
-    input logic [N_RD-1:0][           31:0] rd_addr_in,
-    input logic [N_RD-1:0][REQ_BYTES_W-1:0] rd_bytes_in,
-    input logic [N_RD-1:0]                  rd_data_ready,
-    input logic [N_RD-1:0]                  rd_cancel,
-    input logic [N_WR-1:0]                  wr_start,
-    input logic [N_WR-1:0][           31:0] wr_addr_in,
-    input logic [N_WR-1:0][REQ_BYTES_W-1:0] wr_bytes_in,
-    input logic [N_WR-1:0]                  wr_data_valid,
-    input logic [N_WR-1:0]                  wr_cancel,
-    input logic                             ar_ready,
-    input logic                             aw_ready,
-    input logic                             w_ready_in,
-    input logic                             r_offer,
-    input logic [     1:0]                  r_resp_in,
-    input logic                             b_offer,
-    input logic [     1:0]                  b_resp_in
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [  N_RD-1:0]                  rd_start,
+    input logic [  N_RD-1:0][  ADDR_IN_W-1:0] rd_addr_in,
+    input logic [  N_RD-1:0][REQ_BYTES_W-1:0] rd_bytes_in,
+    input logic [  N_RD-1:0]                  rd_data_ready,
+    input logic [  N_RD-1:0]                  rd_cancel,
+    input logic [  N_WR-1:0]                  wr_start,
+    input logic [  N_WR-1:0][  ADDR_IN_W-1:0] wr_addr_in,
+    input logic [  N_WR-1:0][REQ_BYTES_W-1:0] wr_bytes_in,
+    input logic [  N_WR-1:0]                  wr_data_valid,
+    input logic [  N_WR-1:0]                  wr_cancel,
+    input logic                               ar_ready,
+    input logic                               aw_ready,
+    input logic                               w_ready_in,
+    input logic                               r_offer,
+    input logic [RESP_W-1:0]                  r_resp_in,
+    input logic                               b_offer,
+    input logic [RESP_W-1:0]                  b_resp_in
 );
 
   localparam nbl_pkg::cfg_t CFG = '{
@@ -47,7 +49,8 @@ module nbl_dma_fv #(
   };
   localparam int unsigned DATA_W = CFG.AXI_DATA_W;
   localparam int unsigned ADDR_W = CFG.AXI_ADDR_W;
-  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned BEAT_BYTES = DATA_W / BYTE_W;
   localparam int unsigned BYTES_W = REQ_BYTES_W + 1;
   localparam int unsigned BEATS_W = BYTES_W - $clog2(BEAT_BYTES) + 1;
   localparam int unsigned RD_DEPTH = MAX_RD_OUT + 1;
@@ -56,9 +59,17 @@ module nbl_dma_fv #(
   localparam int unsigned WR_PTR_W = $clog2(WR_DEPTH);
   localparam int unsigned RD_COUNT_W = $clog2(RD_DEPTH + 1);
   localparam int unsigned WR_COUNT_W = $clog2(WR_DEPTH + 1);
+  localparam int unsigned CLIENT_W = 2;
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned WAIT_W = 2;
+  localparam int unsigned WAIT_LIMIT = 2;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned PAGE_W = $clog2(PAGE_BYTES);
+  localparam int unsigned END_W = PAGE_W + 1;
 
   nbl_pkg::axi_req_t axi_req;
   nbl_pkg::axi_rsp_t axi_rsp;
+  localparam int unsigned ID_W = $bits(axi_rsp.r.id);
 
   // Client ports, data and error flags unused by the properties
   logic [N_RD-1:0] rd_req_valid;
@@ -95,8 +106,8 @@ module nbl_dma_fv #(
       .MAX_BURST(MAX_BURST),
       .MAX_RD_OUT(MAX_RD_OUT),
       .MAX_WR_OUT(MAX_WR_OUT),
-      .RD_BUF_BEATS(BUF_BEATS),
-      .WR_BUF_BEATS(BUF_BEATS),
+      .RD_CLIENT_BEATS('{default: BUF_BEATS}),
+      .WR_CLIENT_BEATS('{default: BUF_BEATS}),
       .BYTES_W(BYTES_W)
   ) u_dma (
       .clk(clk),
@@ -158,14 +169,14 @@ module nbl_dma_fv #(
   end
 
   // Read side of the memory: bursts answered in order
-  logic [RD_DEPTH-1:0][1:0] ar_id_q;
-  logic [RD_DEPTH-1:0][7:0] ar_len_q;
+  logic [RD_DEPTH-1:0][CLIENT_W-1:0] ar_id_q;
+  logic [RD_DEPTH-1:0][LEN_W-1:0] ar_len_q;
   logic [RD_PTR_W-1:0] ar_head;
   logic [RD_PTR_W-1:0] ar_tail;
   logic [RD_COUNT_W-1:0] ar_count;
-  logic [7:0] r_beat;
+  logic [LEN_W-1:0] r_beat;
   logic r_hold;
-  logic [1:0] r_resp_held;
+  logic [RESP_W-1:0] r_resp_held;
   logic ar_fire;
   logic r_fire;
   logic r_done;
@@ -175,18 +186,18 @@ module nbl_dma_fv #(
   assign r_done  = r_fire && (r_beat == ar_len_q[ar_head]);
 
   // Write side of the memory: data after its address, then a response
-  logic [WR_DEPTH-1:0][1:0] aw_id_q;
-  logic [WR_DEPTH-1:0][7:0] aw_len_q;
+  logic [WR_DEPTH-1:0][CLIENT_W-1:0] aw_id_q;
+  logic [WR_DEPTH-1:0][LEN_W-1:0] aw_len_q;
   logic [WR_PTR_W-1:0] aw_head;
   logic [WR_PTR_W-1:0] aw_tail;
   logic [WR_COUNT_W-1:0] aw_count;
-  logic [7:0] w_beat;
-  logic [WR_DEPTH-1:0][1:0] b_id_q;
+  logic [LEN_W-1:0] w_beat;
+  logic [WR_DEPTH-1:0][CLIENT_W-1:0] b_id_q;
   logic [WR_PTR_W-1:0] b_head;
   logic [WR_PTR_W-1:0] b_tail;
   logic [WR_COUNT_W-1:0] b_count;
   logic b_hold;
-  logic [1:0] b_resp_held;
+  logic [RESP_W-1:0] b_resp_held;
   logic aw_fire;
   logic w_fire;
   logic w_done;
@@ -201,13 +212,13 @@ module nbl_dma_fv #(
     axi_rsp = '0;
     axi_rsp.ar_ready = ar_ready;
     axi_rsp.r_valid = (ar_count != '0) && (r_offer || r_hold);
-    axi_rsp.r.id = 4'(ar_id_q[ar_head]);
+    axi_rsp.r.id = ID_W'(ar_id_q[ar_head]);
     axi_rsp.r.resp = r_hold ? r_resp_held : r_resp_in;
     axi_rsp.r.last = (r_beat == ar_len_q[ar_head]);
     axi_rsp.aw_ready = aw_ready;
     axi_rsp.w_ready = (aw_count != '0) && w_ready_in;
     axi_rsp.b_valid = (b_count != '0) && (b_offer || b_hold);
-    axi_rsp.b.id = 4'(b_id_q[b_head]);
+    axi_rsp.b.id = ID_W'(b_id_q[b_head]);
     axi_rsp.b.resp = b_hold ? b_resp_held : b_resp_in;
   end
 
@@ -235,11 +246,11 @@ module nbl_dma_fv #(
       b_resp_held <= '0;
     end else begin
       if (ar_fire && ar_count != RD_COUNT_W'(RD_DEPTH)) begin
-        ar_id_q[ar_tail] <= 2'(axi_req.ar.id);
+        ar_id_q[ar_tail] <= CLIENT_W'(axi_req.ar.id);
         ar_len_q[ar_tail] <= axi_req.ar.len;
-        ar_tail <= (32'(ar_tail) == RD_DEPTH - 1) ? '0 : ar_tail + 1'b1;
+        ar_tail <= (int'(ar_tail) == RD_DEPTH - 1) ? '0 : ar_tail + 1'b1;
       end
-      if (r_done) ar_head <= (32'(ar_head) == RD_DEPTH - 1) ? '0 : ar_head + 1'b1;
+      if (r_done) ar_head <= (int'(ar_head) == RD_DEPTH - 1) ? '0 : ar_head + 1'b1;
       ar_count <= ar_count + RD_COUNT_W'(ar_fire && ar_count != RD_COUNT_W'(RD_DEPTH)) - RD_COUNT_W'(r_done);
       if (r_done) r_beat <= '0;
       else if (r_fire) r_beat <= r_beat + 1'b1;
@@ -247,20 +258,20 @@ module nbl_dma_fv #(
       r_resp_held <= axi_rsp.r.resp;
 
       if (aw_fire && aw_count != WR_COUNT_W'(WR_DEPTH)) begin
-        aw_id_q[aw_tail] <= 2'(axi_req.aw.id);
+        aw_id_q[aw_tail] <= CLIENT_W'(axi_req.aw.id);
         aw_len_q[aw_tail] <= axi_req.aw.len;
-        aw_tail <= (32'(aw_tail) == WR_DEPTH - 1) ? '0 : aw_tail + 1'b1;
+        aw_tail <= (int'(aw_tail) == WR_DEPTH - 1) ? '0 : aw_tail + 1'b1;
       end
-      if (w_done) aw_head <= (32'(aw_head) == WR_DEPTH - 1) ? '0 : aw_head + 1'b1;
+      if (w_done) aw_head <= (int'(aw_head) == WR_DEPTH - 1) ? '0 : aw_head + 1'b1;
       aw_count <= aw_count + WR_COUNT_W'(aw_fire && aw_count != WR_COUNT_W'(WR_DEPTH)) - WR_COUNT_W'(w_done);
       if (w_done) w_beat <= '0;
       else if (w_fire) w_beat <= w_beat + 1'b1;
 
       if (w_done && b_count != WR_COUNT_W'(WR_DEPTH)) begin
         b_id_q[b_tail] <= aw_id_q[aw_head];
-        b_tail <= (32'(b_tail) == WR_DEPTH - 1) ? '0 : b_tail + 1'b1;
+        b_tail <= (int'(b_tail) == WR_DEPTH - 1) ? '0 : b_tail + 1'b1;
       end
-      if (b_fire) b_head <= (32'(b_head) == WR_DEPTH - 1) ? '0 : b_head + 1'b1;
+      if (b_fire) b_head <= (int'(b_head) == WR_DEPTH - 1) ? '0 : b_head + 1'b1;
       b_count <= b_count + WR_COUNT_W'(w_done && b_count != WR_COUNT_W'(WR_DEPTH)) - WR_COUNT_W'(b_fire);
       b_hold <= axi_rsp.b_valid && !axi_req.b_ready;
       b_resp_held <= axi_rsp.b.resp;
@@ -285,29 +296,29 @@ module nbl_dma_fv #(
       for (int unsigned c = 0; c < N_RD; c++) begin
         if (rd_req_valid[c] && rd_req_ready[c]) begin
           rd_active[c] <= 1'b1;
-          rd_expect[c] <= BEATS_W'((32'(rd_req_bytes[c]) + BEAT_BYTES - 1) >> $clog2(BEAT_BYTES));
+          rd_expect[c] <= BEATS_W'((int'(rd_req_bytes[c]) + BEAT_BYTES - 1) >> $clog2(BEAT_BYTES));
           rd_taken[c]  <= '0;
         end else begin
           if (rd_done_valid[c]) rd_active[c] <= 1'b0;
           if (rd_data_valid[c] && rd_data_ready[c]) rd_taken[c] <= rd_taken[c] + 1'b1;
         end
-        rd_open[c] <= rd_open[c] + RD_COUNT_W'(ar_fire && 32'(axi_req.ar.id) == c) -
-            RD_COUNT_W'(r_fire && axi_rsp.r.last && 32'(axi_rsp.r.id) == c);
+        rd_open[c] <= rd_open[c] + RD_COUNT_W'(ar_fire && int'(axi_req.ar.id) == c) -
+            RD_COUNT_W'(r_fire && axi_rsp.r.last && int'(axi_rsp.r.id) == c);
       end
       for (int unsigned c = 0; c < N_WR; c++) begin
-        wr_open[c] <= wr_open[c] + WR_COUNT_W'(aw_fire && 32'(axi_req.aw.id) == c) -
-            WR_COUNT_W'(b_fire && 32'(axi_rsp.b.id) == c);
+        wr_open[c] <= wr_open[c] + WR_COUNT_W'(aw_fire && int'(axi_req.aw.id) == c) -
+            WR_COUNT_W'(b_fire && int'(axi_rsp.b.id) == c);
       end
     end
   end
 
   // Cycles in which an accepted write burst waits for its data
-  logic [1:0] w_wait;
+  logic [WAIT_W-1:0] w_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) w_wait <= '0;
     else if (aw_count == '0 || axi_req.w_valid) w_wait <= '0;
-    else if (w_wait != 2'd3) w_wait <= w_wait + 1'b1;
+    else if (w_wait != '1) w_wait <= w_wait + 1'b1;
   end
 
   // Previous cycle of the master channels
@@ -346,7 +357,7 @@ module nbl_dma_fv #(
   // Write beats: exactly len + 1 per accepted burst, WLAST on the last
   assert property (@(posedge clk) disable iff (!rst_n) !w_fire || (axi_req.w.last == (w_beat == aw_len_q[aw_head])));
   assert property (@(posedge clk) disable iff (!rst_n) aw_count <= WR_COUNT_W'(MAX_WR_OUT));
-  assert property (@(posedge clk) disable iff (!rst_n) w_wait < 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) w_wait < WAIT_W'(WAIT_LIMIT));
 
   // Read beats: the byte count rounded up to beats, last flag on the last, done after it
   for (genvar c = 0; c < N_RD; c++) begin : g_read
@@ -366,14 +377,14 @@ module nbl_dma_fv #(
   assert property (@(posedge clk) disable iff (!rst_n) ar_count <= RD_COUNT_W'(MAX_RD_OUT));
 
   // Burst shape
-  assert property (@(posedge clk) disable iff (!rst_n) !axi_req.ar_valid || (32'(axi_req.ar.len) < MAX_BURST &&
-      13'(axi_req.ar.addr[11:0]) + (13'(axi_req.ar.len) << $clog2(
+  assert property (@(posedge clk) disable iff (!rst_n) !axi_req.ar_valid || (int'(axi_req.ar.len) < MAX_BURST &&
+      END_W'(axi_req.ar.addr[PAGE_W-1:0]) + (END_W'(axi_req.ar.len) << $clog2(
       BEAT_BYTES
-  )) < 13'd4096));
-  assert property (@(posedge clk) disable iff (!rst_n) !axi_req.aw_valid || (32'(axi_req.aw.len) < MAX_BURST &&
-      13'(axi_req.aw.addr[11:0]) + (13'(axi_req.aw.len) << $clog2(
+  )) < END_W'(PAGE_BYTES)));
+  assert property (@(posedge clk) disable iff (!rst_n) !axi_req.aw_valid || (int'(axi_req.aw.len) < MAX_BURST &&
+      END_W'(axi_req.aw.addr[PAGE_W-1:0]) + (END_W'(axi_req.aw.len) << $clog2(
       BEAT_BYTES
-  )) < 13'd4096));
+  )) < END_W'(PAGE_BYTES)));
 
   // Valid and payload held until ready
   assert property (@(posedge clk) disable iff (!rst_n) !ar_stall || (axi_req.ar_valid && axi_req.ar == ar_prev));
@@ -384,8 +395,20 @@ module nbl_dma_fv #(
   // Silent in reset
   assert property (@(posedge clk) rst_n || !(axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid));
 
-  // Reachability of the limits
+  // Reachability of the limits, counted in simulation
+`ifdef FORMAL
   cover property (@(posedge clk) disable iff (!rst_n) ar_count == RD_COUNT_W'(MAX_RD_OUT));
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && axi_req.w.last && aw_len_q[aw_head] != '0);
+`else
+  int unsigned harness_reads_at_limit_hits = 0;
+  harness_reads_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_count == RD_COUNT_W'(MAX_RD_OUT))
+    harness_reads_at_limit_hits++;
+
+  int unsigned harness_write_burst_end_hits = 0;
+  harness_write_burst_end :
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire && axi_req.w.last && aw_len_q[aw_head] != '0)
+    harness_write_burst_end_hits++;
+`endif
 
 endmodule

@@ -6,13 +6,15 @@ module tb_dma #(
     parameter int unsigned MAX_BURST = 8,
     parameter int unsigned RD_BUF_BEATS = 16,
     parameter int unsigned WR_BUF_BEATS = 16,
-    parameter int unsigned REQUESTS = 120
+    parameter int unsigned REQUESTS = 120,
+    parameter bit BLOCK_BUILD = 1'b0
 );
 
   localparam nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT;
   localparam int unsigned DATA_W = CFG.AXI_DATA_W;
   localparam int unsigned ADDR_W = CFG.AXI_ADDR_W;
-  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned BEAT_BYTES = DATA_W / BYTE_W;
   localparam int unsigned BYTES_W = 16;
   localparam int unsigned MAX_READS = 8;
 
@@ -28,6 +30,12 @@ module tb_dma #(
   localparam int unsigned CANCEL_NONE = 0;
   localparam int unsigned CANCEL_AT_RANDOM = 1;
   localparam int unsigned CANCEL_ON_LAST = 2;
+  localparam int unsigned HELD_RD = N_RD - 1;
+  localparam int unsigned OTHER_RD = N_RD - 2;
+  localparam int unsigned HELD_WR = N_WR - 1;
+  localparam int unsigned OTHER_WR = N_WR - 2;
+  localparam int unsigned FILL_CYCLES = 5000;
+  localparam int unsigned ROUND_TRIP_CYCLES = 6;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -71,8 +79,6 @@ module tb_dma #(
       .N_WR(N_WR),
       .MAX_BURST(MAX_BURST),
       .MAX_RD_OUT(MAX_READS),
-      .RD_BUF_BEATS(RD_BUF_BEATS),
-      .WR_BUF_BEATS(WR_BUF_BEATS),
       .RD_CLIENT_BEATS(RD_CLIENT_BEATS),
       .WR_CLIENT_BEATS(WR_CLIENT_BEATS)
   ) u_dma (
@@ -121,20 +127,22 @@ module tb_dma #(
   int unsigned failed = 0;
   longint unsigned cycle = 0;
   longint unsigned last_progress = 0;
-  byte unsigned expect_mem[logic [31:0]];
+  byte unsigned expect_mem[logic [ADDR_W-1:0]];
   bit abort = 1'b0;
   int unsigned threads = 0;
   int unsigned error_pct = 0;
   int unsigned cancel_pct = 0;
   int unsigned client_ready_pct = 70;
   int unsigned client_valid_pct = 70;
+  bit rd_hold[N_RD] = '{default: 1'b0};
+  int unsigned wr_stop_at[N_WR] = '{default: '1};
   int unsigned gap_max = 12;
   int unsigned max_bytes = 9000;
 
   // Requests in flight, for the monitors and for reset
   bit [N_RD-1:0] rd_busy = '0;
   bit [N_WR-1:0] wr_busy = '0;
-  logic [31:0] wr_flight_addr[N_WR];
+  logic [ADDR_W-1:0] wr_flight_addr[N_WR];
   int unsigned wr_flight_bytes[N_WR];
   bit [N_WR-1:0] wr_flight = '0;
 
@@ -143,6 +151,7 @@ module tb_dma #(
   int unsigned wr_errors_seen = 0;
   int unsigned cancels_seen = 0;
   int unsigned resets_done = 0;
+  int unsigned resets_mid_burst = 0;
   int unsigned crossings = 0;
 
   function automatic void fail(string text);
@@ -154,14 +163,39 @@ module tb_dma #(
     return ($urandom_range(99) < pct);
   endfunction
 
-  function automatic byte unsigned memory_byte(logic [31:0] addr);
+  function automatic byte unsigned memory_byte(logic [ADDR_W-1:0] addr);
     if (u_mem.mem.exists(addr)) return u_mem.mem[addr];
     return u_mem.pattern(addr);
   endfunction
 
-  function automatic byte unsigned expected_byte(logic [31:0] addr);
+  function automatic byte unsigned expected_byte(logic [ADDR_W-1:0] addr);
     if (expect_mem.exists(addr)) return expect_mem[addr];
     return u_mem.pattern(addr);
+  endfunction
+
+  // Bursts open at once when every read client fills its buffer from one beat below a burst
+  // boundary: a single beat, then bursts of up to MAX_BURST beats within the buffer
+  function automatic int unsigned reads_reachable();
+    int unsigned total = 0;
+    for (int unsigned c = 0; c < N_RD; c++) begin
+      int unsigned burst;
+      burst = (RD_CLIENT_BEATS[c] < MAX_BURST) ? RD_CLIENT_BEATS[c] : MAX_BURST;
+      total += 1 + (RD_CLIENT_BEATS[c] - 1 + burst - 1) / burst;
+    end
+    return (total < MAX_READS) ? total : MAX_READS;
+  endfunction
+
+  // Compare the bench build with the DMA build of the block
+  function automatic bit block_build();
+    if (N_RD != nbl_pkg::DMA_RD_CLIENTS || N_WR != nbl_pkg::DMA_WR_CLIENTS) return 1'b0;
+    if (MAX_BURST != nbl_pkg::DMA_BURST_BEATS) return 1'b0;
+    for (int unsigned c = 0; c < N_RD; c++) begin
+      if (RD_CLIENT_BEATS[c] != nbl_pkg::DMA_RD_BEATS[c]) return 1'b0;
+    end
+    for (int unsigned c = 0; c < N_WR; c++) begin
+      if (WR_CLIENT_BEATS[c] != nbl_pkg::DMA_WR_BEATS[c]) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // Pick a length from one byte to several KB, with the edge cases favoured
@@ -183,27 +217,27 @@ module tb_dma #(
   endfunction
 
   // Pick an address in a 1 MB region, often just below a 4 KB boundary
-  function automatic logic [31:0] pick_addr(logic [31:0] base);
-    logic [31:0] page;
+  function automatic logic [ADDR_W-1:0] pick_addr(logic [ADDR_W-1:0] base);
+    logic [ADDR_W-1:0] page;
     page = base + ($urandom_range(200) << 12);
     if (chance(40)) return page + 4096 - $urandom_range(96, 1);
     return page + $urandom_range(4095);
   endfunction
 
-  function automatic logic [31:0] rd_base(int unsigned client);
+  function automatic logic [ADDR_W-1:0] rd_base(int unsigned client);
     return 32'h1000_0000 + client * 32'h0100_0000;
   endfunction
 
-  function automatic logic [31:0] wr_base(int unsigned client);
+  function automatic logic [ADDR_W-1:0] wr_base(int unsigned client);
     return 32'h8000_0000 + client * 32'h0100_0000;
   endfunction
 
   // Plant an error response on one memory beat inside a request
-  function automatic int unsigned plant_error(logic [31:0] addr, int unsigned bytes);
-    logic [31:0] first_beat;
+  function automatic int unsigned plant_error(logic [ADDR_W-1:0] addr, int unsigned bytes);
+    logic [ADDR_W-1:0] first_beat;
     int unsigned beats;
     int unsigned index;
-    first_beat = addr & ~32'(BEAT_BYTES - 1);
+    first_beat = addr & ~ADDR_W'(BEAT_BYTES - 1);
     beats = ((addr % BEAT_BYTES) + bytes + BEAT_BYTES - 1) / BEAT_BYTES;
     index = $urandom_range(beats - 1);
     u_mem.error_beat[first_beat+index*BEAT_BYTES] = chance(50) ? nbl_pkg::AXI_RESP_SLVERR :
@@ -211,13 +245,13 @@ module tb_dma #(
     return index;
   endfunction
 
-  function automatic void unplant_error(logic [31:0] addr, int unsigned index);
-    u_mem.error_beat.delete((addr & ~32'(BEAT_BYTES - 1)) + index * BEAT_BYTES);
+  function automatic void unplant_error(logic [ADDR_W-1:0] addr, int unsigned index);
+    u_mem.error_beat.delete((addr & ~ADDR_W'(BEAT_BYTES - 1)) + index * BEAT_BYTES);
   endfunction
 
   // One read request on client c, checked beat by beat
-  task automatic read_request(int unsigned c, logic [31:0] addr, int unsigned bytes, bit with_error,
-                              int unsigned cancel_mode, bit at_once);
+  task automatic read_request(int unsigned c, logic [ADDR_W-1:0] addr, int unsigned bytes,
+                              bit with_error, int unsigned cancel_mode, bit at_once);
     int unsigned beats;
     int unsigned got;
     int unsigned error_index;
@@ -265,7 +299,7 @@ module tb_dma #(
     cancelled = 1'b0;
     bad = 1'b0;
     forever begin
-      rd_data_ready[c] = chance(client_ready_pct);
+      rd_data_ready[c] = !rd_hold[c] && chance(client_ready_pct);
       rd_cancel[c] = (cancel_mode == CANCEL_AT_RANDOM) && (waited == cancel_at);
 
       // Cancel in the cycle that takes the last beat
@@ -365,7 +399,7 @@ module tb_dma #(
   endtask
 
   // One write request on client c, checked in memory above its done
-  task automatic write_request(int unsigned c, logic [31:0] addr, int unsigned bytes,
+  task automatic write_request(int unsigned c, logic [ADDR_W-1:0] addr, int unsigned bytes,
                                bit with_error, int unsigned cancel_mode, bit at_once);
     byte unsigned payload[];
     int unsigned beats;
@@ -381,7 +415,7 @@ module tb_dma #(
 
     beats   = (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
     payload = new[beats * BEAT_BYTES];
-    foreach (payload[i]) payload[i] = 8'($urandom);
+    foreach (payload[i]) payload[i] = BYTE_W'($urandom);
     error_index = with_error ? plant_error(addr, bytes) : 0;
     cancel_at   = $urandom_range(2 * beats + 8);
     if ((addr % 4096) + bytes > 4096) crossings++;
@@ -422,7 +456,9 @@ module tb_dma #(
     bad = 1'b0;
     err = 1'b0;
     forever begin
-      if (!wr_data_valid[c] && sent < beats && chance(client_valid_pct)) begin
+      if (!wr_data_valid[c] && sent < beats && sent < wr_stop_at[c] && chance(
+              client_valid_pct
+          )) begin
         wr_data_valid[c] = 1'b1;
         for (int unsigned b = 0; b < BEAT_BYTES; b++)
         wr_data[c][8*b+:8] = payload[sent*BEAT_BYTES+b];
@@ -481,8 +517,8 @@ module tb_dma #(
 
     // Compare the buffer and its guard bytes with the expected image
     for (int unsigned i = 0; i < GUARD; i++) begin
-      logic [31:0] below;
-      logic [31:0] above;
+      logic [ADDR_W-1:0] below;
+      logic [ADDR_W-1:0] above;
       below = addr - GUARD + i;
       above = addr + bytes + i;
       if (memory_byte(
@@ -606,6 +642,7 @@ module tb_dma #(
   // Reset the DMA and the memory model together
   task automatic reset_all(int unsigned cycles);
     @(negedge clk);
+    if (mid_burst()) resets_mid_burst++;
     rst_n = 1'b0;
     abort = 1'b1;
     wait (threads == 0);
@@ -633,8 +670,19 @@ module tb_dma #(
     rst_n = 1'b1;
   endtask
 
+  // A read buffer streams at full rate only if it covers the round trip of the engine without
+  // latency, and a write buffer of one burst refills only after its claim
+  function automatic real read_floor();
+    if (RD_BUF_BEATS >= ROUND_TRIP_CYCLES) return 0.95;
+    return 0.95 * real'(RD_BUF_BEATS) / real'(ROUND_TRIP_CYCLES);
+  endfunction
+
+  function automatic real write_floor();
+    return (WR_BUF_BEATS > MAX_BURST) ? 0.95 : 0.45;
+  endfunction
+
   // Measure beats per cycle of one long transfer on an idle bus
-  task automatic measure(string name, bit read, int unsigned c, logic [31:0] addr,
+  task automatic measure(string name, bit read, int unsigned c, logic [ADDR_W-1:0] addr,
                          int unsigned bytes, real floor);
     longint unsigned beats_before;
     longint unsigned first;
@@ -729,6 +777,118 @@ module tb_dma #(
     if (r_rate < floor || w_rate < floor)
       fail($sformatf("throughput of all clients below %.3f", floor));
     else passed++;
+  endtask
+
+  function automatic bit held_full();
+    return u_dma.u_rd.g_client[HELD_RD].u_client.issue_left != '0 &&
+        !u_dma.u_rd.g_client[HELD_RD].u_client.issue_valid &&
+        int'(u_dma.u_rd.g_client[HELD_RD].u_client.buf_count) +
+        int'(u_dma.u_rd.g_client[HELD_RD].u_client.credit) == RD_CLIENT_BEATS[HELD_RD] &&
+        rd_data_valid[HELD_RD];
+  endfunction
+
+  // A read client whose consumer stops fills its buffer, while another read client takes an error
+  // and the others finish
+  task automatic held_read();
+    bit full;
+    full = 1'b0;
+    rd_hold[HELD_RD] = 1'b1;
+    threads++;
+    fork
+      begin
+        read_request(HELD_RD, rd_base(HELD_RD) + 32'h0006_0003, 64 * BEAT_BYTES, 1'b0, CANCEL_NONE,
+                     1'b1);
+        threads--;
+      end
+    join_none
+
+    // Wait until the held client has no space for its next burst and all its bursts have arrived
+    for (int unsigned i = 0; i < FILL_CYCLES && !full; i++) begin
+      @(negedge clk);
+      full = held_full();
+    end
+    if (!full)
+      fail($sformatf("read client %0d: buffer not full while its consumer stops", HELD_RD));
+    else passed++;
+
+    // Finish requests of the others, the first with an error
+    read_request(OTHER_RD, rd_base(OTHER_RD) + 32'h0006_0105, 40 * BEAT_BYTES, 1'b1, CANCEL_NONE,
+                 1'b1);
+    for (int unsigned c = 0; c < HELD_RD; c++) begin
+      read_request(c, rd_base(c) + 32'h0006_0209, 9 * BEAT_BYTES, 1'b0, CANCEL_NONE, 1'b1);
+    end
+    if (!rd_busy[HELD_RD] || !held_full()) begin
+      fail($sformatf("read client %0d: held request did not stay full", HELD_RD));
+    end else begin
+      passed++;
+    end
+
+    // Release the held client, whose request then completes with its data
+    rd_hold[HELD_RD] = 1'b0;
+    wait_traffic();
+  endtask
+
+  // A write client whose producer stops inside a burst leaves that burst unclaimed, while another
+  // write client takes an error and the others finish
+  task automatic held_write();
+    bit partial;
+    partial = 1'b0;
+    wr_stop_at[HELD_WR] = 1;
+    threads++;
+    fork
+      begin
+        write_request(HELD_WR, wr_base(HELD_WR) + 32'h0006_0000, 32 * BEAT_BYTES, 1'b0, CANCEL_NONE,
+                      1'b1);
+        threads--;
+      end
+    join_none
+
+    // Wait for the first beat of the held client's burst
+    for (int unsigned i = 0; i < FILL_CYCLES && !partial; i++) begin
+      @(negedge clk);
+      partial = (u_dma.u_wr.g_client[HELD_WR].u_client.unclaimed != '0) &&
+          (u_dma.u_wr.g_client[HELD_WR].u_client.claimed == '0);
+    end
+    if (!partial)
+      fail($sformatf("write client %0d: no partial burst while its producer stops", HELD_WR));
+    else passed++;
+
+    // Finish requests of the others, the first with an error
+    write_request(OTHER_WR, wr_base(OTHER_WR) + 32'h0006_0107, 40 * BEAT_BYTES, 1'b1, CANCEL_NONE,
+                  1'b1);
+    for (int unsigned c = 0; c < HELD_WR; c++) begin
+      write_request(c, wr_base(c) + 32'h0006_0403, 9 * BEAT_BYTES, 1'b0, CANCEL_NONE, 1'b1);
+    end
+    if (!wr_busy[HELD_WR] || u_dma.u_wr.g_client[HELD_WR].u_client.claimed != '0) begin
+      fail($sformatf("write client %0d: held burst was claimed", HELD_WR));
+    end else begin
+      passed++;
+    end
+
+    // Release the held producer
+    wr_stop_at[HELD_WR] = '1;
+    wait_traffic();
+  endtask
+
+  // A reset that cuts a burst between its beats
+  function automatic bit mid_burst();
+    for (int unsigned id = 0; id < N_RD; id++) begin
+      if (u_mem.rd_queue[id].size() != 0 && u_mem.rd_queue[id][0].beat != 0) return 1'b1;
+    end
+    return (u_mem.w_beat_index != 0);
+  endfunction
+
+  // Print the cover properties of the DMA
+  task automatic print_cover();
+    $display("cover: reads_at_limit %0d", u_dma.u_rd.reads_at_limit_hits);
+    $display("cover: read_beside_held_client %0d", u_dma.u_rd.read_beside_held_client_hits);
+    $display("cover: read_error_beside_held_client %0d",
+             u_dma.u_rd.read_error_beside_held_client_hits);
+    $display("cover: writes_at_limit %0d", u_dma.u_wr.writes_at_limit_hits);
+    $display("cover: write_beside_waiting_client %0d", u_dma.u_wr.write_beside_waiting_client_hits);
+    $display("cover: write_error_beside_waiting_client %0d",
+             u_dma.u_wr.write_error_beside_waiting_client_hits);
+    $display("cover: reset_in_burst %0d", resets_mid_burst);
   endtask
 
   // Cycle count and watchdogs
@@ -860,6 +1020,15 @@ module tb_dma #(
     $display(
         "tb_dma: N_RD %0d N_WR %0d MAX_BURST %0d buffers %0d/%0d (client 0: %0d) requests %0d seed %0d",
         N_RD, N_WR, MAX_BURST, RD_BUF_BEATS, WR_BUF_BEATS, SMALL_BEATS, REQUESTS, seed);
+
+    // Check that the block build is the one of the package
+    if (BLOCK_BUILD) begin
+      if (!block_build()) begin
+        fail("bench parameters differ from the DMA build of the block");
+      end else begin
+        passed++;
+      end
+    end
     bus_random();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -889,10 +1058,10 @@ module tb_dma #(
     bus_fast();
     client_ready_pct = 100;
     client_valid_pct = 100;
-    measure("read aligned", 1'b1, 1, rd_base(1) + 32'h0001_0000, 8192, 0.95);
-    measure("read unaligned", 1'b1, 1, rd_base(1) + 32'h0002_0007, 8192, 0.95);
-    measure("write aligned", 1'b0, 1, wr_base(1) + 32'h0001_0000, 8192, 0.95);
-    measure("write unaligned", 1'b0, 1, wr_base(1) + 32'h0002_0009, 8192, 0.95);
+    measure("read aligned", 1'b1, 1, rd_base(1) + 32'h0001_0000, 8192, read_floor());
+    measure("read unaligned", 1'b1, 1, rd_base(1) + 32'h0002_0007, 8192, read_floor());
+    measure("write aligned", 1'b0, 1, wr_base(1) + 32'h0001_0000, 8192, write_floor());
+    measure("write unaligned", 1'b0, 1, wr_base(1) + 32'h0002_0009, 8192, write_floor());
     measure_all(0.95);
 
     // Report the rate of one client behind a memory of fixed latency
@@ -911,8 +1080,8 @@ module tb_dma #(
     client_valid_pct = 70;
     $display("tb_dma: phase throughput done, %0d passed, %0d failed", passed, failed);
 
-    // Reach the limit of reads outstanding with three short bursts per client on a slow bus,
-    // and two single beats on each side of a 2-beat page for a client with a 2-beat buffer
+    // Reach the limit of reads outstanding on a slow bus. Each client reads its buffer's worth from
+    // one beat below a burst boundary, so it opens a single beat and then bursts up to its buffer.
     $display("tb_dma: phase outstanding");
     u_mem.ar_ready_pct = 100;
     u_mem.r_latency_min = 60;
@@ -923,27 +1092,47 @@ module tb_dma #(
       threads++;
       fork
         begin
-          if (RD_CLIENT_BEATS[client] < MAX_BURST) begin
-            read_request(client, rd_base(client) + 32'h0000_50f0, 2 * BEAT_BYTES, 1'b0, CANCEL_NONE,
-                         1'b1);
-          end else begin
-            read_request(client, rd_base(client) + 32'h0000_50f0 + 32'(client), 16 * MAX_BURST + 32,
-                         1'b0, CANCEL_NONE, 1'b1);
-          end
+          read_request(client, rd_base(client) + 32'h0000_50f0 + client,
+                       RD_CLIENT_BEATS[client] * BEAT_BYTES - client, 1'b0, CANCEL_NONE, 1'b1);
           threads--;
         end
       join_none
     end
     wait_traffic();
-    $display("tb_dma: peak reads outstanding %0d", u_mem.reads_open_peak);
-    if (N_RD >= 3 && u_mem.reads_open_peak != MAX_READS) begin
+    $display("tb_dma: peak reads outstanding %0d of %0d that the buffers allow",
+             u_mem.reads_open_peak, reads_reachable());
+    if (u_mem.reads_open_peak != reads_reachable()) begin
       fail($sformatf(
-           "peak reads outstanding %0d, expected the limit %0d", u_mem.reads_open_peak, MAX_READS));
+           "peak reads outstanding %0d, expected %0d", u_mem.reads_open_peak, reads_reachable()));
     end else begin
       passed++;
     end
+
+    // Reach the limit of writes outstanding behind late responses, four bursts per client
+    u_mem.aw_ready_pct  = 100;
+    u_mem.w_ready_pct   = 100;
+    u_mem.b_latency_min = 60;
+    u_mem.b_latency_max = 80;
+    for (int unsigned c = 0; c < N_WR; c++) begin
+      automatic int unsigned client = c;
+      threads++;
+      fork
+        begin
+          write_request(client, wr_base(client) + 32'h0000_5000,
+                        4 * WR_CLIENT_BEATS[client] * BEAT_BYTES, 1'b0, CANCEL_NONE, 1'b1);
+          threads--;
+        end
+      join_none
+    end
+    wait_traffic();
     bus_random();
     $display("tb_dma: phase outstanding done, %0d passed, %0d failed", passed, failed);
+
+    // A full or stopped client beside an error of another
+    $display("tb_dma: phase held");
+    held_read();
+    held_write();
+    $display("tb_dma: phase held done, %0d passed, %0d failed", passed, failed);
 
     // Random traffic without errors
     $display("tb_dma: phase random");
@@ -966,7 +1155,11 @@ module tb_dma #(
     for (int unsigned round = 0; round < 4; round++) begin
       start_traffic(REQUESTS);
       repeat ($urandom_range(6000, 300)) @(negedge clk);
-      $display("tb_dma: reset at cycle %0d with %0d reads open", cycle, u_mem.reads_open);
+
+      // Reset between two beats of a burst where one comes soon
+      for (int unsigned i = 0; i < FILL_CYCLES && !mid_burst(); i++) @(negedge clk);
+      $display("tb_dma: reset at cycle %0d with %0d reads open, mid-burst %0d", cycle,
+               u_mem.reads_open, mid_burst());
       reset_all($urandom_range(6, 1));
       resets_done++;
       fork
@@ -994,6 +1187,7 @@ module tb_dma #(
     $display(
         "tb_dma: %0d read errors, %0d write errors, %0d cancels, %0d resets, %0d 4 KB crossings",
         rd_errors_seen, wr_errors_seen, cancels_seen, resets_done, crossings);
+    print_cover();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma: failures");
     $finish;

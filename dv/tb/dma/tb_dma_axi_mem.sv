@@ -14,9 +14,17 @@ module tb_dma_axi_mem #(
     output axi_rsp_t axi_rsp
 );
 
+  localparam int unsigned ADDR_W = $bits(axi_req.ar.addr);
+  localparam int unsigned ID_W = $bits(axi_rsp.r.id);
+  localparam int unsigned LEN_W = $bits(axi_req.ar.len);
+  localparam int unsigned SIZE_W = $bits(axi_req.ar.size);
+  localparam int unsigned RESP_W = $bits(axi_rsp.r.resp);
+  localparam int unsigned BURST_TYPE_W = $bits(axi_req.ar.burst);
+  localparam int unsigned BYTE_W = 8;
+
   typedef struct {
     int unsigned id;
-    logic [31:0] addr;
+    logic [ADDR_W-1:0] addr;
     int unsigned len;
     int unsigned beat;
     longint unsigned ready_at;
@@ -24,20 +32,20 @@ module tb_dma_axi_mem #(
 
   typedef struct {
     int unsigned id;
-    logic [31:0] addr;
+    logic [ADDR_W-1:0] addr;
     int unsigned len;
-    logic [1:0]  resp;
+    logic [RESP_W-1:0] resp;
   } wr_burst_t;
 
   typedef struct {
-    logic [8*BEAT_BYTES-1:0] data;
+    logic [BYTE_W*BEAT_BYTES-1:0] data;
     logic [BEAT_BYTES-1:0] strb;
     logic last;
   } wr_beat_t;
 
   typedef struct {
-    logic [1:0] resp;
-    longint unsigned ready_at;
+    logic [RESP_W-1:0] resp;
+    longint unsigned   ready_at;
   } wr_resp_t;
 
   // Settings that the testbench changes between phases
@@ -53,8 +61,8 @@ module tb_dma_axi_mem #(
   bit interleave = 1'b1;
 
   // Contents and planted errors, kept through reset
-  byte unsigned mem[logic [31:0]];
-  logic [1:0] error_beat[logic [31:0]];
+  byte unsigned mem[logic [ADDR_W-1:0]];
+  logic [RESP_W-1:0] error_beat[logic [ADDR_W-1:0]];
 
   // Statistics and protocol faults
   int unsigned protocol_errors = 0;
@@ -88,26 +96,26 @@ module tb_dma_axi_mem #(
   axi_req_t prev_req;
 
   // Initial contents: a byte pattern that differs between neighbouring bytes and pages
-  function automatic byte unsigned pattern(logic [31:0] addr);
-    logic [31:0] mixed;
+  function automatic byte unsigned pattern(logic [ADDR_W-1:0] addr);
+    logic [ADDR_W-1:0] mixed;
     mixed = addr * 32'h9e37_79b1;
     return mixed[31:24] ^ addr[7:0];
   endfunction
 
-  function automatic byte unsigned read_byte(logic [31:0] addr);
+  function automatic byte unsigned read_byte(logic [ADDR_W-1:0] addr);
     if (mem.exists(addr)) return mem[addr];
     return pattern(addr);
   endfunction
 
-  function automatic logic [8*BEAT_BYTES-1:0] read_beat(logic [31:0] addr);
-    logic [8*BEAT_BYTES-1:0] beat;
-    for (int unsigned b = 0; b < BEAT_BYTES; b++) beat[8*b+:8] = read_byte(addr + b);
+  function automatic logic [BYTE_W*BEAT_BYTES-1:0] read_beat(logic [ADDR_W-1:0] addr);
+    logic [BYTE_W*BEAT_BYTES-1:0] beat;
+    for (int unsigned b = 0; b < BEAT_BYTES; b++) beat[BYTE_W*b+:BYTE_W] = read_byte(addr + b);
     return beat;
   endfunction
 
-  function automatic logic [1:0] beat_resp(logic [31:0] addr);
-    logic [31:0] beat_addr;
-    beat_addr = addr & ~32'(BEAT_BYTES - 1);
+  function automatic logic [RESP_W-1:0] beat_resp(logic [ADDR_W-1:0] addr);
+    logic [ADDR_W-1:0] beat_addr;
+    beat_addr = addr & ~ADDR_W'(BEAT_BYTES - 1);
     if (error_beat.exists(beat_addr)) return error_beat[beat_addr];
     return nbl_pkg::AXI_RESP_OKAY;
   endfunction
@@ -122,8 +130,9 @@ module tb_dma_axi_mem #(
   endfunction
 
   // Check an address beat against the burst rules of this master
-  function automatic void check_burst(string channel, int unsigned id, logic [31:0] addr,
-                                      int unsigned len, logic [2:0] size, logic [1:0] burst);
+  function automatic void check_burst(string channel, int unsigned id, logic [ADDR_W-1:0] addr,
+                                      int unsigned len, logic [SIZE_W-1:0] size,
+                                      logic [BURST_TYPE_W-1:0] burst);
     if (burst != nbl_pkg::AXI_BURST_INCR)
       fault($sformatf("%s burst type %0d is not INCR", channel, burst));
     if ((1 << size) != BEAT_BYTES)
@@ -182,12 +191,12 @@ module tb_dma_axi_mem #(
     while (aw_queue.size() != 0 && w_queue.size() != 0) begin
       wr_burst_t burst;
       wr_beat_t beat;
-      logic [31:0] beat_addr;
+      logic [ADDR_W-1:0] beat_addr;
       burst = aw_queue[0];
       beat = w_queue.pop_front();
       beat_addr = burst.addr + w_beat_index * BEAT_BYTES;
       for (int unsigned b = 0; b < BEAT_BYTES; b++) begin
-        if (beat.strb[b]) mem[beat_addr+b] = beat.data[8*b+:8];
+        if (beat.strb[b]) mem[beat_addr+b] = beat.data[BYTE_W*b+:BYTE_W];
       end
       if (beat.last != (w_beat_index == burst.len)) begin
         fault($sformatf(
@@ -274,7 +283,7 @@ module tb_dma_axi_mem #(
         burst.len  = int'(axi_req.aw.len);
         burst.resp = nbl_pkg::AXI_RESP_OKAY;
         for (int unsigned i = 0; i <= burst.len; i++) begin
-          logic [1:0] resp;
+          logic [RESP_W-1:0] resp;
           resp = beat_resp(burst.addr + i * BEAT_BYTES);
           if (resp != nbl_pkg::AXI_RESP_OKAY) burst.resp = resp;
         end
@@ -311,13 +320,13 @@ module tb_dma_axi_mem #(
         chosen = pick(1'b1);
         if (chosen >= 0) begin
           rd_burst_t burst;
-          logic [31:0] beat_addr;
+          logic [ADDR_W-1:0] beat_addr;
           burst = rd_queue[chosen][0];
           beat_addr = burst.addr + burst.beat * BEAT_BYTES;
           r_busy = 1'b1;
           r_id = chosen;
           next.r_valid = 1'b1;
-          next.r.id = 4'(chosen);
+          next.r.id = ID_W'(chosen);
           next.r.resp = beat_resp(beat_addr);
           next.r.data = (next.r.resp == nbl_pkg::AXI_RESP_OKAY) ?
               read_beat(beat_addr) : {$urandom, $urandom, $urandom, $urandom};
@@ -341,7 +350,7 @@ module tb_dma_axi_mem #(
           b_busy = 1'b1;
           b_id = chosen;
           next.b_valid = 1'b1;
-          next.b.id = 4'(chosen);
+          next.b.id = ID_W'(chosen);
           next.b.resp = b_queue[chosen][0].resp;
           if (next.b.resp != nbl_pkg::AXI_RESP_OKAY) error_responses++;
         end

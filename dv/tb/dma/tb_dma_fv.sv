@@ -8,18 +8,24 @@ module tb_dma_fv #(
     parameter longint unsigned CYCLES = 400_000
 );
 
+  localparam int unsigned ADDR_IN_W = 32;
+  localparam int unsigned RESP_W = $bits(nbl_pkg::AXI_RESP_OKAY);
+  localparam int unsigned PAGE_W = 12;
+  localparam int unsigned PAGE_TAIL = 'hfc0;
+  localparam int unsigned TAIL_BYTES = 63;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = !clk;
 
   // Free inputs of the harness
   logic [N_RD-1:0] rd_start = '0;
-  logic [N_RD-1:0][31:0] rd_addr_in = '0;
+  logic [N_RD-1:0][ADDR_IN_W-1:0] rd_addr_in = '0;
   logic [N_RD-1:0][REQ_BYTES_W-1:0] rd_bytes_in = '0;
   logic [N_RD-1:0] rd_data_ready = '0;
   logic [N_RD-1:0] rd_cancel = '0;
   logic [N_WR-1:0] wr_start = '0;
-  logic [N_WR-1:0][31:0] wr_addr_in = '0;
+  logic [N_WR-1:0][ADDR_IN_W-1:0] wr_addr_in = '0;
   logic [N_WR-1:0][REQ_BYTES_W-1:0] wr_bytes_in = '0;
   logic [N_WR-1:0] wr_data_valid = '0;
   logic [N_WR-1:0] wr_cancel = '0;
@@ -27,9 +33,9 @@ module tb_dma_fv #(
   logic aw_ready = 1'b0;
   logic w_ready_in = 1'b0;
   logic r_offer = 1'b0;
-  logic [1:0] r_resp_in = '0;
+  logic [RESP_W-1:0] r_resp_in = '0;
   logic b_offer = 1'b0;
-  logic [1:0] b_resp_in = '0;
+  logic [RESP_W-1:0] b_resp_in = '0;
 
   nbl_dma_fv #(
       .N_RD(N_RD),
@@ -65,8 +71,9 @@ module tb_dma_fv #(
   endfunction
 
   // Addresses near the ends of 4 KB pages, or anywhere
-  function automatic logic [31:0] pick_addr();
-    if (chance(50)) return {20'($urandom), 12'hfc0 + 12'($urandom_range(63))};
+  function automatic logic [ADDR_IN_W-1:0] pick_addr();
+    if (chance(50))
+      return {(ADDR_IN_W - PAGE_W)'($urandom), PAGE_W'(PAGE_TAIL + $urandom_range(TAIL_BYTES))};
     return $urandom;
   endfunction
 
@@ -117,9 +124,9 @@ module tb_dma_fv #(
       aw_ready = chance(60);
       w_ready_in = chance(60);
       r_offer = chance(cycle % 40000 < 20000 ? 20 : 90);
-      r_resp_in = chance(error_pct) ? 2'b10 : 2'b00;
+      r_resp_in = chance(error_pct) ? nbl_pkg::AXI_RESP_SLVERR : nbl_pkg::AXI_RESP_OKAY;
       b_offer = chance(50);
-      b_resp_in = chance(error_pct) ? 2'b11 : 2'b00;
+      b_resp_in = chance(error_pct) ? nbl_pkg::AXI_RESP_DECERR : nbl_pkg::AXI_RESP_OKAY;
 
       // Reset the harness and its memory in mid-traffic now and then
       if (cycle % 50000 == 49999) begin
@@ -136,6 +143,17 @@ module tb_dma_fv #(
       $display("0 passed, 1 failed");
       $fatal(1, "tb_dma_fv: vacuous run");
     end
+    $display("cover: harness_reads_at_limit %0d", u_fv.harness_reads_at_limit_hits);
+    $display("cover: harness_write_burst_end %0d", u_fv.harness_write_burst_end_hits);
+    $display("cover: reads_at_limit %0d", u_fv.u_dma.u_rd.reads_at_limit_hits);
+    $display("cover: read_beside_held_client %0d", u_fv.u_dma.u_rd.read_beside_held_client_hits);
+    $display("cover: read_error_beside_held_client %0d",
+             u_fv.u_dma.u_rd.read_error_beside_held_client_hits);
+    $display("cover: writes_at_limit %0d", u_fv.u_dma.u_wr.writes_at_limit_hits);
+    $display("cover: write_beside_waiting_client %0d",
+             u_fv.u_dma.u_wr.write_beside_waiting_client_hits);
+    $display("cover: write_error_beside_waiting_client %0d",
+             u_fv.u_dma.u_wr.write_error_beside_waiting_client_hits);
     $display("%0d passed, 0 failed", read_requests + write_requests);
     $finish;
   end
