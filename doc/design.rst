@@ -693,8 +693,9 @@ A write burst leaves the buffer on W, which never waits for its response,
 so a write buffer covers only the claim and the W channel, and one burst is
 enough. A two-beat write buffer refills within 4 cycles of a claim at a free
 W channel, against the 16 cycles in which the fastest write client, the
-output, makes two beats at the pace that the init needs. The response latency counts against the open-write
-limit ``MAX_WR_OUT`` of 8 bursts instead. Eight bursts of 2 beats cover a
+output, makes two beats at the pace that the init needs. The response
+latency counts against the open-write limit ``MAX_WR_OUT`` of 8 bursts
+instead. Eight bursts of 2 beats cover a
 response latency of 256 cycles for the HARQ write-back or the codeword at
 one beat in 16 cycles, and 128 cycles for the output at one beat in 8. A
 completion record is one beat and gets one burst of 2 beats, the smallest
@@ -707,9 +708,11 @@ bursts open, so the two streams of a combining decode reach the limit of 8
 together, with the descriptor fetch as a ninth candidate. A decode without
 combining, and an encode, read one stream and reach 5 with the fetch. At the
 limit, 16 beats in flight at the two streams' joint rate of one beat in 8
-cycles cover the round trip of 128 cycles above. The defaults of
-``nbl_dma`` are the block's build, so ``make synth SYN_TOP=nbl_dma``
-measures the DMA as ``nbl_top`` builds it.
+cycles cover the round trip of 128 cycles above. The bursts and buffers of
+the block are constants of ``nbl_pkg`` (``DMA_BURST_BEATS``,
+``DMA_RD_BEATS`` and ``DMA_WR_BEATS``), which ``nbl_top`` passes to
+``nbl_dma`` and which are also the defaults of ``nbl_dma``, so ``make synth
+SYN_TOP=nbl_dma`` measures the DMA as the block builds it.
 
 .. list-table::
    :header-rows: 1
@@ -808,6 +811,41 @@ the engines open their channels on the second cycle after the internal
 reset ends. A stale beat of a burst issued before the reset would find no
 reservation, and ``nbl_dma_rd_client`` asserts that no beat arrives without
 one.
+
+``make synth SYN_TOP=nbl_dma`` measured the DMA of the block before and
+after this sizing, at the slow corner (section "Synthesis results"). The
+first row was measured on the design with the 68-beat buffers, with the
+defaults of ``nbl_dma`` set for that run to the buffers that ``nbl_top``
+gave it. In both, the longest stage is the address step of the burst walk
+of a write client.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``nbl_dma``
+     - cells
+     - area (um2)
+     - flop bits
+     - worst setup slack (ns)
+     - longest stage, logic (ns)
+   * - 68 beats, bursts of up to 8
+     - 78,077
+     - 10,448.6
+     - 12,121
+     - +0.771
+     - 1.495
+   * - 26 beats, bursts of 2
+     - 48,182
+     - 6,323.3
+     - 6,676
+     - +1.048
+     - 1.251
+
+The area falls by 4,125 um2 (39 %) and the flops by 5,445 bits, of which
+5,376 are the 42 buffer beats. The figures of ``nbl_dma`` in section "Whole
+block" were measured before this change. At full size the DMA is still past
+40,000 cells in ``make pnr_synth`` (47,981), so section "Reduced builds"
+names a smaller build for layout.
 
 Throughput budget
 -----------------
@@ -909,11 +947,11 @@ about 1.6 ns of logic.
      - 1.144
      - 1.126
    * - ``nbl_dma``
-     - 109,715
-     - 14,770
-     - 17,790
-     - 1.504
-     - 0.759
+     - 48,182
+     - 6,323
+     - 6,676
+     - 1.251
+     - 1.048
    * - ``nbl_ratemat``
      - 3,439
      - 437
@@ -939,9 +977,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,032,641
-     - 128,534
-     - 100,005
+     - 971,108
+     - 120,087
+     - 88,891
      -
      -
 
@@ -1004,8 +1042,9 @@ budget.
 
 The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
 ``nbl_top``, so its area is part of the glue and not of the ``nbl_enc`` row.
-The rows of ``nbl_dma`` and ``nbl_ratemat`` were measured before their burst
-issue, burst walk, geometry and beat packing moved into shared modules. The
+The row of ``nbl_ratemat`` was measured before its geometry and beat packing
+moved into shared modules, and the row of ``nbl_dma`` is the build of
+section "DMA buffers". The
 sum adds the rows as listed, each measured alone.
 
 Whole block
@@ -1382,8 +1421,8 @@ without ``syn/rams.tcl`` and with the RAM wrappers of ``syn/asap7``.
 
 A reduced build changes parameters only, never the RTL. ``PNR_PARAMS`` also
 gives ``nbl_vnu`` and ``nbl_perm`` the ``SIDE_W`` that ``nbl_core`` gives
-them, and ``nbl_dma`` the client buffers that ``nbl_top`` gives it, so that
-the rest of each unit is built as in the block. The table gives, for each
+them, so that the rest of each unit is built as in the block. ``nbl_dma``
+takes the bursts and buffers of the block from its defaults. The table gives, for each
 unit, the build nearest to full size that measured below 40,000 cells, next
 to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
 ``nbl_top`` (section "Whole block"). None of these builds has been laid out.
@@ -1410,11 +1449,11 @@ to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
      - 88,326
      - 83,597
    * - ``nbl_dma``
-     - ``PNR_PARAMS="RD_CLIENT_BEATS '{2,2,2} WR_CLIENT_BEATS '{2,2,2,2}"``
-     - 39,203
-     - 5,100.3
-     - 78,224
-     - 77,484
+     - ``PNR_PARAMS="RD_CLIENT_BEATS '{2,2,2}"``
+     - 38,760
+     - 5,095.3
+     - 47,981
+     - 77,484 (before the sizing of section "DMA buffers")
    * - ``nbl_code``
      - none below 40,000 cells
      - 63,406 (``PNR_LANES=2 PNR_NM=8 PNR_GF_PMAX=5``)
@@ -1441,15 +1480,15 @@ GF_PMAX 5. Note that this build still has 3,435 port bits (7,809 at full
 size), against the 787 pins of ``nbl_ctrl``, which filled 23 % of its pin
 slots, so its pins may need a larger core.
 
-Most of ``nbl_dma`` is its client buffers, each beat 128 flops and their read
-multiplexer. With the streams at 8 beats and the output and codeword buffers
-at 4 (``RD_CLIENT_BEATS '{2,8,8} WR_CLIENT_BEATS '{2,8,4,4}``) it measured
-56,232 cells. The build chosen gives every client 2 beats, which also limits
-every burst to 2 beats. It keeps ``MAX_BURST``, ``MAX_RD_OUT`` and
-``MAX_WR_OUT`` at 8 as in the block, so the burst counters and the open-burst
-accounting are those of the block, although 2-beat buffers never fill them.
-With these three also at 2 it measured 38,617 cells. ``make
-test_dma`` runs 2-beat buffers on one client of each engine only.
+Most of ``nbl_dma`` is still its client buffers and the realignment of each
+client, each buffer beat 128 flops and their read multiplexer. With the
+buffers of the block it measured 47,981 cells. The build chosen gives the
+two input streams 2 beats like every other client, so each read client keeps
+one burst of 2 beats open (two single beats at a burst boundary) and the
+read engine reaches 6 reads, not 8. It keeps ``MAX_RD_OUT`` and
+``MAX_WR_OUT`` at 8, so the open-burst counters and the write order queue
+are those of the block. ``make test_dma`` runs this build as its ``layout``
+bench.
 
 No parameter brings ``nbl_host`` or ``nbl_code`` below 40,000 cells. Both are
 sized by the code envelope of ``nbl_pkg`` (four slots of 96 entries), which

@@ -442,6 +442,113 @@ write beats with WSTRB clear, which no test is required to reach.
      - ``bubble_field_change``, ``mixed_fields``, ``init_slow_output`` and
        most tests that change the field
 
+DMA unit test
+-------------
+
+``make test_dma`` runs five benches of ``dv/tb/dma`` in turn, each on a
+Verilator build of its own with the assertions on and with
+``--coverage-user``, so that the cover properties of the DMA count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 60 10
+
+   * - bench
+     - build
+     - seed
+   * - ``block``
+     - ``tb_dma`` with the bursts and client buffers of ``nbl_top``
+       (bursts of 2 beats, read buffers of 2, 8 and 8 beats, write buffers
+       of 2), which the bench checks against ``nbl_pkg``
+     - 4
+   * - ``layout``
+     - ``tb_dma`` with the reduced build that ``make pnr`` lays out (section
+       "Reduced builds" of the design chapter): bursts of 2 beats and
+       2-beat buffers on every client
+     - 5
+   * - ``default``
+     - ``tb_dma`` with bursts of up to 8 beats and 16-beat buffers, 2 beats
+       on client 0 of each engine
+     - 1
+   * - ``small``
+     - ``tb_dma`` with two write clients, bursts of up to 4 beats and 8-beat
+       buffers
+     - 2
+   * - ``harness``
+     - ``tb_dma_fv``, 400,000 cycles of random stimulus on the proof harness
+       with three readers, ``MAX_RD_OUT`` of 8 and 4-beat buffers
+     - 3
+
+``tb_dma`` checks every read beat against the memory model and every written
+byte, with its guard bytes, against the expected image. It runs these phases:
+
+- edge cases of length and alignment on every client, including 4 KB
+  crossings;
+- throughput on a bus without stalls. One client reads at 0.95 beats per
+  cycle or more when its buffer covers the engine's round trip of 6 cycles,
+  and otherwise at 0.95 of its buffer over 6 cycles. It writes at 0.95 or
+  more, or at 0.45 or more when its buffer holds one burst, and all clients
+  together move 0.95 beats per cycle or more each way. The rates behind a
+  memory of fixed latency (8 to 32 cycles) are printed only;
+- the limits of 8 reads and 8 writes outstanding on a slow bus. Each read
+  client fills its buffer from one beat below a burst boundary, and the
+  peak of open reads at the memory model must equal the bursts that the
+  buffers allow, capped at 8 (8 in every bench but ``layout``, which
+  allows 6);
+- a read client whose consumer stops until its buffer is full and no burst
+  fits, while another read client takes an error response in its request and
+  the other clients finish. The held client must still be full and busy
+  afterwards, and its request completes with the right data once it is
+  released. Then a write client whose producer stops inside a burst, while
+  another write client takes an error response and the others finish, and
+  the held burst must still be unclaimed;
+- random traffic without errors, then with errors and cancels;
+- four resets of the DMA and the memory model together in mid-traffic, each
+  taken between two beats of a burst where one comes within 5,000 cycles,
+  each followed by a read and a write in the first cycle after reset.
+
+Every bench prints its cover properties as ``cover: <name> <count>``, and
+``make test_dma`` sums them over the benches that ran. It fails when a cover
+property that those benches report is never hit or is not printed, and adds
+each such property to the failed count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - cover property
+     - meaning
+     - where
+   * - ``reads_at_limit``
+     - ``MAX_RD_OUT`` read bursts open
+     - ``nbl_dma_rd``
+   * - ``read_beside_held_client``
+     - a read beat taken while the consumer of another read client holds
+       back its data
+     - ``nbl_dma_rd``
+   * - ``read_error_beside_held_client``
+     - the same with an error response
+     - ``nbl_dma_rd``
+   * - ``writes_at_limit``
+     - ``MAX_WR_OUT`` write bursts open
+     - ``nbl_dma_wr``
+   * - ``write_beside_waiting_client``
+     - a W beat queued while the producer of another write client waits
+       with a beat that its buffer cannot take
+     - ``nbl_dma_wr``
+   * - ``write_error_beside_waiting_client``
+     - an error response while the producer of another write client waits
+     - ``nbl_dma_wr``
+   * - ``reset_in_burst``
+     - a reset between two beats of a read or write burst, counted by the
+       bench
+     - ``tb_dma``
+   * - ``harness_reads_at_limit``, ``harness_write_burst_end``
+     - the two cover properties of the proof harness: ``MAX_RD_OUT`` reads
+       open at the memory, and the last beat of a write burst of more than
+       one beat
+     - ``nbl_dma_fv``
+
 Code coverage
 -------------
 
@@ -573,8 +680,8 @@ Every proved property also runs in Verilator as a concurrent assertion:
        400,000 cycles
    * - ``dma`` ``cover``
      - two ``cover property`` statements
-     - compiled in the same run, but not counted, because ``make test_dma``
-       builds without ``--coverage-user``
+     - the same two in the harness run of ``make test_dma``, which counts
+       them (section "DMA unit test")
    * - ``host`` ``order``, ``progress``
      - every ``NBL_FV_CHECK`` property and the progress bounds of
        ``formal/host/nbl_host_fv.sv``
@@ -667,7 +774,7 @@ shifts to five bits, which matters only when the distance reaches 32, so it
 needs the default code (Z = 63) and the 8-16-6 build. The two encoder rows
 replay the one encode case of ``dv/mutants/stage_encode.txt`` on the 2-12-5
 build. The other rows run every case of one build, except that the DMA row
-runs the ``small`` bench alone and the variable-node rows leave out the
+runs the ``block`` bench alone and the variable-node rows leave out the
 select runs. The host rows use 2-8-5, although both host builds generate the
 same amount of code.
 
@@ -777,12 +884,6 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
      - watchdog, no end of commit within 10,000 cycles
      - 42
      - 33
-   * - M14
-     - dma
-     - ``test_dma``, the ``small`` bench alone
-     - check of read data
-     - 63
-     - 53
    * - M15
      - core
      - waived
@@ -879,13 +980,22 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
      - assertion in ``nbl_vnu_first``, index is not a candidate
      - 32
      - not run
+   * - M39
+     - dma
+     - ``test_dma``, the ``block`` bench alone
+     - assertion in ``nbl_dma_rd_client``, burst granted without its buffer
+       space
+     - 125
+     - not run
 
 
 The two time columns are the wall seconds of each row in two runs of ``make
 mutants`` on a shared 8-core machine, each started with the cache that ``make
 test_core`` leaves. M36 and M38 replaced M19 and M32 after those runs, because
 the lines of M19 and M32 left the lane, and their first column is a run of
-the two rows alone. With ``MUTANT_JOBS=4`` the step took 352 seconds (1,184
+the two rows alone. M39 replaced M14, whose line changed when the byte width
+of the read client got a name, and its first column is a run of that row
+alone on a machine with a load average above 20. With ``MUTANT_JOBS=4`` the step took 352 seconds (1,184
 seconds of CPU). Under ``taskset -c 6,7 make mutants MUTANT_JOBS=2
 VERILATOR_JOBS=1``, which gives the job counts of a 2-core machine, it took
 636 seconds (1,153 seconds of CPU). All 28 rows were killed in both runs. The
