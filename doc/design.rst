@@ -714,6 +714,14 @@ the block are constants of ``nbl_pkg`` (``DMA_BURST_BEATS``,
 ``nbl_dma`` and which are also the defaults of ``nbl_dma``, so ``make synth
 SYN_TOP=nbl_dma`` measures the DMA as the block builds it.
 
+In ``make test_top`` the test ``harq``, whose decodes combine, reaches 8
+reads outstanding at the AXI4 port with a read latency of 2 to 40 cycles,
+and no other test goes past 5, the most that one stream and the descriptor
+fetch allow. In ``back_to_back``, with a
+read latency of 100 to 300 cycles and no combining, the LLRs of each next
+job were read within 17,776 cycles, and the last of them arrived 11,962
+cycles before the job ahead began its output.
+
 .. list-table::
    :header-rows: 1
 
