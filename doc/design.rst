@@ -631,48 +631,229 @@ check state 147 bits (6-bit syndrome, 3-bit rank, 36-bit coordinate matrix
 and six elements of min1, min2 and edge position). Code slots, trellis
 tables, the pending marks and FIFOs are flops.
 
+DMA buffers
+^^^^^^^^^^^
+
 Both DMA engines issue bursts through ``nbl_dma_issue``, which serves the
 clients in turn, builds the address beat, queues it and counts the open
 bursts. Every client walks its request in bursts that never cross its burst
-boundary with ``nbl_dma_burst``.
+boundary with ``nbl_dma_burst``. The client buffers are flops.
 
-The DMA buffers are flops as well. Each client reserves buffer space for a
-whole burst before the burst is issued, so a read client holds the beats of
-its open bursts and a write client collects a burst before it claims the bus.
-The LLR and HARQ streams get two bursts of 8 beats each, so that one burst
-streams while the next is in flight. The output and codeword writes, which
-move fewer than 100 beats per job, get one burst. The descriptor fetch and
-the completion writes get 2 beats, which also limits their bursts to 2 beats.
-With the realignment registers and the channel queues this comes to about
-11,000 bits.
+Two rules keep a client whose buffer is full from holding back the data of
+another client:
+
+- A read client reserves buffer space for every beat of a burst before the
+  burst is issued. RREADY is therefore high in every cycle from the second
+  cycle after reset, and a read beat never waits for its client. The space
+  returns when a beat moves from the buffer to the client's two-beat output
+  queue.
+- A write client claims a burst only once all its beats are in its buffer.
+  The burst at the head of the W order therefore always has its beats, and
+  W never waits for a client.
+
+A burst also leaves the count of open bursts when its last beat enters the
+buffer (reads) or its response arrives (writes), never when a client takes
+its data, so a stalled client holds none of the 8 read slots beyond the time
+its data is on the bus. ``nbl_dma_rd`` asserts that RREADY stays high and
+``nbl_dma_rd_client`` that a burst is granted only against reserved space
+and that every beat finds it. ``nbl_dma_wr`` asserts that the burst at the
+head of the W order has its beats, and ``nbl_dma_wr_client`` that a burst is
+claimed only with all its beats buffered.
+
+The first rule matters most for the two input streams. The R channel
+interleaves the LLR and HARQ streams, and ``nbl_ratemat`` consumes the two
+together. If a full HARQ buffer could hold RREADY low, the LLR beats behind
+the waiting HARQ beat could never arrive, the rate matcher would wait for
+them forever, and the staging would hang. Read data that may wait on RREADY
+would need the same reservation to avoid that case, and with it, it saves no
+buffer, so the block does not use it.
+
+Each buffer holds the beats that its client moves in one round trip of the
+bus at the client's peak rate, rounded up to whole bursts, and at least one
+burst. The peak rates come from the units behind the clients. The rate
+matcher walks one bit LLR a cycle, so the LLR and HARQ streams and the HARQ
+write-back each move at most one beat in 16 cycles, and the encoder writes
+one codeword symbol a cycle, which is also one beat in 16 cycles. The init of
+the next job issues a row every LANES/S = 4 cycles only after ``nbl_out``
+has read it, so the output must write one beat (two rows at LANES = 8) every
+8 cycles to never hold the init back.
+
+A read client with a buffer of B beats and bursts of b beats issues a burst
+when b beats are free. At that moment B - b beats are in flight or buffered
+and 2 wait in the output queue, and at one beat in 16 cycles they last
+16 x (B - b + 2) cycles. The stream keeps up with the walk while the round
+trip from issue to the last beat in the buffer is shorter than that, which
+is 128 cycles for B = 8 and b = 2. The staging of the default code moves 567
+beats per stream and must end within one decode, about 29,600 cycles after
+the staging RAM is released, so it stays in time up to a round trip of
+29,600 x 8 / 567 = 417 cycles. The descriptor fetch reads one 32-byte
+descriptor per job, well ahead of the job table, and needs one burst.
+
+A write burst leaves the buffer on W, which never waits for its response,
+so a write buffer covers only the claim and the W channel, and one burst is
+enough. A two-beat write buffer refills within 4 cycles of a claim at a free
+W channel, against the 16 cycles in which the fastest write client, the
+output, makes two beats at the pace that the init needs. The response
+latency counts against the open-write limit ``MAX_WR_OUT`` of 8 bursts
+instead. Eight bursts of 2 beats cover a
+response latency of 256 cycles for the HARQ write-back or the codeword at
+one beat in 16 cycles, and 128 cycles for the output at one beat in 8. A
+completion record is one beat and gets one burst of 2 beats, the smallest
+burst that ``nbl_dma_burst`` builds.
+
+Every client of the block therefore uses bursts of 2 beats (``MAX_BURST`` =
+2), within the 8 beats that the interface allows. The limit of 8 reads
+outstanding follows from the same figures. Each stream keeps 8 / 2 = 4
+bursts open, so the two streams of a combining decode reach the limit of 8
+together, with the descriptor fetch as a ninth candidate. A decode without
+combining, and an encode, read one stream and reach 5 with the fetch. At the
+limit, 16 beats in flight at the two streams' joint rate of one beat in 8
+cycles cover the round trip of 128 cycles above. The bursts and buffers of
+the block are constants of ``nbl_pkg`` (``DMA_BURST_BEATS``,
+``DMA_RD_BEATS`` and ``DMA_WR_BEATS``), which ``nbl_top`` passes to
+``nbl_dma`` and which are also the defaults of ``nbl_dma``, so ``make synth
+SYN_TOP=nbl_dma`` measures the DMA as the block builds it.
+
+In ``make test_top`` the test ``harq``, whose decodes combine, reaches 8
+reads outstanding at the AXI4 port with a read latency of 2 to 40 cycles,
+and no other test goes past 5, the most that one stream and the descriptor
+fetch allow. In ``back_to_back``, with a
+read latency of 100 to 300 cycles and no combining, the LLRs of each next
+job were read within 17,776 cycles, and the last of them arrived 11,962
+cycles before the job ahead began its output.
 
 .. list-table::
    :header-rows: 1
 
    * - DMA client
-     - buffer
+     - beats per default-code job
+     - peak rate (beats per cycle)
+     - burst (beats)
+     - buffer (beats)
      - bits
-   * - descriptor fetch (read)
-     - 2 beats
+     - latency covered at the peak rate (cycles)
+   * - descriptor fetch (read, client 0)
+     - 2
+     - one descriptor per job
+     - 2
+     - 2
      - 256
-   * - LLR and information stream (read)
-     - 16 beats
-     - 2,048
-   * - HARQ stream (read)
-     - 16 beats
-     - 2,048
-   * - completion records (write)
-     - 2 beats
+     -
+   * - LLR and information stream (read, client 1)
+     - 567 (an encode 79)
+     - 1/16
+     - 2
+     - 8
+     - 1,024
+     - read round trip 128
+   * - HARQ stream (read, client 2)
+     - 567
+     - 1/16
+     - 2
+     - 8
+     - 1,024
+     - read round trip 128
+   * - completion records (write, client 0)
+     - 1
+     - one record per job
+     - 2
+     - 2
      - 256
-   * - HARQ write-back
-     - 16 beats
-     - 2,048
-   * - decoded output
-     - 8 beats
-     - 1,024
-   * - codeword
-     - 8 beats
-     - 1,024
+     -
+   * - HARQ write-back (write, client 1)
+     - 567
+     - 1/16
+     - 2
+     - 2
+     - 256
+     - write response 256
+   * - decoded output (write, client 2)
+     - 79
+     - 1/8
+     - 2
+     - 2
+     - 256
+     - write response 128
+   * - codeword (write, client 3)
+     - 95
+     - 1/16
+     - 2
+     - 2
+     - 256
+     - write response 256
+   * - total
+     -
+     -
+     -
+     - 26
+     - 3,328
+     -
+
+The buffers held 68 beats before (16 for each stream and for the HARQ
+write-back, 8 for the output and the codeword, 2 for each ring client, in
+bursts of up to 8 beats), of which two bursts of 8 per stream gave 2 open
+bursts each and 5 in all. Each read client also has its two-beat output
+queue and a realignment register, and each write client a realignment
+register, which the table does not count.
+
+An error response ends only the request that it belongs to. Take an LLR
+beat that returns SLVERR while the HARQ buffer is full, because the rate
+matcher waits for LLR data. The beat still enters the LLR buffer, whose
+space was reserved. The LLR client issues no further bursts, takes the data
+of its open bursts and delivers zero beats for the rest of its request, so
+the walk goes on with the HARQ data until the LLR request ends with its
+error. The rate matcher then cancels the HARQ read and the write-back and
+drains their data without using it. No beat of one stream waits for the
+other, and the descriptor fetch and the write clients are not involved. An
+error on a write response stops the write client in the same way: its
+claimed bursts go out with WSTRB clear, its unclaimed beats are dropped, and
+it takes the rest of its client's data without storing it. A client whose
+buffer is full when another client fails is therefore neither stopped nor
+blocked, and it continues as soon as its own consumer or producer moves.
+
+A reset in mid-burst clears every buffer, reservation, open-burst count and
+queue of the DMA at once. The DMA is reset with the block, so its AXI peers
+are reset with it and discard the bursts in flight (section "Reset"). RREADY,
+BREADY and every VALID of the master stay low while the DMA is in reset, and
+the engines open their channels on the second cycle after the internal
+reset ends. A stale beat of a burst issued before the reset would find no
+reservation, and ``nbl_dma_rd_client`` asserts that no beat arrives without
+one.
+
+``make synth SYN_TOP=nbl_dma`` measured the DMA of the block before and
+after this sizing, at the slow corner (section "Synthesis results"). The
+first row was measured on the design with the 68-beat buffers, with the
+defaults of ``nbl_dma`` set for that run to the buffers that ``nbl_top``
+gave it. In both, the longest stage is the address step of the burst walk
+of a write client.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``nbl_dma``
+     - cells
+     - area (um2)
+     - flop bits
+     - worst setup slack (ns)
+     - longest stage, logic (ns)
+   * - 68 beats, bursts of up to 8
+     - 78,077
+     - 10,448.6
+     - 12,121
+     - +0.771
+     - 1.495
+   * - 26 beats, bursts of 2
+     - 48,182
+     - 6,323.3
+     - 6,676
+     - +1.048
+     - 1.251
+
+The area falls by 4,125 um2 (39 %) and the flops by 5,445 bits, of which
+5,376 are the 42 buffer beats. The figures of ``nbl_dma`` in section "Whole
+block" were measured before this change. At full size the DMA is still past
+40,000 cells in ``make pnr_synth`` (47,981), so section "Reduced builds"
+names a smaller build for layout.
 
 Throughput budget
 -----------------
@@ -682,8 +863,9 @@ iteration is 4 layers x 8 groups x 22.5 edges on average x 4 cycles = 2,880
 cycles, and 10 iterations take 28,800. The requirement of 32,000 cycles per
 codeword leaves 3,200 cycles for the APP init (756 cycles at LANES/4 = 2
 symbols per cycle), the stalls at 40 layer boundaries and the final drain.
-The AXI traffic per job is about 1,740 beats, which the staging of the next
-job completes well inside one decode.
+A combining decode with HARQ write-back moves 1,783 beats over AXI (section
+"DMA buffers"), and the staging of the next job ends inside one decode while
+the read round trip stays within 417 cycles.
 
 Reset
 -----
@@ -773,11 +955,11 @@ about 1.6 ns of logic.
      - 1.144
      - 1.126
    * - ``nbl_dma``
-     - 109,715
-     - 14,770
-     - 17,790
-     - 1.504
-     - 0.759
+     - 48,182
+     - 6,323
+     - 6,676
+     - 1.251
+     - 1.048
    * - ``nbl_ratemat``
      - 3,439
      - 437
@@ -803,9 +985,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,032,641
-     - 128,534
-     - 100,005
+     - 971,108
+     - 120,087
+     - 88,891
      -
      -
 
@@ -868,8 +1050,9 @@ budget.
 
 The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
 ``nbl_top``, so its area is part of the glue and not of the ``nbl_enc`` row.
-The rows of ``nbl_dma`` and ``nbl_ratemat`` were measured before their burst
-issue, burst walk, geometry and beat packing moved into shared modules. The
+The row of ``nbl_ratemat`` was measured before its geometry and beat packing
+moved into shared modules, and the row of ``nbl_dma`` is the build of
+section "DMA buffers". The
 sum adds the rows as listed, each measured alone.
 
 Whole block
@@ -1246,8 +1429,8 @@ without ``syn/rams.tcl`` and with the RAM wrappers of ``syn/asap7``.
 
 A reduced build changes parameters only, never the RTL. ``PNR_PARAMS`` also
 gives ``nbl_vnu`` and ``nbl_perm`` the ``SIDE_W`` that ``nbl_core`` gives
-them, and ``nbl_dma`` the client buffers that ``nbl_top`` gives it, so that
-the rest of each unit is built as in the block. The table gives, for each
+them, so that the rest of each unit is built as in the block. ``nbl_dma``
+takes the bursts and buffers of the block from its defaults. The table gives, for each
 unit, the build nearest to full size that measured below 40,000 cells, next
 to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
 ``nbl_top`` (section "Whole block"). None of these builds has been laid out.
@@ -1274,11 +1457,11 @@ to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
      - 88,326
      - 83,597
    * - ``nbl_dma``
-     - ``PNR_PARAMS="RD_CLIENT_BEATS '{2,2,2} WR_CLIENT_BEATS '{2,2,2,2}"``
-     - 39,203
-     - 5,100.3
-     - 78,224
-     - 77,484
+     - ``PNR_PARAMS="RD_CLIENT_BEATS '{2,2,2}"``
+     - 38,760
+     - 5,095.3
+     - 47,981
+     - 77,484 (before the sizing of section "DMA buffers")
    * - ``nbl_code``
      - none below 40,000 cells
      - 63,406 (``PNR_LANES=2 PNR_NM=8 PNR_GF_PMAX=5``)
@@ -1305,15 +1488,15 @@ GF_PMAX 5. Note that this build still has 3,435 port bits (7,809 at full
 size), against the 787 pins of ``nbl_ctrl``, which filled 23 % of its pin
 slots, so its pins may need a larger core.
 
-Most of ``nbl_dma`` is its client buffers, each beat 128 flops and their read
-multiplexer. With the streams at 8 beats and the output and codeword buffers
-at 4 (``RD_CLIENT_BEATS '{2,8,8} WR_CLIENT_BEATS '{2,8,4,4}``) it measured
-56,232 cells. The build chosen gives every client 2 beats, which also limits
-every burst to 2 beats. It keeps ``MAX_BURST``, ``MAX_RD_OUT`` and
-``MAX_WR_OUT`` at 8 as in the block, so the burst counters and the open-burst
-accounting are those of the block, although 2-beat buffers never fill them.
-With these three also at 2 it measured 38,617 cells. ``make
-test_dma`` runs 2-beat buffers on one client of each engine only.
+Most of ``nbl_dma`` is still its client buffers and the realignment of each
+client, each buffer beat 128 flops and their read multiplexer. With the
+buffers of the block it measured 47,981 cells. The build chosen gives the
+two input streams 2 beats like every other client, so each read client keeps
+one burst of 2 beats open (two single beats at a burst boundary) and the
+read engine reaches 6 reads, not 8. It keeps ``MAX_RD_OUT`` and
+``MAX_WR_OUT`` at 8, so the open-burst counters and the write order queue
+are those of the block. ``make test_dma`` runs this build as its ``layout``
+bench.
 
 No parameter brings ``nbl_host`` or ``nbl_code`` below 40,000 cells. Both are
 sized by the code envelope of ``nbl_pkg`` (four slots of 96 entries), which
