@@ -1,10 +1,10 @@
 // Synchronous FIFO
 
 module nbl_fifo #(
-    parameter int unsigned DEPTH = 4,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned WIDTH   = 32,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic               clk,
     input  logic               rst_n,

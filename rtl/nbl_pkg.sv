@@ -37,6 +37,18 @@ package nbl_pkg;
   localparam int unsigned SAT = 63;
   localparam int unsigned CH_LLR_W = 6;
 
+  // Field envelope
+  localparam int unsigned P_GF8 = 3;
+  localparam int unsigned P_GF16 = 4;
+  localparam int unsigned P_GF32 = 5;
+  localparam int unsigned P_GF64 = 6;
+  localparam int unsigned P_MAX = P_GF64;
+  localparam int unsigned Q_MAX = 1 << P_MAX;
+  localparam int unsigned FIELD_W = 3;
+  localparam int unsigned EXP_W = P_MAX;
+  // Wide enough for q itself and for the sum of two exponents
+  localparam int unsigned ORDER_W = P_MAX + 1;
+
   // Code envelope
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_W = 2;
@@ -44,8 +56,10 @@ package nbl_pkg;
   localparam int unsigned Z_W = 6;
   localparam int unsigned ROWS_MAX = 8;
   localparam int unsigned ROW_W = 3;
+  localparam int unsigned ROW_COUNT_W = ROW_W + 1;
   localparam int unsigned COLS_MAX = 32;
   localparam int unsigned COL_W = 5;
+  localparam int unsigned COL_COUNT_W = COL_W + 1;
   localparam int unsigned DC_MAX = 32;
   localparam int unsigned EDGE_W = 5;
   localparam int unsigned CIRC_MAX = 96;
@@ -57,6 +71,23 @@ package nbl_pkg;
   localparam int unsigned ITER_W = 8;
   localparam int unsigned TAG_W = 16;
   localparam int unsigned COUNT_W = 11;
+
+  // Host memory records and rings
+  localparam int unsigned ADDR_W = 32;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned RING_W = 16;
+  localparam int unsigned CHANGED_W = HALF_W;
+  localparam int unsigned OP_W = 2;
+  localparam int unsigned STATUS_W = 2;
+
+  // AXI4 and AXI4-Lite fields
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_RESP_W = 2;
+  localparam int unsigned AXI_PROT_W = 3;
 
   // Field helpers
   function automatic int unsigned q_of(int unsigned p);
@@ -70,111 +101,120 @@ package nbl_pkg;
   endfunction
 
   // Primitive polynomial of GF(2^p) without its x^p term
-  function automatic logic [5:0] prim_poly(int unsigned p);
+  function automatic logic [P_MAX-1:0] prim_poly(int unsigned p);
     case (p)
-      3: return 6'b000011;
-      4: return 6'b000011;
-      5: return 6'b000101;
-      default: return 6'b000011;
+      P_GF8:   return P_MAX'('b000011);
+      P_GF16:  return P_MAX'('b000011);
+      P_GF32:  return P_MAX'('b000101);
+      default: return P_MAX'('b000011);
     endcase
   endfunction
 
   // Antilog table: power index to polynomial form, index 0 is the zero element
-  function automatic logic [63:0][5:0] make_alog(int unsigned p);
-    logic [63:0][5:0] table_out;
-    logic [5:0] element;
+  function automatic logic [Q_MAX-1:0][P_MAX-1:0] make_alog(int unsigned p);
+    logic [Q_MAX-1:0][P_MAX-1:0] table_out;
+    logic [P_MAX-1:0] element;
     int unsigned q;
     q = 1 << p;
     table_out = '0;
-    element = 6'd1;
+    element = P_MAX'(1);
     for (int unsigned i = 1; i < q; i++) begin
       table_out[i] = element;
-      if (element[p-1]) element = ((element << 1) & 6'((q - 1))) ^ prim_poly(p);
-      else element = (element << 1) & 6'((q - 1));
+      if (element[p-1]) element = ((element << 1) & P_MAX'((q - 1))) ^ prim_poly(p);
+      else element = (element << 1) & P_MAX'((q - 1));
     end
     return table_out;
   endfunction
 
   // Log table: polynomial form to power index, zero maps to index 0
-  function automatic logic [63:0][5:0] make_log(int unsigned p);
-    logic [63:0][5:0] alog;
-    logic [63:0][5:0] table_out;
+  function automatic logic [Q_MAX-1:0][P_MAX-1:0] make_log(int unsigned p);
+    logic [Q_MAX-1:0][P_MAX-1:0] alog;
+    logic [Q_MAX-1:0][P_MAX-1:0] table_out;
     int unsigned q;
     q = 1 << p;
     alog = make_alog(p);
     table_out = '0;
-    for (int unsigned i = 1; i < q; i++) table_out[alog[i]] = 6'(i);
+    for (int unsigned i = 1; i < q; i++) table_out[alog[i]] = P_MAX'(i);
     return table_out;
   endfunction
 
-  localparam logic [63:0][5:0] ALOG_GF8 = make_alog(3);
-  localparam logic [63:0][5:0] ALOG_GF16 = make_alog(4);
-  localparam logic [63:0][5:0] ALOG_GF32 = make_alog(5);
-  localparam logic [63:0][5:0] ALOG_GF64 = make_alog(6);
-  localparam logic [63:0][5:0] LOG_GF8 = make_log(3);
-  localparam logic [63:0][5:0] LOG_GF16 = make_log(4);
-  localparam logic [63:0][5:0] LOG_GF32 = make_log(5);
-  localparam logic [63:0][5:0] LOG_GF64 = make_log(6);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] ALOG_GF8 = make_alog(P_GF8);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] ALOG_GF16 = make_alog(P_GF16);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] ALOG_GF32 = make_alog(P_GF32);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] ALOG_GF64 = make_alog(P_GF64);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF8 = make_log(P_GF8);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF16 = make_log(P_GF16);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF32 = make_log(P_GF32);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF64 = make_log(P_GF64);
 
   // Power index to polynomial form for a run-time field
-  function automatic logic [5:0] to_poly(logic [2:0] p, logic [5:0] index);
+  function automatic logic [P_MAX-1:0] to_poly(logic [FIELD_W-1:0] p, logic [P_MAX-1:0] index);
     case (p)
-      3'd4: return ALOG_GF16[index[3:0]];
-      3'd5: return ALOG_GF32[index[4:0]];
-      3'd6: return ALOG_GF64[index];
-      default: return ALOG_GF8[index[2:0]];
+      FIELD_W'(P_GF16): return ALOG_GF16[index[P_GF16-1:0]];
+      FIELD_W'(P_GF32): return ALOG_GF32[index[P_GF32-1:0]];
+      FIELD_W'(P_GF64): return ALOG_GF64[index];
+      default: return ALOG_GF8[index[P_GF8-1:0]];
     endcase
   endfunction
 
   // Polynomial form to power index for a run-time field
-  function automatic logic [5:0] to_index(logic [2:0] p, logic [5:0] poly);
+  function automatic logic [P_MAX-1:0] to_index(logic [FIELD_W-1:0] p, logic [P_MAX-1:0] poly);
     case (p)
-      3'd4: return LOG_GF16[poly[3:0]];
-      3'd5: return LOG_GF32[poly[4:0]];
-      3'd6: return LOG_GF64[poly];
-      default: return LOG_GF8[poly[2:0]];
+      FIELD_W'(P_GF16): return LOG_GF16[poly[P_GF16-1:0]];
+      FIELD_W'(P_GF32): return LOG_GF32[poly[P_GF32-1:0]];
+      FIELD_W'(P_GF64): return LOG_GF64[poly];
+      default: return LOG_GF8[poly[P_GF8-1:0]];
     endcase
   endfunction
 
   // Multiply a power index by alpha^exponent
-  function automatic logic [5:0] gf_scale(logic [2:0] p, logic [5:0] index, logic [5:0] exponent);
-    logic [6:0] sum;
-    logic [6:0] order;
+  function automatic logic [P_MAX-1:0] gf_scale(logic [FIELD_W-1:0] p, logic [P_MAX-1:0] index,
+                                                logic [EXP_W-1:0] exponent);
+    logic [ORDER_W-1:0] sum;
+    logic [ORDER_W-1:0] order;
     if (index == '0) return '0;
-    order = 7'((1 << p) - 1);
-    sum = 7'(index) - 7'd1 + 7'(exponent);
+    order = ORDER_W'((1 << p) - 1);
+    sum   = ORDER_W'(index) - ORDER_W'(1) + ORDER_W'(exponent);
     if (sum >= order) sum = sum - order;
-    return 6'(sum + 7'd1);
+    return P_MAX'(sum + ORDER_W'(1));
   endfunction
 
+  // Membership of symbol x in GF(2^p). Callers pass loop indices below Q_MAX, so the
+  // high bits of x go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic in_field(int unsigned x, logic [FIELD_W-1:0] p);
+    return ORDER_W'(x) < (ORDER_W'(1) << p);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Operations and statuses
-  typedef enum logic [1:0] {
-    OP_DECODE = 2'd0,
-    OP_ENCODE = 2'd1
+  typedef enum logic [OP_W-1:0] {
+    OP_DECODE = 0,
+    OP_ENCODE = 1
   } op_e;
 
-  typedef enum logic [1:0] {
-    STATUS_OK = 2'd0,
-    STATUS_MAX_ITER = 2'd1,
-    STATUS_AXI_ERR = 2'd2,
-    STATUS_BAD_CODE = 2'd3
+  typedef enum logic [STATUS_W-1:0] {
+    STATUS_OK = 0,
+    STATUS_MAX_ITER = 1,
+    STATUS_AXI_ERR = 2,
+    STATUS_BAD_CODE = 3
   } status_e;
 
   // Base-matrix entry as loaded and stored in a code slot
   typedef struct packed {
     logic [ROW_W-1:0] row;
     logic [COL_W-1:0] column;
-    logic [5:0] exponent;
-    logic [Z_W-1:0] shift;
+    logic [EXP_W-1:0] exponent;
+    logic [Z_W-1:0]   shift;
   } entry_t;
 
   // Geometry of a code slot
   typedef struct packed {
     logic valid;
-    logic [2:0] p;
+    logic [FIELD_W-1:0] p;
     logic [Z_W-1:0] z;
-    logic [3:0] rows;
-    logic [5:0] cols;
+    logic [ROW_COUNT_W-1:0] rows;
+    logic [COL_COUNT_W-1:0] cols;
     logic [CIRC_W-1:0] entries;
   } geom_t;
 
@@ -182,31 +222,31 @@ package nbl_pkg;
 
   // Descriptor as it sits in the submission ring (32 bytes)
   typedef struct packed {
-    logic [95:0] reserved;
-    logic [31:0] out_addr;
-    logic [31:0] harq_addr;
-    logic [31:0] in_addr;
-    logic [15:0] short_syms;
+    logic [3*WORD_W-1:0] reserved;
+    logic [ADDR_W-1:0] out_addr;
+    logic [ADDR_W-1:0] harq_addr;
+    logic [ADDR_W-1:0] in_addr;
+    logic [HALF_W-1:0] short_syms;
     logic [TAG_W-1:0] tag;
-    logic [7:0] punct_cols;
-    logic [7:0] max_iter;
-    logic [3:0] flags_reserved;
+    logic [BYTE_W-1:0] punct_cols;
+    logic [BYTE_W-1:0] max_iter;
+    logic [BYTE_W-SLOT_W-3:0] flags_reserved;
     logic et;
     logic combine;
-    logic [1:0] slot;
-    logic [7:0] op;
+    logic [SLOT_W-1:0] slot;
+    logic [BYTE_W-1:0] op;
   } desc_t;
 
   // Completion record as written to the completion ring (16 bytes)
   typedef struct packed {
-    logic [31:0] reserved_hi;
-    logic [30:0] reserved_phase;
+    logic [WORD_W-1:0] reserved_hi;
+    logic [WORD_W-2:0] reserved_phase;
     logic phase;
-    logic [15:0] reserved_count;
-    logic [15:0] changed;
-    logic [7:0] iterations;
-    logic [5:0] reserved_status;
-    logic [1:0] status;
+    logic [HALF_W-1:0] reserved_count;
+    logic [CHANGED_W-1:0] changed;
+    logic [BYTE_W-1:0] iterations;
+    logic [BYTE_W-STATUS_W-1:0] reserved_status;
+    logic [STATUS_W-1:0] status;
     logic [TAG_W-1:0] tag;
   } cpl_t;
 
@@ -219,41 +259,41 @@ package nbl_pkg;
     logic combine;
     logic et;
     logic [ITER_W-1:0] max_iter;
-    logic [5:0] punct_cols;
+    logic [COL_COUNT_W-1:0] punct_cols;
     logic [SYM_W-1:0] short_syms;
-    logic [31:0] in_addr;
-    logic [31:0] harq_addr;
-    logic [31:0] out_addr;
-    logic [2:0] p;
+    logic [ADDR_W-1:0] in_addr;
+    logic [ADDR_W-1:0] harq_addr;
+    logic [ADDR_W-1:0] out_addr;
+    logic [FIELD_W-1:0] p;
     logic [Z_W-1:0] z;
-    logic [3:0] rows;
-    logic [5:0] cols;
+    logic [ROW_COUNT_W-1:0] rows;
+    logic [COL_COUNT_W-1:0] cols;
   } job_t;
 
   // AXI4 master channels at the default widths
   typedef struct packed {
-    logic [3:0] id;
-    logic [31:0] addr;
-    logic [7:0] len;
-    logic [2:0] size;
-    logic [1:0] burst;
+    logic [CFG_DEFAULT.AXI_ID_W-1:0] id;
+    logic [CFG_DEFAULT.AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0] len;
+    logic [AXI_SIZE_W-1:0] size;
+    logic [AXI_BURST_W-1:0] burst;
   } axi_ax_t;
 
   typedef struct packed {
-    logic [127:0] data;
-    logic [15:0] strb;
+    logic [CFG_DEFAULT.AXI_DATA_W-1:0] data;
+    logic [CFG_DEFAULT.AXI_DATA_W/BYTE_W-1:0] strb;
     logic last;
   } axi_w_t;
 
   typedef struct packed {
-    logic [3:0] id;
-    logic [1:0] resp;
+    logic [CFG_DEFAULT.AXI_ID_W-1:0] id;
+    logic [AXI_RESP_W-1:0] resp;
   } axi_b_t;
 
   typedef struct packed {
-    logic [3:0] id;
-    logic [127:0] data;
-    logic [1:0] resp;
+    logic [CFG_DEFAULT.AXI_ID_W-1:0] id;
+    logic [CFG_DEFAULT.AXI_DATA_W-1:0] data;
+    logic [AXI_RESP_W-1:0] resp;
     logic last;
   } axi_r_t;
 
@@ -269,29 +309,29 @@ package nbl_pkg;
   } axi_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic w_ready;
+    logic   aw_ready;
+    logic   w_ready;
     axi_b_t b;
-    logic b_valid;
-    logic ar_ready;
+    logic   b_valid;
+    logic   ar_ready;
     axi_r_t r;
-    logic r_valid;
+    logic   r_valid;
   } axi_rsp_t;
 
   // AXI4-Lite slave channels at the default widths
   typedef struct packed {
-    logic [11:0] addr;
-    logic [2:0] prot;
+    logic [CFG_DEFAULT.LITE_ADDR_W-1:0] addr;
+    logic [AXI_PROT_W-1:0] prot;
   } lite_ax_t;
 
   typedef struct packed {
-    logic [31:0] data;
-    logic [3:0] strb;
+    logic [CFG_DEFAULT.LITE_DATA_W-1:0] data;
+    logic [CFG_DEFAULT.LITE_DATA_W/BYTE_W-1:0] strb;
   } lite_w_t;
 
   typedef struct packed {
-    logic [31:0] data;
-    logic [1:0] resp;
+    logic [CFG_DEFAULT.LITE_DATA_W-1:0] data;
+    logic [AXI_RESP_W-1:0] resp;
   } lite_r_t;
 
   typedef struct packed {
@@ -308,17 +348,17 @@ package nbl_pkg;
   typedef struct packed {
     logic aw_ready;
     logic w_ready;
-    logic [1:0] b_resp;
+    logic [AXI_RESP_W-1:0] b_resp;
     logic b_valid;
     logic ar_ready;
     lite_r_t r;
     logic r_valid;
   } lite_rsp_t;
 
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 'b00;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 'b11;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 'b01;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -1,8 +1,8 @@
 // One-port RAM wrapper
 
 module nbl_ram_1p #(
-    parameter int unsigned WORDS = 256,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned WORDS  = 256,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic              clk,
