@@ -57,6 +57,14 @@ Units
      - walk of the active code, edge orders, addresses
    * - ``nbl_ctrl``
      - slot schedule, interlocks, iterations, syndrome and termination
+   * - ``nbl_ctrl_issue``
+     - part of ``nbl_ctrl`` that decides both phases in their slot cycles,
+       issues the APP reads, starts the permutation and leads each window to
+       the lanes and the check-state and edge RAMs
+   * - ``nbl_ctrl_verdict``
+     - part of ``nbl_ctrl`` that tracks the windows in flight through the
+       lanes, feeds the check nodes, accumulates the syndrome and gives the
+       verdict on each iteration
    * - ``nbl_app``
      - APP memory in LANES banks
    * - ``nbl_perm``
@@ -345,6 +353,17 @@ a decode is offered to the core only after every job before it has entered
 retirement, ``nbl_out`` always takes the decode whose rows the APP holds.
 AXI backpressure on the output writes holds back its row reads and changes
 neither field.
+
+Symbols, decisions and exponents in the lanes, ``nbl_perm`` and ``nbl_ctrl``
+are GF_PMAX bits wide, so a GF_PMAX 5 build carries 5-bit symbols and edge
+words. Two paths keep the 6 bits of GF(64) in every build. The exponent of a
+base-matrix entry keeps the 6 bits of its field in ``CODE_DATA`` from the code
+slots through ``nbl_code`` up to the inputs of ``nbl_ctrl``, because the slots
+hold entries as loaded. ``nbl_ctrl`` passes on the low GF_PMAX bits, which
+hold every exponent that the commit checks let through (e < q - 1). The
+output rows keep 6 bits of polynomial form from ``nbl_core`` through
+``nbl_top`` to ``nbl_out``, which masks them with the field of its job and
+writes each as one byte.
 
 APP init through the lanes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -292,9 +292,9 @@ one. The README lists which tests fail today.
        read of the two RAMs falls in an odd cycle, so no write goes with the
        last APP run in cycle 1. The chapter now gives the slot table and both
        write cycles, as the RTL has them.
-     - Assertions of ``nbl_ctrl`` where it merges the requests of each RAM
-       (no read and write in one cycle, which would drop the write) and that
-       vectors enter in cycles 0 and 2. The cover points
+     - Assertions of ``nbl_ctrl_issue`` where it merges the requests of each
+       RAM (no read and write in one cycle, which would drop the write) and
+       that vectors enter in cycles 0 and 2. The cover points
        ``app_write_at_phase2_read`` and ``one_port_write_between_reads`` are
        hit by every top-level test that decodes the default code,
        ``throughput`` and ``back_to_back`` among them. A copy with the edge
@@ -377,9 +377,10 @@ one. The README lists which tests fail today.
        lanes of a partial group, and the partial last row of the output. The
        review named the first four, and the other five were taken from what
        the chapter left open about the lane.
-     - Assertions of ``nbl_ctrl`` (entry cycles, no vector refused by a check
-       node, no write before the verdict, lane outputs matching their
-       windows), ``nbl_ctrl_lock`` (no read of a pending mark, the window
+     - Assertions of ``nbl_ctrl`` (no vector refused by a check node),
+       ``nbl_ctrl_issue`` (entry cycles), ``nbl_ctrl_verdict`` (no write
+       before the verdict, lane outputs matching their windows),
+       ``nbl_ctrl_lock`` (no read of a pending mark, the window
        unchanged between decision and issue), ``nbl_vnu`` (latency of a
        channel vector) and ``nbl_out`` (no decode ends before the previous
        output has been read). The cover point ``phase1_held_by_check_nodes``

@@ -408,12 +408,12 @@ write beats with WSTRB clear, which no test is required to reach.
      - ``axi_err_llr``
    * - ``app_write_at_phase2_read``
      - an APP write of a phase-2 vector in the cycle in which a later
-       phase-2 vector reads the check-state and edge RAMs (``nbl_ctrl``)
+       phase-2 vector reads the check-state and edge RAMs (``nbl_ctrl_issue``)
      - every test that decodes the default code, ``throughput`` and
        ``back_to_back`` among them
    * - ``one_port_write_between_reads``
      - a check-state or edge write between reads of those RAMs in the
-       cycles before and after it (``nbl_ctrl``)
+       cycles before and after it (``nbl_ctrl_issue``)
      - every test that decodes the default code
    * - ``output_read_held_by_init``
      - an output read of ``nbl_out`` held back a cycle by an init write on
@@ -429,7 +429,7 @@ write beats with WSTRB clear, which no test is required to reach.
      - every test that decodes
    * - ``phase1_held_by_check_nodes``
      - a phase-1 group start held only because the check nodes hold two
-       rows (``nbl_ctrl``)
+       rows (``nbl_ctrl_issue``)
      - ``small_codes``, ``init_lengths``, ``short_after_long``
    * - ``bubble_during_output``
      - a failed job or an encode that passes execute while ``nbl_out``

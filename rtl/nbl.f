@@ -49,5 +49,7 @@ rtl/nbl_code.sv
 rtl/nbl_ctrl_lock.sv
 rtl/nbl_ctrl_write.sv
 rtl/nbl_ctrl_out.sv
+rtl/nbl_ctrl_issue.sv
+rtl/nbl_ctrl_verdict.sv
 rtl/nbl_ctrl.sv
 rtl/nbl_core.sv

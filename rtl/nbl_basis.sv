@@ -38,7 +38,7 @@ module nbl_basis #(
 
   input logic clk;
   input logic rst_n;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
   input logic flush;
   input logic in_valid;
   output logic in_ready;
@@ -152,7 +152,7 @@ module nbl_basis #(
   logic [Q-1:1][LLR_W-1:0] snap_min2;
   logic [Q-1:1][EDGE_W-1:0] snap_edge;
   logic [P-1:0] snap_syndrome;
-  logic [2:0] field;
+  logic [nbl_pkg::FIELD_W-1:0] field;
 
   // Control
   phase_e phase;
@@ -195,7 +195,8 @@ module nbl_basis #(
 
   // Second values, one table step of ENTRY_N entries per cycle
   localparam int unsigned ENTRY_N = 1 << FETCH_SPLIT;
-  localparam int unsigned PART_N = (ENTRY_N + 3) / 4;
+  localparam int unsigned PART_SIZE = 4;
+  localparam int unsigned PART_N = (ENTRY_N + PART_SIZE - 1) / PART_SIZE;
   localparam int unsigned SECOND_CYCLES = FETCH_GROUPS + 2;
   logic read_step;
   logic [P-1:0] high_coord;
@@ -480,11 +481,12 @@ module nbl_basis #(
     if (entry_valid) begin
       for (int unsigned k = 0; k < P; k++) begin
         for (int unsigned g = 0; g < PART_N; g++) begin
-          logic [3:0][LLR_W-1:0] values;
-          for (int unsigned s = 0; s < 4; s++) begin
+          logic [PART_SIZE-1:0][LLR_W-1:0] values;
+          for (int unsigned s = 0; s < PART_SIZE; s++) begin
             values[s] = SAT;
-            if (4 * g + s < ENTRY_N && entry_inside[4*g+s][k]) begin
-              values[s] = entry_own[4*g+s][k] ? entry_min2[4*g+s] : entry_min1[4*g+s];
+            if (PART_SIZE * g + s < ENTRY_N && entry_inside[PART_SIZE*g+s][k]) begin
+              values[s] = entry_own[PART_SIZE*g+s][k] ?
+                  entry_min2[PART_SIZE*g+s] : entry_min1[PART_SIZE*g+s];
             end
           end
           part[k][g] <= lower(lower(values[0], values[1]), lower(values[2], values[3]));
@@ -567,9 +569,9 @@ module nbl_basis #(
 `ifndef SYNTHESIS
 
   // Elements are sorted and empty above the rank
-  function automatic logic state_ordered(logic [RANK_W-1:0] rank, logic [P-1:0][LLR_W-1:0] min1,
-                                         logic [P-1:0][LLR_W-1:0] min2,
-                                         logic [P-1:0][EDGE_W-1:0] edge_pos, logic [2:0] p);
+  function automatic logic state_ordered(
+      logic [RANK_W-1:0] rank, logic [P-1:0][LLR_W-1:0] min1, logic [P-1:0][LLR_W-1:0] min2,
+      logic [P-1:0][EDGE_W-1:0] edge_pos, logic [nbl_pkg::FIELD_W-1:0] p);
     logic ok;
     ok = (32'(rank) <= 32'(p));
     for (int unsigned k = 0; k < P; k++) begin

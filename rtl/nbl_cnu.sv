@@ -31,15 +31,17 @@ module nbl_cnu #(
   localparam int unsigned GROUP_N = NM / 4;
   localparam int unsigned LOW_SIZE = 1 << (P / 2);
   localparam int unsigned HIGH_SIZE = 1 << (P - P / 2);
+  localparam int unsigned PENDING_MAX = 2;
+  localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
 
   input logic clk;
   input logic rst_n;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
   input logic flush;
   input logic in_valid;
   output logic in_ready;
   input vec_t in_u;
-  input logic [5:0] in_y;
+  input logic [P-1:0] in_y;
   input logic [EDGE_W-1:0] in_edge;
   input logic in_last;
   output logic out_valid;
@@ -47,7 +49,7 @@ module nbl_cnu #(
   output state_t out_state;
 
   // Extractor to trellis
-  logic [2:0] lane_field;
+  logic [nbl_pkg::FIELD_W-1:0] lane_field;
   logic extract_ready;
   logic dev_valid;
   logic [GROUP_N-1:0][LOW_SIZE-1:0] dev_low_hot;
@@ -67,13 +69,13 @@ module nbl_cnu #(
   logic [P-1:0] row_syndrome;
 
   // Rows accepted but not yet handed to the basis constructor
-  logic [1:0] pending;
+  logic [PENDING_W-1:0] pending;
   logic row_gate;
   logic accept;
   logic transfer;
 
   // Admit a vector only when its row can reach the basis constructor in time
-  assign row_gate = (pending == 2'd0) || (pending == 2'd1 && row_ready);
+  assign row_gate = (pending == '0) || (pending == PENDING_W'(PENDING_MAX - 1) && row_ready);
   assign in_ready = extract_ready && row_gate && !flush;
   assign accept   = in_valid && in_ready;
   assign transfer = row_valid && row_ready;
@@ -81,7 +83,7 @@ module nbl_cnu #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pending <= '0;
     else if (flush) pending <= '0;
-    else pending <= pending + 2'(accept && in_last) - 2'(transfer);
+    else pending <= pending + PENDING_W'(accept && in_last) - PENDING_W'(transfer);
   end
 
   // Register the field here, so that no one register drives every lane. nbl_core drives
@@ -189,7 +191,7 @@ module nbl_cnu #(
   else $error("nbl_cnu: field copy changed to %0d while a row is held", lane_field);
 
   // At most two rows between input and basis constructor
-  assert property (@(posedge clk) disable iff (!rst_n) pending <= 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) pending <= PENDING_W'(PENDING_MAX))
   else $error("nbl_cnu: pending row count overflow");
 
   // Output state invariants

@@ -34,6 +34,7 @@ module nbl_cnu_extract #(
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned GROUP_N = NM / GROUPS;
   localparam int unsigned LOW_N = (GROUP_N + 1) / 2;
   localparam int unsigned HIGH_N = GROUP_N / 2;
@@ -41,15 +42,17 @@ module nbl_cnu_extract #(
   localparam int unsigned SPLIT = P / 2;
   localparam int unsigned LOW_SIZE = 1 << SPLIT;
   localparam int unsigned HIGH_SIZE = 1 << (P - SPLIT);
+  // Counts of set bits below a position saturate at 2, the most picks from one end in a group
+  localparam int unsigned BELOW_W = 2;
 
   input logic clk;
   input logic rst_n;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
   input logic flush;
   input logic in_valid;
   output logic in_ready;
   input vec_t in_u;
-  input logic [5:0] in_y;
+  input logic [P-1:0] in_y;
   input logic [EDGE_W-1:0] in_edge;
   input logic in_last;
   output logic dev_valid;
@@ -62,11 +65,11 @@ module nbl_cnu_extract #(
   output logic dev_row_end;
 
   // Count set bits strictly below each position, saturated at LIMIT
-  function automatic logic [Q-1:0][1:0] count_below(logic [Q-1:0] bits, int unsigned limit);
-    logic [Q-1:0][1:0] prefix;
-    logic [Q-1:0][1:0] result;
-    logic [1:0] low;
-    logic [1:0] high;
+  function automatic logic [Q-1:0][BELOW_W-1:0] count_below(logic [Q-1:0] bits, int unsigned limit);
+    logic [Q-1:0][BELOW_W-1:0] prefix;
+    logic [Q-1:0][BELOW_W-1:0] result;
+    logic [BELOW_W-1:0] low;
+    logic [BELOW_W-1:0] high;
     for (int unsigned i = 0; i < Q; i++) prefix[i] = {1'b0, bits[i]};
     for (int unsigned level = 0; level < LEVELS; level++) begin
       for (int unsigned i = 0; i < Q; i++) begin
@@ -102,18 +105,18 @@ module nbl_cnu_extract #(
 
   // Held vector
   logic busy;
-  logic [1:0] group;
+  logic [GROUP_W-1:0] group;
   logic [Q-1:0] remain;
   logic [NM-2:0][LLR_W-1:0] held_llr;
   logic [DEC_W-1:0] held_dec;
-  logic [5:0] held_y;
+  logic [P-1:0] held_y;
   logic [EDGE_W-1:0] held_edge;
   logic held_last;
   logic accept;
 
   // Extracted entries
-  logic [Q-1:0][1:0] below;
-  logic [Q-1:0][1:0] above;
+  logic [Q-1:0][BELOW_W-1:0] below;
+  logic [Q-1:0][BELOW_W-1:0] above;
   logic [GROUP_N-1:0][Q-1:0] pick;
   logic [GROUP_N-1:0][DEC_W-1:0] entry;
   logic [GROUP_N-1:0][DEC_W-1:0] position;
@@ -121,10 +124,10 @@ module nbl_cnu_extract #(
 
   // Symbol stage
   logic sym_valid;
-  logic [GROUP_N-1:0][5:0] sym_index;
+  logic [GROUP_N-1:0][P-1:0] sym_index;
   logic [GROUP_N-1:0][LLR_W-1:0] sym_llr;
   logic [GROUP_N-1:0] sym_keep;
-  logic [5:0] sym_y;
+  logic [P-1:0] sym_y;
   logic [EDGE_W-1:0] sym_edge;
   logic sym_first;
   logic sym_row_end;
@@ -134,7 +137,7 @@ module nbl_cnu_extract #(
   logic [GROUP_N-1:0][P-1:0] dev_delta;
   logic [GROUP_N-1:0] dev_keep;
 
-  assign in_ready = !busy || (group == 2'(GROUPS - 1));
+  assign in_ready = !busy || (group == GROUP_W'(GROUPS - 1));
   assign accept   = in_valid && in_ready;
 
   // Hold the vector for its four groups
@@ -149,8 +152,8 @@ module nbl_cnu_extract #(
       busy  <= 1'b1;
       group <= '0;
     end else if (busy) begin
-      busy  <= (group != 2'(GROUPS - 1));
-      group <= group + 2'd1;
+      busy  <= (group != GROUP_W'(GROUPS - 1));
+      group <= group + GROUP_W'(1);
     end
   end
 
@@ -177,14 +180,14 @@ module nbl_cnu_extract #(
     picked = '0;
     for (int unsigned s = 0; s < LOW_N; s++) begin
       for (int unsigned i = 0; i < Q; i++) begin
-        pick[s][i] = remain[i] && (below[i] == 2'(s));
+        pick[s][i] = remain[i] && (below[i] == BELOW_W'(s));
       end
       entry[s] = DEC_W'(32'(group) * LOW_N + s);
       picked   = picked | pick[s];
     end
     for (int unsigned s = 0; s < HIGH_N; s++) begin
       for (int unsigned i = 0; i < Q; i++) begin
-        pick[LOW_N+s][i] = remain[i] && (above[Q-1-i] == 2'(s));
+        pick[LOW_N+s][i] = remain[i] && (above[Q-1-i] == BELOW_W'(s));
       end
       entry[LOW_N+s] = DEC_W'(NM - 1 - (32'(group) * HIGH_N + s));
       picked = picked | pick[LOW_N+s];
@@ -208,21 +211,22 @@ module nbl_cnu_extract #(
   always_ff @(posedge clk) begin
     if (busy) begin
       for (int unsigned s = 0; s < GROUP_N; s++) begin
-        sym_index[s] <= 6'(encode(pick[s]));
+        sym_index[s] <= encode(pick[s]);
         sym_keep[s]  <= (entry[s] != held_dec);
         sym_llr[s]   <= held_llr[position[s]];
       end
       sym_y       <= held_y;
       sym_edge    <= held_edge;
       sym_first   <= (group == '0);
-      sym_row_end <= held_last && (group == 2'(GROUPS - 1));
+      sym_row_end <= held_last && (group == GROUP_W'(GROUPS - 1));
     end
   end
 
   // Form deltas against the decision
   always_comb begin
     for (int unsigned s = 0; s < GROUP_N; s++) begin
-      sym_delta[s] = P'(nbl_pkg::to_poly(field_p, sym_index[s]) ^ nbl_pkg::to_poly(field_p, sym_y));
+      sym_delta[s] = P'(nbl_pkg::to_poly(field_p, nbl_pkg::P_MAX'(sym_index[s])) ^
+                        nbl_pkg::to_poly(field_p, nbl_pkg::P_MAX'(sym_y)));
     end
   end
 
@@ -252,7 +256,7 @@ module nbl_cnu_extract #(
       dev_keep    <= sym_keep;
       dev_llr     <= sym_llr;
       dev_edge    <= sym_edge;
-      dev_y_poly  <= P'(nbl_pkg::to_poly(field_p, sym_y));
+      dev_y_poly  <= P'(nbl_pkg::to_poly(field_p, nbl_pkg::P_MAX'(sym_y)));
       dev_first   <= sym_first;
       dev_row_end <= sym_row_end;
     end
@@ -292,7 +296,7 @@ module nbl_cnu_extract #(
     else $error("nbl_cnu_extract: entry %0d not found", s);
   end
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && group == 2'(GROUPS - 1) |-> (remain & ~picked) == '0)
+      busy && group == GROUP_W'(GROUPS - 1) |-> (remain & ~picked) == '0)
   else $error("nbl_cnu_extract: entries left after the last group");
 
   // Deltas of one group are distinct

@@ -37,6 +37,7 @@ module nbl_core #(
 
   localparam int unsigned SLOTS = nbl_pkg::SLOTS;
   localparam int unsigned SLOT_W = nbl_pkg::SLOT_W;
+  localparam int unsigned FIELD_W = nbl_pkg::FIELD_W;
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned ITER_W = nbl_pkg::ITER_W;
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
@@ -79,7 +80,7 @@ module nbl_core #(
   output logic out_ready;
   input logic [SYM_W-1:0] out_row;
   output logic out_rsp_valid;
-  output logic [LANES-1:0][5:0] out_poly;
+  output logic [LANES-1:0][nbl_pkg::P_MAX-1:0] out_poly;
   output logic [LANES-1:0] out_changed;
 
   // Code walk
@@ -95,7 +96,7 @@ module nbl_core #(
   logic [CS_ADDR_W-1:0] w1_state_addr;
   logic [EDGE_ADDR_W-1:0] w1_edge_addr;
   logic [EDGE_W-1:0] w1_edge_pos;
-  logic [5:0] w1_exponent;
+  logic [nbl_pkg::EXP_W-1:0] w1_exponent;
   logic [SYM_W-1:0] w1_start1;
   logic [COUNT_W-1:0] w1_count1;
   logic [SYM_W-1:0] w1_start2;
@@ -109,15 +110,15 @@ module nbl_core #(
   logic [CS_ADDR_W-1:0] w2_state_addr;
   logic [EDGE_ADDR_W-1:0] w2_edge_addr;
   logic [EDGE_W-1:0] w2_edge_pos;
-  logic [5:0] w2_exponent;
+  logic [nbl_pkg::EXP_W-1:0] w2_exponent;
   logic [SYM_W-1:0] w2_start1;
   logic [COUNT_W-1:0] w2_count1;
   logic [SYM_W-1:0] w2_start2;
   logic [COUNT_W-1:0] w2_count2;
 
   // Control
-  logic [2:0] field_p;
-  logic [2:0] field_next;
+  logic [FIELD_W-1:0] field_p;
+  logic [FIELD_W-1:0] field_next;
   logic decoding;
   logic ctrl_rd_valid;
   logic [SYM_W-1:0] ctrl_rd_start;
@@ -136,7 +137,7 @@ module nbl_core #(
   logic edge_en;
   logic edge_we;
   logic [EDGE_ADDR_W-1:0] edge_addr;
-  logic [LANES-1:0][5:0] edge_wdata;
+  logic [LANES-1:0][P-1:0] edge_wdata;
 
   // APP memory
   logic app_rd_valid;
@@ -156,7 +157,7 @@ module nbl_core #(
   logic [LANE_W-1:0] perm_rd_rot1;
   logic [LANE_W-1:0] perm_rd_rot2;
   logic [COUNT_W-1:0] perm_rd_split;
-  logic [5:0] perm_rd_exponent;
+  logic [P-1:0] perm_rd_exponent;
   logic [PERM_SIDE_W-1:0] perm_rd_side;
   logic perm_rd_out_valid;
   vec_t [LANES-1:0] perm_rd_lane;
@@ -165,7 +166,7 @@ module nbl_core #(
   logic [LANE_W-1:0] perm_wr_rot1;
   logic [LANE_W-1:0] perm_wr_rot2;
   logic [COUNT_W-1:0] perm_wr_split;
-  logic [5:0] perm_wr_exponent;
+  logic [P-1:0] perm_wr_exponent;
   logic [PERM_SIDE_W-1:0] perm_wr_side;
   logic perm_wr_out_valid;
   vec_t [LANES-1:0] perm_wr_run1;
@@ -175,7 +176,7 @@ module nbl_core #(
   // Lanes
   logic [LANES-1:0] vnu_p1_valid;
   logic [LANES-1:0] vnu_p2_valid;
-  logic [5:0] vnu_exponent;
+  logic [P-1:0] vnu_exponent;
   logic [EDGE_W-1:0] vnu_edge;
   logic vnu_first;
   logic vnu_new_direct;
@@ -185,9 +186,9 @@ module nbl_core #(
   logic [LANES-1:0] vnu_p2_out_valid;
   logic [LANES-1:0] vnu_init_out_valid;
   vec_t [LANES-1:0] vnu_out_vec;
-  logic [LANES-1:0][5:0] vnu_out_y;
-  logic [LANES-1:0][5:0] vnu_out_dec;
-  logic [LANES-1:0][5:0] vnu_out_app_dec;
+  logic [LANES-1:0][P-1:0] vnu_out_y;
+  logic [LANES-1:0][P-1:0] vnu_out_dec;
+  logic [LANES-1:0][P-1:0] vnu_out_app_dec;
   logic [LANES-1:0] vnu_out_flip;
   logic [LANES-1:0][VNU_SIDE_W-1:0] vnu_out_side;
   logic cnu_flush;
@@ -204,22 +205,22 @@ module nbl_core #(
   state_t [LANES-1:0] state_wdata;
   state_t [LANES-1:0] state_new;
   state_t [LANES-1:0] state_held;
-  logic [LANES-1:0][5:0] edge_rdata;
+  logic [LANES-1:0][P-1:0] edge_rdata;
 
   // Init and output paths
   logic init_valid;
   logic init_ready;
   logic [SYM_W-1:0] init_row;
   vec_t [LANES-1:0] init_vec;
-  logic [LANES-1:0][5:0] init_chdec;
+  logic [LANES-1:0][P-1:0] init_chdec;
   logic init_last;
   logic init_fire;
   logic out_fire;
   logic out_read;
   logic chdec_en;
   logic [APP_ADDR_W-1:0] chdec_addr;
-  logic [LANES-1:0][5:0] chdec_rdata;
-  logic [2:0] out_field_p;
+  logic [LANES-1:0][P-1:0] chdec_rdata;
+  logic [FIELD_W-1:0] out_field_p;
 
   assign out_fire = out_valid && out_ready;
 
@@ -537,7 +538,7 @@ module nbl_core #(
   // Edge-decision memory, one word per layer, group and edge
   nbl_ram_1p #(
       .WORDS(EDGE_WORDS),
-      .WIDTH(LANES * 6)
+      .WIDTH(LANES * P)
   ) u_edge_ram (
       .clk  (clk),
       .en   (edge_en),
@@ -553,7 +554,7 @@ module nbl_core #(
 
   nbl_ram_1p #(
       .WORDS(APP_WORDS),
-      .WIDTH(LANES * 6)
+      .WIDTH(LANES * P)
   ) u_chdec_ram (
       .clk  (clk),
       .en   (chdec_en),
@@ -565,7 +566,7 @@ module nbl_core #(
 
   // Decode output rows with the field of the job that produced them
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_field_p <= 3'd6;
+    if (!rst_n) out_field_p <= FIELD_W'(nbl_pkg::P_MAX);
     else if (done_valid) out_field_p <= field_p;
   end
 
@@ -590,7 +591,8 @@ module nbl_core #(
 
 `ifndef SYNTHESIS
   // Check a stored vector for the run-time field
-  function automatic logic well_formed(logic [2:0] p, logic [Q-1:0] mask, logic [DEC_W-1:0] dec);
+  function automatic logic well_formed(logic [FIELD_W-1:0] p, logic [Q-1:0] mask,
+                                       logic [DEC_W-1:0] dec);
     int unsigned q;
     int unsigned expected;
     q = 1 << p;
@@ -603,7 +605,7 @@ module nbl_core #(
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      init_formed[lane] = well_formed(field_p, init_vec[lane].mask, init_vec[lane].dec);
+      init_formed[lane]   = well_formed(field_p, init_vec[lane].mask, init_vec[lane].dec);
       update_formed[lane] = well_formed(field_p, vnu_out_vec[lane].mask, vnu_out_vec[lane].dec);
     end
   end
@@ -640,19 +642,22 @@ module nbl_core #(
   else $error("nbl_core: init and output met on the channel-decision RAM");
 
   // Follow the field of the decode whose rows the APP holds, and the output reads in flight
-  logic [2:0] job_field;
-  logic [2:0] app_field;
-  logic [2:0] out_reads_open;
+  localparam int unsigned OUT_READS_MAX = 4;
+  localparam int unsigned OUT_READS_W = $clog2(OUT_READS_MAX + 1);
+
+  logic [FIELD_W-1:0] job_field;
+  logic [FIELD_W-1:0] app_field;
+  logic [OUT_READS_W-1:0] out_reads_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_field <= 3'd6;
-      app_field <= 3'd6;
+      job_field <= FIELD_W'(nbl_pkg::P_MAX);
+      app_field <= FIELD_W'(nbl_pkg::P_MAX);
       out_reads_open <= '0;
     end else begin
       if (job_valid && job_ready) job_field <= job.p;
       if (done_valid) app_field <= job_field;
-      out_reads_open <= out_reads_open + 3'(out_fire) - 3'(out_rsp_valid);
+      out_reads_open <= out_reads_open + OUT_READS_W'(out_fire) - OUT_READS_W'(out_rsp_valid);
     end
   end
 
@@ -664,7 +669,7 @@ module nbl_core #(
     $error(
         "nbl_core: output row converted in field %0d, its decode used %0d", out_field_p, app_field
     );
-  assert property (@(posedge clk) disable iff (!rst_n) out_reads_open <= 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n) out_reads_open <= OUT_READS_W'(OUT_READS_MAX))
   else $error("nbl_core: %0d output reads open", out_reads_open);
 
   // Count output reads held back by an init write
@@ -678,7 +683,9 @@ module nbl_core #(
   logic rows_before_written;
   logic [APP_ADDR_W-1:0] read_first_row;
   logic [APP_ADDR_W-1:0] read_last_row;
-  logic [7:0] init_age;
+  localparam int unsigned INIT_AGE_W = 8;
+  localparam int unsigned NEAR_INIT = 8;
+  logic [INIT_AGE_W-1:0] init_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) init_written <= '0;
@@ -719,7 +726,7 @@ module nbl_core #(
 
   int unsigned decode_read_after_init_hits = 0;
   decode_read_after_init :
-  cover property (@(posedge clk) disable iff (!rst_n) decoding && app_rd_valid && init_age <= 8'd8)
+  cover property (@(posedge clk) disable iff (!rst_n) decoding && app_rd_valid && init_age <= INIT_AGE_W'(NEAR_INIT))
     decode_read_after_init_hits++;
 `endif
 

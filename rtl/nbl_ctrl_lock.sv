@@ -33,11 +33,12 @@ module nbl_ctrl_lock #(
   localparam int unsigned APP_ADDR_W = nbl_pkg::clog2(APP_WORDS);
   localparam int unsigned CS_WORDS = nbl_pkg::CHECK_ROWS_MAX / LANES;
   localparam int unsigned CS_ADDR_W = nbl_pkg::clog2(CS_WORDS);
+  localparam int unsigned SLOT_CYCLE_W = nbl_pkg::SLOT_CYCLE_W;
 
   input logic clk;
   input logic rst_n;
   input logic clear_all;
-  input logic [1:0] slot_cycle;
+  input logic [SLOT_CYCLE_W-1:0] slot_cycle;
   input logic w1_valid;
   input logic w1_group_first;
   input logic [CS_ADDR_W-1:0] w1_state_addr;
@@ -98,15 +99,15 @@ module nbl_ctrl_lock #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_valid <= 1'b0;
-    end else if (slot_cycle == 2'd2) begin
+    end else if (slot_cycle == SLOT_CYCLE_W'(2)) begin
       look_valid <= w1_valid;
-    end else if (slot_cycle == 2'd0) begin
+    end else if (slot_cycle == SLOT_CYCLE_W'(0)) begin
       look_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slot_cycle == 2'd2) begin
+    if (slot_cycle == SLOT_CYCLE_W'(2)) begin
       look_group_first <= w1_group_first;
       look_state_addr <= w1_state_addr;
       look_in1 <= run_in1;

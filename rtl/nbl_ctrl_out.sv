@@ -27,38 +27,39 @@ module nbl_ctrl_out #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned CHUNK = 8;
+  localparam int unsigned CHUNK_BIT_W = $clog2(CHUNK);
   localparam int unsigned CHUNKS = Q / CHUNK;
   localparam int unsigned CHUNK_W = nbl_pkg::clog2(CHUNKS);
   localparam int unsigned PREFIX_W = P + 1;
 
   input logic clk;
   input logic rst_n;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
   input logic in_valid;
   input vec_t [LANES-1:0] in_vec;
-  input logic [LANES-1:0][5:0] in_chdec;
+  input logic [LANES-1:0][P-1:0] in_chdec;
   output logic out_valid;
-  output logic [LANES-1:0][5:0] out_poly;
+  output logic [LANES-1:0][nbl_pkg::P_MAX-1:0] out_poly;
   output logic [LANES-1:0] out_changed;
 
   // Stage 1: running count of stored symbols per chunk
   logic s1_valid;
   logic [LANES-1:0][Q-1:0] s1_mask;
   logic [LANES-1:0][DEC_W-1:0] s1_dec;
-  logic [LANES-1:0][5:0] s1_chdec;
+  logic [LANES-1:0][P-1:0] s1_chdec;
   logic [LANES-1:0][CHUNKS-1:0][PREFIX_W-1:0] s1_prefix;
 
   // Stage 2: chunk holding the decision and its rank inside
   logic s2_valid;
   logic [LANES-1:0][CHUNK_W-1:0] s2_chunk;
-  logic [LANES-1:0][2:0] s2_rank;
+  logic [LANES-1:0][CHUNK_BIT_W-1:0] s2_rank;
   logic [LANES-1:0][CHUNK-1:0] s2_bits;
-  logic [LANES-1:0][5:0] s2_chdec;
+  logic [LANES-1:0][P-1:0] s2_chdec;
 
   logic [LANES-1:0][CHUNKS-1:0][PREFIX_W-1:0] prefix;
   logic [LANES-1:0][CHUNK_W-1:0] chunk;
   logic [LANES-1:0][PREFIX_W-1:0] below;
-  logic [LANES-1:0][5:0] index;
+  logic [LANES-1:0][P-1:0] index;
 
   // Count set mask bits chunk by chunk
   always_comb begin
@@ -108,7 +109,7 @@ module nbl_ctrl_out #(
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       s2_chunk[lane] <= chunk[lane];
-      s2_rank[lane]  <= 3'(PREFIX_W'(s1_dec[lane]) - below[lane]);
+      s2_rank[lane]  <= CHUNK_BIT_W'(PREFIX_W'(s1_dec[lane]) - below[lane]);
       s2_bits[lane]  <= s1_mask[lane][chunk[lane]*CHUNK+:CHUNK];
       s2_chdec[lane] <= s1_chdec[lane];
     end
@@ -117,23 +118,23 @@ module nbl_ctrl_out #(
   // Pick the set bit of that rank within the chunk
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic [2:0] seen;
-      logic [2:0] position;
+      logic [CHUNK_BIT_W-1:0] seen;
+      logic [CHUNK_BIT_W-1:0] position;
       seen = '0;
       position = '0;
       for (int bit_index = 0; bit_index < CHUNK; bit_index++) begin
         if (s2_bits[lane][bit_index]) begin
-          if (seen == s2_rank[lane]) position = 3'(bit_index);
+          if (seen == s2_rank[lane]) position = CHUNK_BIT_W'(bit_index);
           seen = seen + 1'b1;
         end
       end
-      index[lane] = 6'({s2_chunk[lane], position});
+      index[lane] = P'({s2_chunk[lane], position});
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      out_poly[lane] <= nbl_pkg::to_poly(field_p, index[lane]);
+      out_poly[lane] <= nbl_pkg::to_poly(field_p, nbl_pkg::P_MAX'(index[lane]));
       out_changed[lane] <= (index[lane] != s2_chdec[lane]);
     end
   end

@@ -36,12 +36,15 @@ module nbl_ctrl_write #(
     idle
 );
 
+  localparam int unsigned P = CFG.GF_PMAX;
   localparam int unsigned LANES = CFG.LANES;
   localparam int unsigned LANE_W = (LANES > 1) ? nbl_pkg::clog2(LANES) : 1;
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned COUNT_W = LANE_W + 1;
   localparam int unsigned EDGE_WORDS = nbl_pkg::EDGES_MAX / LANES;
   localparam int unsigned EDGE_ADDR_W = nbl_pkg::clog2(EDGE_WORDS);
+  localparam int unsigned IN_FLIGHT_MAX = 4;
+  localparam int unsigned IN_FLIGHT_W = $clog2(IN_FLIGHT_MAX + 1);
 
   input logic clk;
   input logic rst_n;
@@ -52,14 +55,14 @@ module nbl_ctrl_write #(
   input logic [COUNT_W-1:0] in_count1;
   input logic [SYM_W-1:0] in_start2;
   input logic [COUNT_W-1:0] in_count2;
-  input logic [5:0] in_exponent;
+  input logic [P-1:0] in_exponent;
   input logic [EDGE_ADDR_W-1:0] in_edge_addr;
-  input logic [LANES-1:0][5:0] in_y_new;
+  input logic [LANES-1:0][P-1:0] in_y_new;
   output logic perm_wr_valid;
   output logic [LANE_W-1:0] perm_wr_rot1;
   output logic [LANE_W-1:0] perm_wr_rot2;
   output logic [COUNT_W-1:0] perm_wr_split;
-  output logic [5:0] perm_wr_exponent;
+  output logic [P-1:0] perm_wr_exponent;
   output logic [PERM_SIDE_W-1:0] perm_wr_side;
   input logic perm_wr_out_valid;
   input logic [PERM_SIDE_W-1:0] perm_wr_out_side;
@@ -70,7 +73,7 @@ module nbl_ctrl_write #(
   output logic run2_hold;
   output logic edge_write;
   output logic [EDGE_ADDR_W-1:0] edge_write_addr;
-  output logic [LANES-1:0][5:0] edge_write_data;
+  output logic [LANES-1:0][P-1:0] edge_write_data;
   output logic idle;
 
   // Sideband of the permutation network, phase flag on top
@@ -88,7 +91,7 @@ module nbl_ctrl_write #(
   logic second_valid;
   logic [SYM_W-1:0] second_start;
   logic [COUNT_W-1:0] second_count;
-  logic [2:0] in_flight;
+  logic [IN_FLIGHT_W-1:0] in_flight;
   logic edge_pending;
   logic single;
 
@@ -164,7 +167,9 @@ module nbl_ctrl_write #(
   // Count vectors between the VNU and their last APP write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_flight <= '0;
-    else in_flight <= in_flight + 3'(in_valid) - 3'(perm_wr_out_valid && single) - 3'(second_valid);
+    else
+      in_flight <= in_flight + IN_FLIGHT_W'(in_valid) - IN_FLIGHT_W'(perm_wr_out_valid && single)
+          - IN_FLIGHT_W'(second_valid);
   end
 
   assign idle = (in_flight == '0) && !second_valid && !edge_pending;
@@ -176,7 +181,7 @@ module nbl_ctrl_write #(
   assert property (@(posedge clk) disable iff (!rst_n) !(in_valid && edge_pending && !edge_write))
   else $error("nbl_ctrl_write: edge decisions overrun before their write");
   assert property (@(posedge clk) disable iff (!rst_n) perm_wr_out_valid |-> side_out.phase2);
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= 4);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= IN_FLIGHT_MAX);
 `endif
 
 endmodule

@@ -45,7 +45,7 @@ module nbl_perm #(
 
   input logic clk;
   input logic rst_n;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
 
   input logic rd_valid;
   input vec_t [LANES-1:0] rd_run1;
@@ -53,7 +53,7 @@ module nbl_perm #(
   input logic [LANE_W-1:0] rd_rot1;
   input logic [LANE_W-1:0] rd_rot2;
   input logic [LANE_W:0] rd_split;
-  input logic [5:0] rd_exponent;
+  input logic [P-1:0] rd_exponent;
   input logic [SIDE_W-1:0] rd_side;
   output logic rd_out_valid;
   output vec_t [LANES-1:0] rd_lane;
@@ -64,7 +64,7 @@ module nbl_perm #(
   input logic [LANE_W-1:0] wr_rot1;
   input logic [LANE_W-1:0] wr_rot2;
   input logic [LANE_W:0] wr_split;
-  input logic [5:0] wr_exponent;
+  input logic [P-1:0] wr_exponent;
   input logic [SIDE_W-1:0] wr_side;
   output logic wr_out_valid;
   output vec_t [LANES-1:0] wr_run1;
@@ -75,11 +75,11 @@ module nbl_perm #(
   logic [LANES-1:0][VEC_W-1:0] rd_run1_lanes;
   logic [LANES-1:0][VEC_W-1:0] rd_run2_lanes;
   vec_t [LANES-1:0] rd_vec;
-  logic [2:0] perm_field;
+  logic [nbl_pkg::FIELD_W-1:0] perm_field;
   logic [RD_LAT-1:0] rd_valid_q;
   logic [RD_LAT-1:0][SIDE_W-1:0] rd_side_q;
 
-  logic [5:0] order;
+  logic [P-1:0] order;
   logic [P-1:0] wr_inverse;
   vec_t [LANES-1:0] wr_product;
   logic [WR_LAT-1:0][LANE_W-1:0] wr_run1_amount_q;
@@ -149,8 +149,8 @@ module nbl_perm #(
   assign rd_out_side = rd_side_q[RD_LAT-1];
 
   // Divide by alpha^e as a multiply by alpha^(q-1-e)
-  assign order = 6'((7'd1 << perm_field) - 7'd1);
-  assign wr_inverse = P'(order) - wr_exponent[P-1:0];
+  assign order = P'((nbl_pkg::ORDER_W'(1) << perm_field) - nbl_pkg::ORDER_W'(1));
+  assign wr_inverse = order - wr_exponent;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_wr_lane
     nbl_perm_mul #(
@@ -201,7 +201,8 @@ module nbl_perm #(
 
 `ifndef SYNTHESIS
   // Check that a vector is stored correctly for the run-time field
-  function automatic logic well_formed(logic [2:0] p, logic [Q-1:0] mask, logic [DEC_W-1:0] dec);
+  function automatic logic well_formed(logic [nbl_pkg::FIELD_W-1:0] p, logic [Q-1:0] mask,
+                                       logic [DEC_W-1:0] dec);
     int unsigned q;
     int unsigned expected;
     q = 1 << p;
@@ -213,8 +214,8 @@ module nbl_perm #(
   logic [LANES-1:0] wr_formed;
   logic [RD_LAT-1:0][LANES-1:0] rd_formed_q;
   logic [WR_LAT-1:0][LANES-1:0] wr_formed_q;
-  logic [RD_LAT-1:0][2:0] rd_field_q;
-  logic [WR_LAT-1:0][2:0] wr_field_q;
+  logic [RD_LAT-1:0][nbl_pkg::FIELD_W-1:0] rd_field_q;
+  logic [WR_LAT-1:0][nbl_pkg::FIELD_W-1:0] wr_field_q;
   logic [LANES-1:0] rd_out_formed;
   logic [LANES-1:0] wr_out_formed;
 
@@ -246,10 +247,10 @@ module nbl_perm #(
 
   // Check request fields
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid |-> perm_field >= 3'd4 && 32'(perm_field) <= P && rd_exponent < order)
+      rd_valid |-> perm_field >= nbl_pkg::FIELD_W'(nbl_pkg::P_GF16) && 32'(perm_field) <= P && rd_exponent < order)
   else $error("nbl_perm: read field %0d or exponent %0d out of range", perm_field, rd_exponent);
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid |-> perm_field >= 3'd4 && 32'(perm_field) <= P && wr_exponent < order)
+      wr_valid |-> perm_field >= nbl_pkg::FIELD_W'(nbl_pkg::P_GF16) && 32'(perm_field) <= P && wr_exponent < order)
   else $error("nbl_perm: write field %0d or exponent %0d out of range", perm_field, wr_exponent);
   assume property (@(posedge clk) disable iff (!rst_n) rd_valid || wr_valid |-> perm_field == field_p)
   else $error("nbl_perm: request in the cycle after a field change");

@@ -26,10 +26,11 @@ module nbl_perm_mul #(
   localparam int unsigned HALF = (RING + 1) / 2;
   localparam int unsigned SHIFT_W = $clog2(NM - 1);
   localparam int unsigned PADDED = LIST + (1 << SHIFT_W) - 1;
-  localparam int unsigned FIRST_FIELD = 4;
+  localparam int unsigned FIRST_FIELD = nbl_pkg::P_GF16;
+  localparam int unsigned PARTS = 2;
 
   input logic clk;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
   input logic [P-1:0] in_exponent;  // 0 to q-1, q-1 acts as 0
   input vec_t in_vec;
   output vec_t out_vec;
@@ -38,10 +39,10 @@ module nbl_perm_mul #(
   logic [P:0][RING-1:0] folded;
   logic [RING-1:0] rotated;
   logic [RING-1:0] wrapped;
-  logic [1:0][COUNT_W-1:0] wrap_part;
+  logic [PARTS-1:0][COUNT_W-1:0] wrap_part;
 
   logic [Q-1:0] mask_q;
-  logic [1:0][COUNT_W-1:0] wrap_part_q;
+  logic [PARTS-1:0][COUNT_W-1:0] wrap_part_q;
   logic [DEC_W-1:0] dec_q;
   logic [LIST-1:0][LLR_W-1:0] llr_q;
 
@@ -92,7 +93,7 @@ module nbl_perm_mul #(
   always_comb begin
     rotated = folded[P];
     for (int unsigned field = FIRST_FIELD; field < P; field++) begin
-      if (field_p == 3'(field)) rotated = folded[field];
+      if (field_p == nbl_pkg::FIELD_W'(field)) rotated = folded[field];
     end
   end
 
@@ -101,7 +102,7 @@ module nbl_perm_mul #(
     for (int unsigned j = 0; j < RING; j++) begin
       wrapped[j] = 1'b0;
       for (int unsigned field = FIRST_FIELD; field <= P; field++) begin
-        if (field_p == 3'(field) && j < (1 << field) - 1) begin
+        if (field_p == nbl_pkg::FIELD_W'(field) && j < (1 << field) - 1) begin
           wrapped[j] = nonzero[j] && (32'(in_exponent) + j >= (1 << field) - 1);
         end
       end

@@ -72,6 +72,10 @@ package nbl_pkg;
   localparam int unsigned TAG_W = 16;
   localparam int unsigned COUNT_W = 11;
 
+  // Cycles of the decode slot, numbered as in the design chapter
+  localparam int unsigned SLOT_CYCLES = 4;
+  localparam int unsigned SLOT_CYCLE_W = 2;
+
   // Host memory records and rings
   localparam int unsigned ADDR_W = 32;
   localparam int unsigned WORD_W = 32;

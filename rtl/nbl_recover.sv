@@ -24,13 +24,13 @@ module nbl_recover #(
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
   localparam int unsigned BLOCKS = Q / WIDTH;
-  localparam int unsigned FIRST_FIELD = (P < 4) ? P : 4;
+  localparam int unsigned FIRST_FIELD = (P < nbl_pkg::P_GF16) ? P : nbl_pkg::P_GF16;
 
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
   input state_t state;
-  input logic [5:0] y_index;
+  input logic [P-1:0] y_index;
   input logic [EDGE_W-1:0] edge_pos;
-  input logic [5:0] sym_base;
+  input logic [P-1:0] sym_base;
   output logic [WIDTH-1:0][LLR_W-1:0] c2v;
 
   logic [P-1:0] offset;
@@ -41,7 +41,7 @@ module nbl_recover #(
 
   // Offset S + y and its coordinates
   always_comb begin
-    offset = state.syndrome ^ P'(nbl_pkg::to_poly(field_p, y_index));
+    offset = state.syndrome ^ P'(nbl_pkg::to_poly(field_p, nbl_pkg::P_MAX'(y_index)));
     offset_coord = '0;
     for (int unsigned i = 0; i < P; i++) begin
       if (offset[i]) offset_coord = offset_coord ^ state.coord[i];
@@ -96,9 +96,10 @@ module nbl_recover #(
       in_field = 1'b0;
       for (int unsigned field = FIRST_FIELD; field <= P; field++) begin
         for (int unsigned block = 0; block < BLOCKS; block++) begin
-          if (field_p == 3'(field) && (sym_base & ~6'(WIDTH - 1)) == 6'(block * WIDTH)
+          if (field_p == nbl_pkg::FIELD_W'(field) && (sym_base & ~P'(WIDTH - 1)) == P'(block * WIDTH)
               && block * WIDTH + i < (1 << field)) begin
-            symbol_coord = coord_table[nbl_pkg::to_poly(3'(field), 6'(block*WIDTH+i))];
+            symbol_coord = coord_table[
+                nbl_pkg::to_poly(nbl_pkg::FIELD_W'(field), nbl_pkg::P_MAX'(block*WIDTH+i))];
             in_field = 1'b1;
           end
         end

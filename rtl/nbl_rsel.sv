@@ -39,18 +39,19 @@ module nbl_rsel #(
   localparam int unsigned LOCAL_W = $clog2(GROUP) + 1;
   localparam int unsigned SIGNED_W = COUNT_W + 1;
   localparam int unsigned HALF = Q / 2;
+  localparam int unsigned ORDER_W = nbl_pkg::ORDER_W;
 
   input logic clk;
   input logic rst_n;
   input logic in_valid;
-  input logic [2:0] field_p;
-  input logic [5:0] in_rotate;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
+  input logic [P-1:0] in_rotate;
   input full_t in_value;
   input logic [LLR_W-1:0] in_floor;
   input logic [SIDE_W-1:0] in_side;
   output logic out_valid;
   output logic [Q-1:0] out_mask;
-  output logic [5:0] out_dec;
+  output logic [P-1:0] out_dec;
   output logic [SIDE_W-1:0] out_side;
   output logic [HALF-1:0] out_half_listed;
   output logic [HALF-1:0][LLR_W-1:0] out_half_value;
@@ -58,16 +59,16 @@ module nbl_rsel #(
   // Stage registers
   full_t held_value;
   logic s1_valid;
-  logic [2:0] s1_field;
-  logic [5:0] s1_rotate;
-  logic [5:0] s1_dec;
+  logic [nbl_pkg::FIELD_W-1:0] s1_field;
+  logic [P-1:0] s1_rotate;
+  logic [P-1:0] s1_dec;
   logic [DIGIT_W-1:0] s1_digit;
   logic [K_W-1:0] s1_need;
   logic [SIDE_W-1:0] s1_side;
   logic s2_valid;
-  logic [2:0] s2_field;
-  logic [5:0] s2_rotate;
-  logic [5:0] s2_dec;
+  logic [nbl_pkg::FIELD_W-1:0] s2_field;
+  logic [P-1:0] s2_rotate;
+  logic [P-1:0] s2_dec;
   logic [LLR_W-1:0] s2_threshold;
   logic [K_W-1:0] s2_take;
   logic [SIDE_W-1:0] s2_side;
@@ -87,7 +88,7 @@ module nbl_rsel #(
   // Decision
   logic [Q-1:0] at_floor;
   logic floor_found;
-  logic [5:0] floor_index;
+  logic [P-1:0] floor_index;
 
   // Stage 3 signals
   logic [Q-1:0] s2_in_field;
@@ -116,9 +117,10 @@ module nbl_rsel #(
   logic [HALF-1:0][LLR_W-1:0] upper_value;
 
   // Mark the symbols of the field
-  function automatic logic [Q-1:0] field_mask(logic [2:0] p);
+  function automatic logic [Q-1:0] field_mask(logic [nbl_pkg::FIELD_W-1:0] p);
     logic [Q-1:0] result;
-    for (int unsigned symbol = 0; symbol < Q; symbol++) result[symbol] = (7'(symbol) < (7'd1 << p));
+    for (int unsigned symbol = 0; symbol < Q; symbol++)
+    result[symbol] = nbl_pkg::in_field(symbol, p);
     return result;
   endfunction
 
@@ -233,7 +235,7 @@ module nbl_rsel #(
     for (int unsigned x = 0; x < Q; x++) begin
       tied[x]  = s2_in_field[x] && (held_value[x] == s2_threshold);
       below[x] = s2_in_field[x] && (held_value[x] < s2_threshold);
-      upper[x] = (6'(x) > s2_rotate);
+      upper[x] = (P'(x) > s2_rotate);
     end
     tied_upper = tied & upper;
     tied_lower = tied & ~upper;
@@ -301,13 +303,13 @@ module nbl_rsel #(
 
   // Keep every field symbol when nothing is truncated
   always_comb begin
-    if ((7'd1 << s2_field) <= 7'(NM)) mask = s2_in_field;
+    if ((ORDER_W'(1) << s2_field) <= ORDER_W'(NM)) mask = s2_in_field;
     else mask = below | chosen;
   end
 
   // List the stored symbols but the decision
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) listed[x] = mask[x] && (6'(x) != s2_dec);
+    for (int unsigned x = 0; x < Q; x++) listed[x] = mask[x] && (P'(x) != s2_dec);
   end
 
   // Hand the vector on half by half: the lower half in the output cycle, the upper half in the next
@@ -332,7 +334,7 @@ module nbl_rsel #(
   end
 
 `ifndef SYNTHESIS
-  logic [2:0] out_field;
+  logic [nbl_pkg::FIELD_W-1:0] out_field;
   always_ff @(posedge clk) begin
     if (s2_valid) out_field <= s2_field;
   end
@@ -353,10 +355,10 @@ module nbl_rsel #(
   // Stored-vector invariants
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ($countones(
       out_mask
-  ) == NM) || ((7'd1 << out_field) <= 7'(NM)))
+  ) == NM) || ((ORDER_W'(1) << out_field) <= ORDER_W'(NM)))
   else $error("nbl_rsel: mask does not hold NM entries");
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && ((7'd1 << out_field) <= 7'(NM)) |-> out_mask == field_mask(
+      out_valid && ((ORDER_W'(1) << out_field) <= ORDER_W'(NM)) |-> out_mask == field_mask(
       out_field
   ))
   else $error("nbl_rsel: untruncated mask is not the whole field");

@@ -40,9 +40,9 @@ module nbl_vec_pack #(
   input logic clk;
   input logic rst_n;
   input logic in_valid;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
   input logic [Q-1:0] in_mask;
-  input logic [5:0] in_dec;
+  input logic [P-1:0] in_dec;
   input logic [LLR_W-1:0] in_floor;
   input logic [SIDE_W-1:0] in_side;
   input logic [HALF-1:0] in_half_listed;
@@ -126,7 +126,7 @@ module nbl_vec_pack #(
 
   // Position of the decision among the stored symbols, from the whole mask of the entry cycle
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) stored_below[x] = in_mask[x] && (6'(x) < in_dec);
+    for (int unsigned x = 0; x < Q; x++) stored_below[x] = in_mask[x] && (P'(x) < in_dec);
   end
 
   nbl_vnu_count #(
@@ -207,11 +207,11 @@ module nbl_vec_pack #(
   logic below_floor;
   logic [Q-1:0] listed;
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) listed[x] = in_mask[x] && (6'(x) != in_dec);
+    for (int unsigned x = 0; x < Q; x++) listed[x] = in_mask[x] && (P'(x) != in_dec);
   end
-  logic [  2:0] mid_field;
-  logic [  2:0] late_field;
-  logic [  2:0] out_field;
+  logic [nbl_pkg::FIELD_W-1:0] mid_field;
+  logic [nbl_pkg::FIELD_W-1:0] late_field;
+  logic [nbl_pkg::FIELD_W-1:0] out_field;
   logic [Q-1:0] out_field_mask;
   always_ff @(posedge clk) begin
     mid_field  <= field_p;
@@ -219,7 +219,7 @@ module nbl_vec_pack #(
     if (late_valid) out_field <= late_field;
   end
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) out_field_mask[x] = (7'(x) < (7'd1 << out_field));
+    for (int unsigned x = 0; x < Q; x++) out_field_mask[x] = nbl_pkg::in_field(x, out_field);
   end
 
   // Fixed latency
@@ -247,7 +247,7 @@ module nbl_vec_pack #(
   else $error("nbl_vec_pack: wrong number of stored symbols");
 
   // Decision stored at the floor
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_mask[P'(in_dec)])
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_mask[in_dec])
   else $error("nbl_vec_pack: decision not in the mask");
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && 32'(in_dec) < HALF |-> in_half_value[(P-1)'(in_dec)] == in_floor)
@@ -273,7 +273,8 @@ module nbl_vec_pack #(
   // Stored-vector invariants
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> ($countones(
       out_vec.mask
-  ) == NM) || (((7'd1 << out_field) <= 7'(NM)) && out_vec.mask == out_field_mask))
+  ) == NM) || (((nbl_pkg::ORDER_W'(1) << out_field) <= nbl_pkg::ORDER_W'(NM)) &&
+               out_vec.mask == out_field_mask))
   else $error("nbl_vec_pack: mask does not hold NM entries");
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> (out_vec.mask & ~out_field_mask) == '0)

@@ -53,18 +53,18 @@ module nbl_vnu #(
   } kind_t;
 
   localparam int unsigned KIND_W = $bits(kind_t);
-  localparam int unsigned CARRY_W = 12 + KIND_W + SIDE_W;
+  localparam int unsigned CARRY_W = 2 * P + KIND_W + SIDE_W;
 
   input logic clk;
   input logic rst_n;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
 
   input logic p1_valid;
   input logic p2_valid;
   input vec_t in_app;
-  input logic [5:0] in_exponent;
+  input logic [P-1:0] in_exponent;
   input logic [EDGE_W-1:0] in_edge;
-  input logic [5:0] in_y_old;
+  input logic [P-1:0] in_y_old;
   input logic in_first;
   input state_t in_state_old;
   input state_t in_state_new;
@@ -78,13 +78,13 @@ module nbl_vnu #(
   output logic p2_out_valid;
   output logic init_out_valid;
   output vec_t out_vec;
-  output logic [5:0] out_y;
-  output logic [5:0] out_dec;
-  output logic [5:0] out_app_dec;
+  output logic [P-1:0] out_y;
+  output logic [P-1:0] out_dec;
+  output logic [P-1:0] out_app_dec;
   output logic out_flip;
   output logic [SIDE_W-1:0] out_side;
 
-  logic [2:0] lane_field;
+  logic [nbl_pkg::FIELD_W-1:0] lane_field;
   logic [Q-1:0] in_field;
   logic in_valid;
   kind_t in_kind;
@@ -94,16 +94,16 @@ module nbl_vnu #(
   logic front_valid;
   logic [Q-1:0][RAW_W-1:0] front_raw;
   logic [RAW_W-1:0] front_minimum;
-  logic [5:0] front_next_y;
-  logic [5:0] front_app_dec;
-  logic [5:0] front_exponent;
+  logic [P-1:0] front_next_y;
+  logic [P-1:0] front_app_dec;
+  logic [P-1:0] front_exponent;
   logic [KIND_W+SIDE_W-1:0] front_side;
   logic front_phase2;
 
   // Shared recovery
   logic old_valid;
   state_t recover_state;
-  logic [5:0] recover_y;
+  logic [P-1:0] recover_y;
   logic [EDGE_W-1:0] recover_edge;
   full_t c2v;
 
@@ -116,7 +116,7 @@ module nbl_vnu #(
   logic [Q-1:0][RAW_W-1:0] sum;
   logic w_valid;
   logic [Q-1:0][RAW_W-1:0] w_value;
-  logic [5:0] w_exponent;
+  logic [P-1:0] w_exponent;
   logic [CARRY_W-1:0] w_carry;
 
   // Phase-2 renormalization
@@ -131,17 +131,17 @@ module nbl_vnu #(
   // Select and pack
   logic select_valid;
   logic [Q-1:0] select_mask;
-  logic [5:0] select_dec;
+  logic [P-1:0] select_dec;
   logic [Q/2-1:0] select_half_listed;
   logic [Q/2-1:0][LLR_W-1:0] select_half_value;
   logic [LLR_W+CARRY_W-1:0] select_side;
   logic [LLR_W-1:0] select_floor;
   logic [CARRY_W-1:0] select_carry;
-  logic [5:0] select_y;
-  logic [5:0] select_app_dec;
+  logic [P-1:0] select_y;
+  logic [P-1:0] select_app_dec;
   kind_t select_kind;
   logic pack_valid;
-  logic [6+1+CARRY_W-1:0] pack_side;
+  logic [P+1+CARRY_W-1:0] pack_side;
   kind_t out_kind;
 
   // Register the field here, so that no one register drives every lane. nbl_core drives
@@ -151,7 +151,7 @@ module nbl_vnu #(
   end
 
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) in_field[x] = (7'(x) < (7'd1 << lane_field));
+    for (int unsigned x = 0; x < Q; x++) in_field[x] = nbl_pkg::in_field(x, lane_field);
   end
 
   assign in_valid  = p1_valid || p2_valid;
@@ -219,7 +219,7 @@ module nbl_vnu #(
       .state   (recover_state),
       .y_index (recover_y),
       .edge_pos(recover_edge),
-      .sym_base(6'd0),
+      .sym_base('0),
       .c2v     (c2v)
   );
 
@@ -307,14 +307,14 @@ module nbl_vnu #(
   );
 
   assign {select_floor, select_carry} = select_side;
-  assign select_y = select_carry[CARRY_W-1-:6];
-  assign select_app_dec = select_carry[CARRY_W-7-:6];
+  assign select_y = select_carry[CARRY_W-1-:P];
+  assign select_app_dec = select_carry[CARRY_W-P-1-:P];
   assign select_kind = kind_t'(select_carry[SIDE_W+:KIND_W]);
   assign pack_side = {select_dec, select_dec != select_app_dec, select_carry};
 
   nbl_vec_pack #(
       .CFG   (CFG),
-      .SIDE_W(7 + CARRY_W)
+      .SIDE_W(P + 1 + CARRY_W)
   ) u_pack (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -344,7 +344,7 @@ module nbl_vnu #(
   logic         w_init;
 
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) field_symbols[x] = (7'(x) < (7'd1 << lane_field));
+    for (int unsigned x = 0; x < Q; x++) field_symbols[x] = nbl_pkg::in_field(x, lane_field);
   end
 
   // Count the cycles since the last vector entered
@@ -422,7 +422,7 @@ module nbl_vnu #(
       pack_valid |-> (out_vec.mask & ~field_symbols) == '0)
   else $error("nbl_vnu: mask bit above the field");
   assert property (@(posedge clk) disable iff (!rst_n)
-      pack_valid |-> out_vec.mask[P'(out_dec)] && 32'(out_vec.dec) == $countones(
+      pack_valid |-> out_vec.mask[out_dec] && 32'(out_vec.dec) == $countones(
       out_vec.mask & ((Q'(1) << out_dec) - 1'b1)
   ))
   else $error("nbl_vnu: decision position does not match the decision");
@@ -433,7 +433,7 @@ module nbl_vnu #(
 
   // The sum at the decision of u is within SAT, so clipping keeps the minimum
   assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid && !w_init |-> w_value[P'(w_carry[CARRY_W-1-:6])] <= RAW_W'(SAT))
+      w_valid && !w_init |-> w_value[w_carry[CARRY_W-1-:P]] <= RAW_W'(SAT))
   else $error("nbl_vnu: sum at the decision of u above SAT");
 
   // A channel vector has a zero, so the renormalization keeps it

@@ -4,9 +4,9 @@ module nbl_vnu_first #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT
 ) (
     input  logic [(1<<CFG.GF_PMAX)-1:0] candidates,
-    input  logic [                 5:0] rotate,
+    input  logic [     CFG.GF_PMAX-1:0] rotate,
     output logic                        found,
-    output logic [                 5:0] index
+    output logic [     CFG.GF_PMAX-1:0] index
 );
 
   localparam int unsigned P = CFG.GF_PMAX;
@@ -21,7 +21,7 @@ module nbl_vnu_first #(
   // Mark the indices that follow the rotation point
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
-      upper[x] = candidates[x] && (6'(x) > rotate);
+      upper[x] = candidates[x] && (P'(x) > rotate);
     end
   end
 
@@ -45,14 +45,14 @@ module nbl_vnu_first #(
   always_comb begin
     found = lower_found;
     if (candidates[0]) index = '0;
-    else if (upper_found) index = 6'(upper_index);
-    else index = 6'(lower_index);
+    else if (upper_found) index = upper_index;
+    else index = lower_index;
   end
 
 `ifndef SYNTHESIS
   // Found index is a candidate
   always_comb begin
-    assert (!found || candidates[P'(index)])
+    assert (!found || candidates[index])
     else $error("nbl_vnu_first: index is not a candidate");
   end
 `endif

@@ -40,7 +40,7 @@ module nbl_vnu_front #(
   localparam int unsigned KEY_W = RAW_W + 1;
   localparam int unsigned HALF = Q / 2;
   localparam int unsigned LEAVES = HALF + 1;
-  localparam int unsigned NODE_W = KEY_W + 6;
+  localparam int unsigned NODE_W = KEY_W + P;
   localparam int unsigned MIN_GROUP = 4;
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = Q / GROUP;
@@ -52,10 +52,10 @@ module nbl_vnu_front #(
 
   input logic clk;
   input logic rst_n;
-  input logic [2:0] field_p;
+  input logic [nbl_pkg::FIELD_W-1:0] field_p;
   input logic in_valid;
   input vec_t in_app;
-  input logic [5:0] in_exponent;
+  input logic [P-1:0] in_exponent;
   input logic in_first;
   input logic [SIDE_W-1:0] in_side;
   input logic init_valid;
@@ -63,12 +63,12 @@ module nbl_vnu_front #(
   input logic [SIDE_W-1:0] init_side;
   output logic recover_valid;
   input full_t recover_c2v;
-  output logic [5:0] next_y;
+  output logic [P-1:0] next_y;
   output logic out_valid;
   output logic [Q-1:0][RAW_W-1:0] out_raw;
   output logic [RAW_W-1:0] out_minimum;
-  output logic [5:0] out_app_dec;
-  output logic [5:0] out_exponent;
+  output logic [P-1:0] out_app_dec;
+  output logic [P-1:0] out_exponent;
   output logic [SIDE_W-1:0] out_side;
 
   logic [Q-1:0] in_field;
@@ -92,7 +92,7 @@ module nbl_vnu_front #(
   logic [HALF_GROUPS-1:0][RANK_BITS-1:0] upper_base;
   logic [DEC_W-1:0] hold_dec;
   logic hold_first;
-  logic [5:0] hold_exponent;
+  logic [P-1:0] hold_exponent;
   logic [SIDE_W-1:0] hold_side;
 
   // Half datapath
@@ -106,28 +106,28 @@ module nbl_vnu_front #(
   logic [HALF-1:0] is_decision;
   logic [HALF-1:0][RAW_W-1:0] raw;
   logic [HALF-1:0][KEY_W-1:0] key;
-  logic [5:0] half_decision;
+  logic [P-1:0] half_decision;
   logic [HALF-1:0][KEY_W-1:0] key_half;
   logic [HALF-1:0][LLR_W-1:0] c2v_high;
-  logic [5:0] low_decision;
+  logic [P-1:0] low_decision;
 
   // Minimum with its decision
   logic [LEAVES-1:0][NODE_W-1:0] leaf;
   logic [KEY_W-1:0] best_key;
-  logic [5:0] best_y;
+  logic [P-1:0] best_y;
   logic [KEY_W-1:0] low_key;
-  logic [5:0] low_y;
+  logic [P-1:0] low_y;
 
   // Collected vector
   logic [HALF-1:0][RAW_W-1:0] raw_low_late;
   logic [HALF-1:0][RAW_W-1:0] raw_high_late;
   logic [RAW_W-1:0] minimum;
-  logic [5:0] stage_app_dec;
-  logic [5:0] stage_exponent;
+  logic [P-1:0] stage_app_dec;
+  logic [P-1:0] stage_exponent;
   logic [SIDE_W-1:0] stage_side;
 
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) in_field[x] = (7'(x) < (7'd1 << field_p));
+    for (int unsigned x = 0; x < Q; x++) in_field[x] = nbl_pkg::in_field(x, field_p);
   end
 
   // Insert the decision into the list
@@ -250,7 +250,7 @@ module nbl_vnu_front #(
   always_comb begin
     half_decision = '0;
     for (int unsigned i = 0; i < HALF; i++) begin
-      if (is_decision[i]) half_decision = half_decision | (upper ? 6'(HALF + i) : 6'(i));
+      if (is_decision[i]) half_decision = half_decision | (upper ? P'(HALF + i) : P'(i));
     end
   end
 
@@ -259,9 +259,9 @@ module nbl_vnu_front #(
   // lower index.
   always_comb begin
     for (int unsigned i = 0; i < HALF; i++) begin
-      logic [5:0] symbol;
-      symbol = upper ? 6'(HALF + i) : 6'(i);
-      if (in_field[P'(symbol)]) key[i] = {raw[i], (symbol != 6'd0) && (symbol <= hold_exponent)};
+      logic [P-1:0] symbol;
+      symbol = upper ? P'(HALF + i) : P'(i);
+      if (in_field[symbol]) key[i] = {raw[i], (symbol != '0) && (symbol <= hold_exponent)};
       else key[i] = '1;
     end
   end
@@ -277,7 +277,7 @@ module nbl_vnu_front #(
   // index, and a copy of leaf 1 while the lower half is keyed
   always_comb begin
     for (int unsigned i = 0; i < HALF; i++) begin
-      leaf[i+1] = {key_half[i], valid3 ? 6'(HALF + i) : 6'(i)};
+      leaf[i+1] = {key_half[i], valid3 ? P'(HALF + i) : P'(i)};
     end
     leaf[0] = valid3 ? {low_key, low_y} : leaf[1];
   end
@@ -371,7 +371,7 @@ module nbl_vnu_front #(
 
 `ifndef SYNTHESIS
   logic out_decode;
-  logic [5:0] out_y;
+  logic [P-1:0] out_y;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_decode <= 1'b0;
     else out_decode <= valid3;
@@ -407,7 +407,7 @@ module nbl_vnu_front #(
 
   // The decision is a field symbol at the minimum
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_decode |-> in_field[P'(out_y)] && out_raw[P'(out_y)] == out_minimum)
+      out_valid && out_decode |-> in_field[out_y] && out_raw[out_y] == out_minimum)
   else $error("nbl_vnu_front: decision not at the minimum");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_decode |-> 32'(out_y) < Q)
   else $error("nbl_vnu_front: decision beyond the build's field");

@@ -63,7 +63,7 @@ module tb_app #(
   logic [LANE_W-1:0] rd_rot1;
   logic [LANE_W-1:0] rd_rot2;
   logic [LANE_W:0] rd_split;
-  logic [5:0] rd_exponent;
+  logic [P-1:0] rd_exponent;
   logic [SIDE_W-1:0] rd_side;
   logic rd_out_valid;
   vec_t [LANES-1:0] rd_lane;
@@ -73,7 +73,7 @@ module tb_app #(
   logic [LANE_W-1:0] wr_rot1;
   logic [LANE_W-1:0] wr_rot2;
   logic [LANE_W:0] wr_split;
-  logic [5:0] wr_exponent;
+  logic [P-1:0] wr_exponent;
   logic [SIDE_W-1:0] wr_side;
   logic wr_out_valid;
   vec_t [LANES-1:0] wr_run1;
@@ -381,7 +381,7 @@ module tb_app #(
         wr_rot1 = LANE_W'(runs.start1 % LANES);
         wr_rot2 = LANE_W'(runs.start2 % LANES);
         wr_split = (LANE_W + 1)'(runs.split);
-        wr_exponent = 6'(e_write[sent]);
+        wr_exponent = P'(e_write[sent]);
         wr_side = SIDE_W'(sent);
         for (int unsigned l = 0; l < LANES; l++) begin
           wr_lane[l] = active[sent][l] ? check_vec[sent][l] : garbage();
@@ -514,7 +514,7 @@ module tb_app #(
           rd_rot1 = LANE_W'(runs.start1 % LANES);
           rd_rot2 = LANE_W'(runs.start2 % LANES);
           rd_split = (LANE_W + 1)'(runs.split);
-          rd_exponent = 6'(e_read[last_group]);
+          rd_exponent = P'(e_read[last_group]);
           rd_side = SIDE_W'(last_group);
           expected_group.push_back(last_group);
         end

@@ -59,7 +59,7 @@ module tb_cnu #(
   logic in_valid;
   logic in_ready;
   vec_t in_u;
-  logic [5:0] in_y;
+  logic [P-1:0] in_y;
   logic [EDGE_W-1:0] in_edge;
   logic in_last;
   logic out_valid;
@@ -87,9 +87,9 @@ module tb_cnu #(
   // Recovery, whole vector and quarter slices
   logic [2:0] rec_field;
   state_t rec_state;
-  logic [5:0] rec_y;
+  logic [P-1:0] rec_y;
   logic [EDGE_W-1:0] rec_edge;
-  logic [5:0] rec_base;
+  logic [P-1:0] rec_base;
   logic [Q-1:0][LLR_W-1:0] rec_full;
   logic [SLICE-1:0][LLR_W-1:0] rec_slice;
 
@@ -100,7 +100,7 @@ module tb_cnu #(
       .state   (rec_state),
       .y_index (rec_y),
       .edge_pos(rec_edge),
-      .sym_base(6'd0),
+      .sym_base('0),
       .c2v     (rec_full)
   );
 
@@ -250,7 +250,7 @@ module tb_cnu #(
     record   = edge_mem[index];
     in_u     = vec_t'(record[VEC_W-1:0]);
     in_edge  = record[VEC_W+:EDGE_W];
-    in_y     = record[VEC_W+5+:6];
+    in_y     = P'(record[VEC_W+5+:6]);
     in_last  = record[VEC_W+11];
     in_valid = 1'b1;
     do @(posedge clk); while (!(in_valid && in_ready));
@@ -294,7 +294,7 @@ module tb_cnu #(
       record = check_mem[c];
       expected = record[Q*LLR_W-1:0];
       rec_edge = record[Q*LLR_W+:EDGE_W];
-      rec_y = record[Q*LLR_W+5+:6];
+      rec_y = P'(record[Q*LLR_W+5+:6]);
       row = 32'(record[Q*LLR_W+11+:16]);
       rec_field = row_field(row);
       rec_state = row_state(row);
@@ -309,7 +309,7 @@ module tb_cnu #(
             expected
             ));
       for (int unsigned s = 0; s < 4; s++) begin
-        rec_base = 6'(s * SLICE);
+        rec_base = P'(s * SLICE);
         #1;
         check(rec_slice == expected[s*SLICE+:SLICE], $sformatf(
               "recover slice %0d row %0d edge %0d: %h", s, row, rec_edge, rec_slice));

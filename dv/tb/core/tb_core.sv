@@ -158,7 +158,7 @@ module tb_core;
         else if (dut.u_ctrl.u_lock.look_app_hit) stall_app++;
         else if (dut.u_ctrl.look_group_first && dut.u_ctrl.u_lock.state_pending[dut.u_ctrl.u_lock.look_state_addr])
           stall_state++;
-        else if (dut.u_ctrl.look_group_first && dut.u_ctrl.cnu_checks >= 2) stall_cnu++;
+        else if (dut.u_ctrl.look_group_first && dut.u_ctrl.u_issue.cnu_checks >= 2) stall_cnu++;
       end
       if (dut.u_ctrl.slot_cycle == 2'd2 && dut.u_ctrl.w2_valid && !dut.u_ctrl.issue2) p2_idle++;
       if (dut.u_ctrl.issue1) issued_per_iter[dut.u_ctrl.w1_iter]++;
@@ -533,7 +533,8 @@ module tb_core;
       row = int'(dut.init_row);
       mismatches = 0;
       if (row != init_rows_seen) begin
-        $display("[%s] FAIL: init row %0d written, row %0d expected", case_name, row, init_rows_seen);
+        $display("[%s] FAIL: init row %0d written, row %0d expected", case_name, row,
+                 init_rows_seen);
         failed++;
       end
       for (int lane = 0; lane < LANES; lane++) begin
@@ -542,10 +543,15 @@ module tb_core;
         if (s < code_n && (dut.init_vec[lane] !== vec_t'(app0_words[init_app_at+s][VEC_W-1:0])
             || dut.init_chdec[lane] !== 6'(chdec_words[init_chdec_at+s]))) begin
           if (mismatches == 0)
-            $display("[%s] FAIL: init symbol %0d got %h dec %0d, model %h dec %0d", case_name, s,
-                     dut.init_vec[lane], dut.init_chdec[lane],
-                     vec_t'(app0_words[init_app_at+s][VEC_W-1:0]),
-                     6'(chdec_words[init_chdec_at+s]));
+            $display(
+                "[%s] FAIL: init symbol %0d got %h dec %0d, model %h dec %0d",
+                case_name,
+                s,
+                dut.init_vec[lane],
+                dut.init_chdec[lane],
+                vec_t'(app0_words[init_app_at+s][VEC_W-1:0]),
+                6'(chdec_words[init_chdec_at+s])
+            );
           mismatches++;
         end
       end
@@ -575,7 +581,7 @@ module tb_core;
       end
       for (int group = 0; group < LANES; group += CHAN_SYMS) begin
         chan_valid = 1'b1;
-        chan_sym = SYM_W'(r * LANES + group);
+        chan_sym   = SYM_W'(r * LANES + group);
         for (int j = 0; j < CHAN_SYMS; j++) begin
           int s = r * LANES + group + j;
           chan_value[j] = (s < code_n) ? full_t'(chan_words[app_at+s][FULL_W-1:0]) : '0;
@@ -585,7 +591,7 @@ module tb_core;
       end
     end
     chan_valid = 1'b0;
-    chan_last  = 1'b0;
+    chan_last = 1'b0;
     start = cycle;
     while (init_rows_seen < rows) begin
       watchdog_check(start, "init rows from the lanes");

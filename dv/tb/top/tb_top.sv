@@ -159,7 +159,8 @@ module tb_top;
   // A netlist has none of them.
   int unsigned rank_below_p_lanes[LANES];
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_cover
-    always_comb rank_below_p_lanes[lane] = dut.u_core.gen_lane[lane].u_cnu.u_basis.rank_below_p_hits;
+    always_comb
+      rank_below_p_lanes[lane] = dut.u_core.gen_lane[lane].u_cnu.u_basis.rank_below_p_hits;
   end
 
   function automatic longint unsigned rank_below_p_total();
@@ -211,16 +212,21 @@ module tb_top;
     cover_point("eight_layer_decodes", sb.eight_layer_decodes);
 `ifndef NBL_GATE
     cover_point("rank_below_p", rank_below_p_total());
-    cover_point("wrap_z63", dut.u_core.u_code.u_walk1.wrap_z63_hits + dut.u_core.u_code.u_walk2.wrap_z63_hits);
-    cover_point("column_in_consecutive_layers", dut.u_core.u_code.column_in_consecutive_layers_hits);
+    cover_point("wrap_z63",
+                dut.u_core.u_code.u_walk1.wrap_z63_hits + dut.u_core.u_code.u_walk2.wrap_z63_hits);
+    cover_point("column_in_consecutive_layers",
+                dut.u_core.u_code.column_in_consecutive_layers_hits);
     cover_point("reload_with_jobs_queued", dut.u_host.u_slots.reload_with_jobs_queued_hits);
     cover_point("llr_error_mid_fetch", dut.llr_error_mid_fetch_hits);
-    cover_point("app_write_at_phase2_read", dut.u_core.u_ctrl.app_write_at_phase2_read_hits);
-    cover_point("one_port_write_between_reads", dut.u_core.u_ctrl.one_port_write_between_reads_hits);
+    cover_point("app_write_at_phase2_read",
+                dut.u_core.u_ctrl.u_issue.app_write_at_phase2_read_hits);
+    cover_point("one_port_write_between_reads",
+                dut.u_core.u_ctrl.u_issue.one_port_write_between_reads_hits);
     cover_point("output_read_held_by_init", dut.u_core.output_read_held_by_init_hits);
     cover_point("init_after_max_iter_drain", dut.u_core.u_ctrl.init_after_max_iter_drain_hits);
     cover_point("decode_read_after_init", dut.u_core.decode_read_after_init_hits);
-    cover_point("phase1_held_by_check_nodes", dut.u_core.u_ctrl.phase1_held_by_check_nodes_hits);
+    cover_point("phase1_held_by_check_nodes",
+                dut.u_core.u_ctrl.u_issue.phase1_held_by_check_nodes_hits);
     cover_point("bubble_during_output", dut.u_host.u_jobs.bubble_during_output_hits);
     cover_point("field_change_during_output", dut.field_change_during_output_hits);
 `endif
