@@ -2,17 +2,18 @@
 
 module nbl_beat_pack #(
     parameter  int unsigned BEAT_BYTES = 16,
-    localparam int unsigned FILL_W     = $clog2(BEAT_BYTES)
+    localparam int unsigned FILL_W     = $clog2(BEAT_BYTES),
+    localparam int unsigned BYTE_W     = nbl_pkg::BYTE_W
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    clear,
-    input  logic                    push,
-    input  logic [             7:0] push_byte,
-    input  logic                    push_last,
-    input  logic                    pop,
-    output logic                    full,
-    output logic [8*BEAT_BYTES-1:0] beat
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         clear,
+    input  logic                         push,
+    input  logic [           BYTE_W-1:0] push_byte,
+    input  logic                         push_last,
+    input  logic                         pop,
+    output logic                         full,
+    output logic [BYTE_W*BEAT_BYTES-1:0] beat
 );
 
   logic [FILL_W-1:0] fill;
@@ -37,7 +38,7 @@ module nbl_beat_pack #(
   always_ff @(posedge clk) begin
     if (push) begin
       if (fill == '0) beat <= '0;
-      beat[8*fill+:8] <= push_byte;
+      beat[BYTE_W*fill+:BYTE_W] <= push_byte;
     end
   end
 

@@ -2,25 +2,28 @@
 
 module nbl_geom #(
     localparam int unsigned SYM_W = nbl_pkg::SYM_W,
-    localparam int unsigned Z_W   = nbl_pkg::Z_W
+    localparam int unsigned Z_W = nbl_pkg::Z_W,
+    localparam int unsigned FIELD_W = nbl_pkg::FIELD_W,
+    localparam int unsigned ROW_COUNT_W = nbl_pkg::ROW_COUNT_W,
+    localparam int unsigned COL_COUNT_W = nbl_pkg::COL_COUNT_W
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      start,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            start,
     // Read only the code fields of the job
     /* verilator lint_off UNUSEDSIGNAL */
-    input  nbl_pkg::job_t             job,
+    input  nbl_pkg::job_t                   job,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                      done,
-    output logic          [      2:0] field_p,
-    output logic          [  Z_W-1:0] z,
-    output logic          [      3:0] rows,
-    output logic          [      5:0] info_cols,
-    output logic          [SYM_W-1:0] n_syms,
-    output logic          [SYM_W-1:0] k_syms,
-    output logic          [SYM_W-1:0] punct_end,
-    output logic          [SYM_W-1:0] short_start,
-    output logic          [SYM_W-1:0] tx_syms
+    output logic                            done,
+    output logic          [    FIELD_W-1:0] field_p,
+    output logic          [        Z_W-1:0] z,
+    output logic          [ROW_COUNT_W-1:0] rows,
+    output logic          [COL_COUNT_W-1:0] info_cols,
+    output logic          [      SYM_W-1:0] n_syms,
+    output logic          [      SYM_W-1:0] k_syms,
+    output logic          [      SYM_W-1:0] punct_end,
+    output logic          [      SYM_W-1:0] short_start,
+    output logic          [      SYM_W-1:0] tx_syms
 );
 
   typedef enum logic [1:0] {
@@ -32,10 +35,10 @@ module nbl_geom #(
 
   logic running;
   step_e step;
-  logic [5:0] cols;
-  logic [5:0] punct_cols;
+  logic [COL_COUNT_W-1:0] cols;
+  logic [COL_COUNT_W-1:0] punct_cols;
   logic [SYM_W-1:0] short_syms;
-  logic [5:0] column_operand;
+  logic [COL_COUNT_W-1:0] column_operand;
   logic [SYM_W-1:0] column_product;
 
   // Time-share one multiplier over the column counts
@@ -75,7 +78,7 @@ module nbl_geom #(
         z <= job.z;
         rows <= job.rows;
         cols <= job.cols;
-        info_cols <= job.cols - 6'(job.rows);
+        info_cols <= job.cols - COL_COUNT_W'(job.rows);
         punct_cols <= job.punct_cols;
         short_syms <= job.short_syms;
       end else if (running) begin

@@ -44,7 +44,8 @@ module nbl_out #(
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned COUNT_W = nbl_pkg::COUNT_W;
   localparam int unsigned BEAT_BYTES = 16;
-  localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
+  localparam int unsigned BYTE_W = nbl_pkg::BYTE_W;
+  localparam int unsigned BEAT_W = BYTE_W * BEAT_BYTES;
   localparam int unsigned BYTES_W = 16;
   localparam int unsigned ROWS_PER_BEAT = BEAT_BYTES / LANES;
   localparam int unsigned GROUP_W = (ROWS_PER_BEAT > 1) ? $clog2(ROWS_PER_BEAT) : 1;
@@ -63,7 +64,7 @@ module nbl_out #(
   /* verilator lint_on UNUSEDSIGNAL */
   output logic ret_done_valid;
   output logic ret_done_err;
-  output logic [15:0] ret_done_changed;
+  output logic [nbl_pkg::CHANGED_W-1:0] ret_done_changed;
 
   input logic core_done_valid;
   input logic core_done_ready;
@@ -72,12 +73,12 @@ module nbl_out #(
   input logic out_ready;
   output logic [SYM_W-1:0] out_row;
   input logic out_rsp_valid;
-  input logic [LANES-1:0][5:0] out_poly;
+  input logic [LANES-1:0][nbl_pkg::P_MAX-1:0] out_poly;
   input logic [LANES-1:0] out_changed;
 
   output logic wr_req_valid;
   input logic wr_req_ready;
-  output logic [31:0] wr_req_addr;
+  output logic [nbl_pkg::ADDR_W-1:0] wr_req_addr;
   output logic [BYTES_W-1:0] wr_req_bytes;
   output logic wr_data_valid;
   input logic wr_data_ready;
@@ -101,12 +102,12 @@ module nbl_out #(
   logic ret_fire;
 
   // Job fields
-  logic [2:0] field_p;
+  logic [nbl_pkg::FIELD_W-1:0] field_p;
   logic [nbl_pkg::Z_W-1:0] job_z;
-  logic [3:0] job_rows;
-  logic [5:0] job_cols;
+  logic [nbl_pkg::ROW_COUNT_W-1:0] job_rows;
+  logic [nbl_pkg::COL_COUNT_W-1:0] job_cols;
   logic [SYM_W-1:0] job_short_syms;
-  logic [31:0] job_out_addr;
+  logic [nbl_pkg::ADDR_W-1:0] job_out_addr;
 
   // Job geometry
   logic [SYM_W-1:0] info_syms;
@@ -171,8 +172,10 @@ module nbl_out #(
         SETUP: begin
           step <= step + 1'b1;
           unique case (step)
-            2'd0: info_syms <= SYM_W'(job_z) * SYM_W'(job_cols - 6'(job_rows));
-            2'd1: out_syms <= info_syms - job_short_syms;
+            STEP_W'(0): begin
+              info_syms <= SYM_W'(job_z) * SYM_W'(job_cols - nbl_pkg::COL_COUNT_W'(job_rows));
+            end
+            STEP_W'(1): out_syms <= info_syms - job_short_syms;
             default: begin
               row_count <= (out_syms + SYM_W'(LANES - 1)) >> LANE_W;
               req_pending <= (out_syms != '0);
@@ -203,7 +206,7 @@ module nbl_out #(
       wr_open <= 1'b0;
       failed  <= 1'b0;
     end else if (state == SETUP) begin
-      wr_open <= (out_syms != '0) && (step == 2'd2);
+      wr_open <= (out_syms != '0) && (step == STEP_W'(2));
       failed  <= 1'b0;
     end else if (wr_done_valid) begin
       wr_open <= 1'b0;
@@ -266,10 +269,11 @@ module nbl_out #(
   always_ff @(posedge clk) begin
     if (out_rsp_valid) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        logic [7:0] symbol;
-        symbol = lane_valid[lane] ? (8'(out_poly[lane]) & ((8'd1 << field_p) - 8'd1)) : 8'd0;
+        logic [BYTE_W-1:0] symbol;
+        symbol = lane_valid[lane] ?
+            (BYTE_W'(out_poly[lane]) & ((BYTE_W'(1) << field_p) - BYTE_W'(1))) : '0;
         if (group == GROUP_W'(0) && lane == 0) beat <= '0;
-        beat[8*(LANES*group+lane)+:8] <= symbol;
+        beat[BYTE_W*(LANES*group+lane)+:BYTE_W] <= symbol;
       end
     end
   end
@@ -279,7 +283,7 @@ module nbl_out #(
 
   // Hold the init of the next job off rows not yet read
   assign rows_read = (out_rsp_valid && last_row)
-      || ((state == SETUP) && (step == 2'd2) && (out_syms == '0));
+      || ((state == SETUP) && (step == STEP_W'(2)) && (out_syms == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,7 +307,7 @@ module nbl_out #(
     end else begin
       ret_done_valid <= (state == FINISH);
       ret_done_err <= (state == FINISH) && failed;
-      ret_done_changed <= 16'(changed);
+      ret_done_changed <= nbl_pkg::CHANGED_W'(changed);
     end
   end
 

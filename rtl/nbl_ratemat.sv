@@ -69,9 +69,14 @@ module nbl_ratemat #(
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned LLR_W = nbl_pkg::CH_LLR_W;
   localparam int unsigned BEAT_BYTES = 16;
-  localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
+  localparam int unsigned BYTE_W = nbl_pkg::BYTE_W;
+  localparam int unsigned BEAT_W = BYTE_W * BEAT_BYTES;
+  localparam int unsigned BEAT_BYTE_W = $clog2(BEAT_BYTES);
   localparam int unsigned BYTES_W = 16;
-  localparam int unsigned BEATS_W = BYTES_W - 4;
+  localparam int unsigned BEATS_W = BYTES_W - BEAT_BYTE_W;
+  localparam int unsigned ADDR_W = nbl_pkg::ADDR_W;
+  localparam int unsigned FIELD_W = nbl_pkg::FIELD_W;
+  localparam int unsigned WORD_SYMS = STAGE_W / (P * LLR_W);
   localparam logic signed [LLR_W:0] LLR_MAX = (LLR_W + 1)'(31);
   localparam logic signed [LLR_W:0] LLR_MIN = -(LLR_W + 1)'(32);
 
@@ -89,7 +94,7 @@ module nbl_ratemat #(
 
   output logic llr_req_valid;
   input logic llr_req_ready;
-  output logic [31:0] llr_req_addr;
+  output logic [ADDR_W-1:0] llr_req_addr;
   output logic [BYTES_W-1:0] llr_req_bytes;
   input logic llr_data_valid;
   output logic llr_data_ready;
@@ -101,7 +106,7 @@ module nbl_ratemat #(
 
   output logic harq_req_valid;
   input logic harq_req_ready;
-  output logic [31:0] harq_req_addr;
+  output logic [ADDR_W-1:0] harq_req_addr;
   output logic [BYTES_W-1:0] harq_req_bytes;
   input logic harq_data_valid;
   output logic harq_data_ready;
@@ -113,7 +118,7 @@ module nbl_ratemat #(
 
   output logic wb_req_valid;
   input logic wb_req_ready;
-  output logic [31:0] wb_req_addr;
+  output logic [ADDR_W-1:0] wb_req_addr;
   output logic [BYTES_W-1:0] wb_req_bytes;
   output logic wb_data_valid;
   input logic wb_data_ready;
@@ -154,20 +159,20 @@ module nbl_ratemat #(
 
   // Job fields
   logic job_combine;
-  logic [31:0] job_in_addr;
-  logic [31:0] job_harq_addr;
+  logic [ADDR_W-1:0] job_in_addr;
+  logic [ADDR_W-1:0] job_harq_addr;
 
   // Job geometry
   logic geom_done;
-  logic [2:0] job_p;
+  logic [FIELD_W-1:0] job_p;
   // Only the lengths are read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [nbl_pkg::Z_W-1:0] job_z;
-  logic [3:0] job_rows;
-  logic [5:0] info_cols;
+  logic [nbl_pkg::ROW_COUNT_W-1:0] job_rows;
+  logic [nbl_pkg::COL_COUNT_W-1:0] info_cols;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SYM_W-1:0] symbol_operand;
-  logic [SYM_W+2:0] byte_product;
+  logic [SYM_W+FIELD_W-1:0] byte_product;
   logic [SYM_W-1:0] n_syms;
   logic [SYM_W-1:0] k_syms;
   logic [SYM_W-1:0] punct_end;
@@ -189,7 +194,7 @@ module nbl_ratemat #(
   // Byte walk
   logic walking;
   logic [SYM_W-1:0] symbol;
-  logic [2:0] bit_index;
+  logic [FIELD_W-1:0] bit_index;
   logic symbol_short;
   logic symbol_punct;
   logic need_llr;
@@ -200,8 +205,8 @@ module nbl_ratemat #(
   logic last_byte;
   logic word_done;
 
-  logic [3:0] llr_byte;
-  logic [3:0] harq_byte;
+  logic [BEAT_BYTE_W-1:0] llr_byte;
+  logic [BEAT_BYTE_W-1:0] harq_byte;
   logic llr_pop;
   logic harq_pop;
   logic llr_release;
@@ -211,8 +216,8 @@ module nbl_ratemat #(
   logic signed [LLR_W:0] harq_term;
   logic signed [LLR_W:0] sum;
   logic [LLR_W-1:0] combined;
-  logic [1:0][P-1:0][LLR_W-1:0] assembly;
-  logic [1:0][P-1:0][LLR_W-1:0] assembly_next;
+  logic [WORD_SYMS-1:0][P-1:0][LLR_W-1:0] assembly;
+  logic [WORD_SYMS-1:0][P-1:0][LLR_W-1:0] assembly_next;
 
   logic [BEAT_W-1:0] wb_beat;
   logic wb_full;
@@ -252,7 +257,7 @@ module nbl_ratemat #(
   );
 
   assign symbol_operand = sizing ? tx_syms : n_syms;
-  assign byte_product   = (SYM_W + 3)'(symbol_operand) * (SYM_W + 3)'(job_p);
+  assign byte_product   = (SYM_W + FIELD_W)'(symbol_operand) * (SYM_W + FIELD_W)'(job_p);
 
   // Accept the job and size its streams
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,14 +361,14 @@ module nbl_ratemat #(
       && (!need_harq || harq_data_valid) && (!need_wb || !wb_full || wb_data_ready);
   assign llr_pop = advance && need_llr;
   assign harq_pop = advance && need_harq;
-  assign last_bit = (bit_index == job_p - 3'd1);
+  assign last_bit = (bit_index == job_p - FIELD_W'(1));
   assign last_byte = last_bit && (symbol == n_syms - 1'b1);
   assign word_done = last_bit && (symbol[0] || last_byte);
 
   // Take bytes from the presented beats in place, release each beat after its last byte
   // (the final LLR of the mother codeword is always transmitted), drain after an error
-  assign llr_release = llr_pop && ((llr_byte == 4'd15) || last_byte);
-  assign harq_release = harq_pop && ((harq_byte == 4'd15) || last_byte);
+  assign llr_release = llr_pop && ((llr_byte == BEAT_BYTE_W'(BEAT_BYTES - 1)) || last_byte);
+  assign harq_release = harq_pop && ((harq_byte == BEAT_BYTE_W'(BEAT_BYTES - 1)) || last_byte);
   assign llr_data_ready = failed ? llr_open : llr_release;
   assign harq_data_ready = failed ? harq_open : harq_release;
 
@@ -382,8 +387,8 @@ module nbl_ratemat #(
 
   // Combine with saturation
   always_comb begin
-    llr_term = need_llr ? (LLR_W + 1)'($signed(llr_data[8*llr_byte+:LLR_W])) : '0;
-    harq_term = need_harq ? (LLR_W + 1)'($signed(harq_data[8*harq_byte+:LLR_W])) : '0;
+    llr_term = need_llr ? (LLR_W + 1)'($signed(llr_data[BYTE_W*llr_byte+:LLR_W])) : '0;
+    harq_term = need_harq ? (LLR_W + 1)'($signed(harq_data[BYTE_W*harq_byte+:LLR_W])) : '0;
     sum = llr_term + harq_term;
     if (sum > LLR_MAX) combined = LLR_MAX[LLR_W-1:0];
     else if (sum < LLR_MIN) combined = LLR_MIN[LLR_W-1:0];
@@ -605,16 +610,16 @@ module nbl_ratemat #(
       && bit_index < job_p)
   else $error("nbl_ratemat: walk out of range");
   assert property (@(posedge clk) disable iff (!rst_n) llr_release && !failed
-      |-> (llr_byte == 4'd15) || llr_data_last)
+      |-> (llr_byte == BEAT_BYTE_W'(BEAT_BYTES - 1)) || llr_data_last)
   else $error("nbl_ratemat: LLR beat released early");
   assert property (@(posedge clk) disable iff (!rst_n) harq_release && !failed
-      |-> (harq_byte == 4'd15) || harq_data_last)
+      |-> (harq_byte == BEAT_BYTE_W'(BEAT_BYTES - 1)) || harq_data_last)
   else $error("nbl_ratemat: HARQ beat released early");
   assert property (@(posedge clk) disable iff (!rst_n) (state == RUN) |-> wb_sent <= wb_beats)
   else $error("nbl_ratemat: too many write-back beats");
   assert property (@(posedge clk) disable iff (!rst_n) (state == RUN)
       |-> n_syms <= SYM_W'(nbl_pkg::N_MAX)
-      && job_p <= 3'(P))
+      && job_p <= FIELD_W'(P))
   else $error("nbl_ratemat: job outside the envelope");
 `endif
 

@@ -41,7 +41,7 @@ module nbl_symllr #(
   localparam int unsigned LOW_BITS = 3;
   localparam int unsigned HIGH_BITS = P - LOW_BITS;
   localparam int unsigned SUM_W = LLR_W + 1;
-  localparam int unsigned FIRST_FIELD = 4;
+  localparam int unsigned FIRST_FIELD = nbl_pkg::P_GF16;
   localparam int unsigned STEP_W = 2;
 
   input logic clk;
@@ -86,15 +86,15 @@ module nbl_symllr #(
   logic exec_fire;
 
   // Job fields
-  logic [2:0] field_p;
+  logic [nbl_pkg::FIELD_W-1:0] field_p;
   logic [nbl_pkg::Z_W-1:0] job_z;
-  logic [3:0] job_rows;
-  logic [5:0] job_cols;
-  logic [5:0] job_punct_cols;
+  logic [nbl_pkg::ROW_COUNT_W-1:0] job_rows;
+  logic [nbl_pkg::COL_COUNT_W-1:0] job_cols;
+  logic [nbl_pkg::COL_COUNT_W-1:0] job_punct_cols;
   logic [SYM_W-1:0] job_short_syms;
 
   // Job geometry
-  logic [5:0] column_operand;
+  logic [nbl_pkg::COL_COUNT_W-1:0] column_operand;
   logic [SYM_W-1:0] column_product;
   logic [SYM_W-1:0] n_syms;
   logic [SYM_W-1:0] k_syms;
@@ -136,8 +136,8 @@ module nbl_symllr #(
   // Time-share the geometry multiplier
   always_comb begin
     unique case (step)
-      2'd0: column_operand = job_cols;
-      2'd1: column_operand = job_cols - 6'(job_rows);
+      STEP_W'(0): column_operand = job_cols;
+      STEP_W'(1): column_operand = job_cols - nbl_pkg::COL_COUNT_W'(job_rows);
       default: column_operand = job_punct_cols;
     endcase
     column_product = SYM_W'(job_z) * SYM_W'(column_operand);
@@ -177,12 +177,12 @@ module nbl_symllr #(
         SETUP: begin
           step <= step + 1'b1;
           unique case (step)
-            2'd0: n_syms <= column_product;
-            2'd1: begin
+            STEP_W'(0): n_syms <= column_product;
+            STEP_W'(1): begin
               k_syms  <= column_product;
               end_sym <= (n_syms + SYM_W'(LANES - 1)) & ~SYM_W'(LANES - 1);
             end
-            2'd2: begin
+            STEP_W'(2): begin
               punct_end <= column_product;
               short_start <= k_syms - job_short_syms;
               last_row <= (end_sym >> LANE_W) - 1'b1;
@@ -269,7 +269,7 @@ module nbl_symllr #(
         logic [LLR_W-1:0] magnitude;
         llr = capture_llr[j][b];
         magnitude = llr[LLR_W-1] ? (LLR_W'(0) - llr) : llr;
-        if (3'(b) >= field_p) magnitude = '0;
+        if (nbl_pkg::FIELD_W'(b) >= field_p) magnitude = '0;
         agree[b]  = llr[LLR_W-1] ? SUM_W'(magnitude) : '0;
         differ[b] = llr[LLR_W-1] ? '0 : SUM_W'(magnitude);
       end
@@ -319,8 +319,8 @@ module nbl_symllr #(
         logic [LLR_W-1:0] entry;
         entry = '0;
         for (int unsigned field = FIRST_FIELD; field <= P; field++) begin
-          if (field_p == 3'(field) && i < (1 << field)) begin
-            entry = by_poly[nbl_pkg::to_poly(3'(field), 6'(i))];
+          if (field_p == nbl_pkg::FIELD_W'(field) && i < (1 << field)) begin
+            entry = by_poly[nbl_pkg::to_poly(nbl_pkg::FIELD_W'(field), nbl_pkg::P_MAX'(i))];
           end
         end
         unique case (partial_kind[j])
