@@ -88,11 +88,27 @@ LINT_WRAPPER := dv/lint/nbl_lint_build.sv
 LINT_VL := $(LINT_TOPS:%=lint_verilator_%)
 LINT_SLANG := $(LINT_TOPS:%=lint_slang_%)
 LINT_BUILD_RUNS := $(LINT_BUILDS:%=lint_build_%)
-.PHONY: $(LINT_VL) $(LINT_SLANG) $(LINT_BUILD_RUNS)
+.PHONY: $(LINT_VL) $(LINT_SLANG) $(LINT_BUILD_RUNS) lint_format
+
+# Verible format of every SystemVerilog file, with the project's flags in one file
+FORMAT_FLAGS := dv/lint/verible.flags
+FORMAT_FILES = $(sort $(shell find rtl dv formal syn -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.v' \)))
 
 # Lint every top and build with both tools, in parallel under make -j
-lint: $(LINT_VL) $(LINT_SLANG) $(LINT_BUILD_RUNS)
-	@echo "lint: $(words $(LINT_TOPS)) tops and $(words $(LINT_BUILDS)) other builds clean under Verilator -Wall and slang"
+lint: $(LINT_VL) $(LINT_SLANG) $(LINT_BUILD_RUNS) lint_format
+	@echo "lint: $(words $(LINT_TOPS)) tops and $(words $(LINT_BUILDS)) other builds clean under Verilator -Wall and slang, $(words $(FORMAT_FILES)) files in Verible format"
+
+# Fail on any difference, and on any output, because --verify exits 0 on a file that does not parse
+lint_format:
+	@command -v verible-verilog-format >/dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@[ -f $(FORMAT_FLAGS) ] || { echo "lint: no flag file $(FORMAT_FLAGS)"; exit 1; }
+	@echo "lint: verible-verilog-format --verify on $(words $(FORMAT_FILES)) files"
+	@failed=0; for file in $(FORMAT_FILES); do \
+	  if ! out=$$(verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$file 2>&1) || [ -n "$$out" ]; then \
+	    echo "lint: $$file differs from its Verible format or does not parse"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ] || { echo "lint: $$failed files differ from their Verible format"; exit 1; }
 
 $(LINT_BUILD_RUNS): lint_build_%:
 	@echo "lint: build $*"

@@ -4,9 +4,9 @@
 
 // Plain flop, Q follows D at the rising edge
 module DFFHQx4_ASAP7_75t_R (
-    output reg Q,
-    input wire D,
-    input wire CLK
+    output reg  Q,
+    input  wire D,
+    input  wire CLK
 );
 
   always @(posedge CLK) Q <= D;
@@ -17,10 +17,10 @@ endmodule
 // low, as in the Liberty file.
 module DFFASRHQNx1_ASAP7_75t_R (
     output wire QN,
-    input wire D,
-    input wire RESETN,
-    input wire SETN,
-    input wire CLK
+    input  wire D,
+    input  wire RESETN,
+    input  wire SETN,
+    input  wire CLK
 );
 
   reg state;

@@ -35,15 +35,21 @@ module tb_gate_reset;
   // variables and a reduction XOR, because Icarus Verilog 13.0 returns 1 from $isunknown of a
   // 248-bit AND whose every bit is 0, while it returns 0 for the same value in a variable.
   logic [LITE_RSP_W-1:0] lite_control;
-  logic [AXI_REQ_W-1:0] axi_control;
+  logic [ AXI_REQ_W-1:0] axi_control;
 
   task automatic check_control(input string phase, input int cycle);
     lite_control = lite_rsp & LITE_RSP_CONTROL;
     axi_control  = axi_req & AXI_REQ_CONTROL;
     if ((^lite_control) === 1'bx || (^axi_control) === 1'bx || irq !== 1'b0 && irq !== 1'b1) begin
       if (failures < 10)
-        $display("gate_reset: FAIL %s cycle %0d: lite_rsp control %h, axi_req control %h, irq %b",
-                 phase, cycle, lite_control, axi_control, irq);
+        $display(
+            "gate_reset: FAIL %s cycle %0d: lite_rsp control %h, axi_req control %h, irq %b",
+            phase,
+            cycle,
+            lite_control,
+            axi_control,
+            irq
+        );
       failures++;
     end
   endtask

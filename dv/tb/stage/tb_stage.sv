@@ -260,6 +260,10 @@ module tb_stage #(
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+    logic lane_init_valid;
+    assign lane_init_valid = chan_valid &&
+        ((chan_sym[LANE_W-1:0] >> CHAN_SHIFT) == LANE_W'(lane >> CHAN_SHIFT));
+
     /* verilator lint_off PINCONNECTEMPTY */
     nbl_vnu #(
         .CFG   (CFG),
@@ -278,7 +282,7 @@ module tb_stage #(
         .in_state_old  ('0),
         .in_state_new  ('0),
         .in_side       ('0),
-        .init_valid    (chan_valid && ((chan_sym[LANE_W-1:0] >> CHAN_SHIFT) == LANE_W'(lane >> CHAN_SHIFT))),
+        .init_valid    (lane_init_valid),
         .init_value    (chan_value[lane%CHAN_SYMS]),
         .init_side     ({chan_sym >> LANE_W, chan_last}),
         .p1_out_valid  (),
@@ -535,7 +539,7 @@ module tb_stage #(
     int unsigned decodes = 0;
     int unsigned last_p;
     int unsigned last_nm;
-    last_p = code_p;
+    last_p  = code_p;
     last_nm = case_nm;
     if (!append) begin
       expect_words = {};
@@ -675,9 +679,10 @@ module tb_stage #(
         staged_pos == staged_bytes.size() && llr_pos == llr_bytes.size()
           && info_pos == info_bytes.size() && out_pos == out_bytes.size(),
         $sformatf("%s: record counts match the job list", dir));
-    check(harq_out_bytes.size() == harq_out_base
+    check(
+        harq_out_bytes.size() == harq_out_base
             || harq_out_bytes.size() - harq_out_base == decodes * code_n * code_p,
-          $sformatf("%s: one HARQ buffer per DECODE", dir));
+        $sformatf("%s: one HARQ buffer per DECODE", dir));
   endtask
 
   // Length and information length of a job's code
@@ -828,8 +833,8 @@ module tb_stage #(
           int unsigned out_rows;
           busy_next = 1'b0;
           init_done_next = 1'b0;
-          out_rows = (job_k(core_job_index) - int'(jobs[core_job_index].short_syms) + LANES - 1)
-              / LANES;
+          out_rows = (job_k(core_job_index) - int'(jobs[core_job_index].short_syms) + LANES - 1) /
+              LANES;
           for (int unsigned r = 0; r < out_rows; r++) row_unread[r] = 1'b1;
           out_last_row = out_rows - 1;
           retire_queue.push_back(core_job_index);
@@ -1144,8 +1149,10 @@ module tb_stage #(
       check(got_changed == int'(expect_words[j][31:16]), $sformatf(
             "job %0d: %0d symbols changed, model %0d", j, got_changed, expect_words[j][31:16]));
       if (!expect_err) begin
+        int unsigned out_syms;
+        out_syms = job_k(j) - jobs[j].short_syms;
         check_bytes($sformatf("job %0d output", j), jobs[j].out_addr, out_bytes, out_at[j],
-                    job_k(j) - jobs[j].short_syms, 0);
+                    out_syms, 0);
       end
       job_finished[j] = 1'b1;
     end
@@ -1195,10 +1202,10 @@ module tb_stage #(
         return;
       end
       retire_queue = {};
-      exec_queue   = {};
-      overwrites   = 0;
-      early_inits  = 0;
-      early_dones  = 0;
+      exec_queue = {};
+      overwrites = 0;
+      early_inits = 0;
+      early_dones = 0;
       unexpected_rows = 0;
       rm_stage_valid <= 1'b0;
       enc_stage_valid <= 1'b0;
@@ -1298,9 +1305,10 @@ module tb_stage #(
                    rm_end[j] - rm_start[j]);
         end
         if (jobs[j].op == nbl_pkg::OP_DECODE && !job_failed[j] && init_end[j] > init_start[j]) begin
+          int unsigned cycles;
+          cycles = init_end[j] - init_start[j];
           $display("stage: job %0d init of %0d symbols in %0d cycles (%0d.%02d symbols per cycle)",
-                   j, job_n(j), init_end[j] - init_start[j], job_n(j) / (init_end[j] - init_start[j]),
-                   (100 * job_n(j) / (init_end[j] - init_start[j])) % 100);
+                   j, job_n(j), cycles, job_n(j) / cycles, (100 * job_n(j) / cycles) % 100);
         end
         if (jobs[j].op == nbl_pkg::OP_ENCODE && !job_failed[j]) begin
           $display("stage: job %0d encode of N=%0d in %0d cycles", j, job_n(j),

@@ -490,11 +490,13 @@ package tb_top_pkg;
         if (entry.check_harq && entry.harq_addr != 0) begin
           // Take the write-back from the model's HARQ buffer where the case has one, else from the staged LLRs
           if (job_harq_out_at[entry.job] >= 0)
-            text = compare_bytes(entry.harq_addr, harq_out_pool, job_harq_out_at[entry.job],
-                                 entry.harq_bytes, 1'b0);
+            text = compare_bytes(
+                entry.harq_addr, harq_out_pool, job_harq_out_at[entry.job], entry.harq_bytes, 1'b0
+            );
           else
-            text = compare_bytes(entry.harq_addr, staged_pool, job_staged_at[entry.job],
-                                 entry.harq_bytes, 1'b1);
+            text = compare_bytes(
+                entry.harq_addr, staged_pool, job_staged_at[entry.job], entry.harq_bytes, 1'b1
+            );
           if (text != "") problems = {problems, " HARQ: ", text};
           text = check_guards(entry.harq_addr, entry.harq_bytes);
           if (text != "") problems = {problems, " HARQ guard: ", text};

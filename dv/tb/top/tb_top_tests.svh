@@ -1482,6 +1482,8 @@ task automatic test_bubble_field_change();
   int gf64;
   int gf32;
   int gf16;
+  int unsigned bubbles;
+  int unsigned field_changes;
   expect_t batch[$];
   nbl_init();
   gf64 = committed("core_g64_z21");
@@ -1537,12 +1539,12 @@ task automatic test_bubble_field_change();
   mem.set_stalls(stalls);
 
   // Check that the cases of the test were reached
-  check(dut.u_host.u_jobs.bubble_during_output_hits > 0, $sformatf(
-        "a failed job passed execute while an output started or ran (%0d times)",
-        dut.u_host.u_jobs.bubble_during_output_hits));
-  check(dut.field_change_during_output_hits > 0, $sformatf(
-        "a decode of another field was accepted while an output ran (%0d times)",
-        dut.field_change_during_output_hits));
+  bubbles = dut.u_host.u_jobs.bubble_during_output_hits;
+  field_changes = dut.field_change_during_output_hits;
+  check(bubbles > 0, $sformatf(
+        "a failed job passed execute while an output started or ran (%0d times)", bubbles));
+  check(field_changes > 0, $sformatf(
+        "a decode of another field was accepted while an output ran (%0d times)", field_changes));
   end_checks();
 endtask
 

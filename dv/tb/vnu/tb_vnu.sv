@@ -279,7 +279,7 @@ module tb_vnu;
       failed++;
       $display("tb_vnu: FAIL unexpected channel-vector output (cycle %0d)", cycle);
     end else if (checking && rst_n && init_out_valid) begin
-      init_out_t want;
+      init_out_t   want;
       int unsigned index;
       index = 32'(out_side);
       want  = init_out_t'(init_out_mem[index]);
@@ -310,8 +310,8 @@ module tb_vnu;
       failed++;
       $display("tb_vnu: FAIL %0d phase-1, %0d phase-2 and %0d channel-vector outputs missing",
                p1_expected - p1_seen, p2_expected - p2_seen, init_expected - init_seen);
-      p1_seen = p1_expected;
-      p2_seen = p2_expected;
+      p1_seen   = p1_expected;
+      p2_seen   = p2_expected;
       init_seen = init_expected;
     end
     repeat (dut.VNU_LAT + 2) @(negedge clk);
@@ -456,8 +456,8 @@ module tb_vnu;
       $dumpvars(0, tb_vnu);
     end
     $readmemh({dir, "/counts.hex"}, counts);
-    p1_count = counts[0];
-    p2_count = counts[1];
+    p1_count   = counts[0];
+    p2_count   = counts[1];
     init_count = counts[3];
     if (p1_count == 0 || p2_count == 0 || init_count == 0 || p1_count > MAX_RECORDS
         || p2_count > MAX_RECORDS || init_count > MAX_RECORDS) begin
@@ -486,18 +486,18 @@ module tb_vnu;
     reset_test();
 
     // Run each field: both phases in full slots, then with empty slots, then the channel vectors
-    p1_start = 0;
-    p2_start = 0;
+    p1_start   = 0;
+    p2_start   = 0;
     init_start = 0;
     while (p1_start < p1_count || p2_start < p2_count) begin
       int unsigned p1_mid;
       int unsigned p2_mid;
-      p1_end = p1_group_end(p1_start);
-      p2_end = p2_group_end(p2_start);
+      p1_end   = p1_group_end(p1_start);
+      p2_end   = p2_group_end(p2_start);
       init_end = init_group_end(init_start);
-      p1_mid = (p1_start + p1_end) / 2;
-      p2_mid = (p2_start + p2_end) / 2;
-      field_p = p1_field(p1_start);
+      p1_mid   = (p1_start + p1_end) / 2;
+      p2_mid   = (p2_start + p2_end) / 2;
+      field_p  = p1_field(p1_start);
       if (init_field(init_start) != field_p) $fatal(1, "tb_vnu: record files out of step");
       $display("tb_vnu: GF(%0d), phase-1 records %0d to %0d, phase-2 records %0d to %0d",
                1 << field_p, p1_start, p1_end - 1, p2_start, p2_end - 1);
@@ -510,8 +510,8 @@ module tb_vnu;
       run_init(init_start, init_end);
       drain();
       $display("tb_vnu: %0d passed, %0d failed so far", passed, failed);
-      p1_start = p1_end;
-      p2_start = p2_end;
+      p1_start   = p1_end;
+      p2_start   = p2_end;
       init_start = init_end;
     end
 

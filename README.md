@@ -69,14 +69,14 @@ their tests).
 | `formal/` | SymbiYosys proofs |
 | `doc/` | the specification (reStructuredText) |
 | `syn/` | elaboration check, synthesis and layout set-up, RAM wrappers on ASAP7 macros (`syn/asap7`) |
-| `dv/lint/` | the wrapper that lints the supported builds other than the default |
+| `dv/lint/` | the wrapper that lints the supported builds other than the default, and the flags of the Verible format check |
 | `dv/cov/` | the coverage report |
 | `dv/tb/gate/` | gate-level testbenches and RAM macro models |
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
-Yices and Bitwuzla, Python 3.11 with the packages in
+You need Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys
+with Yices and Bitwuzla, Python 3.11 with the packages in
 `dv/model/requirements.txt`, and optionally ccache, which shortens the
 mutant builds. The test command, which CI runs through `.ci/run`, is:
 
@@ -90,7 +90,7 @@ counts from `nproc`. Other targets:
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX) |
+| `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
 | `make test` | every unit test, the top-level tests and the tests of the model |
 | `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
 | `make coverage` | line and branch coverage of the RTL over the top-level runs, after `make test_top` |
