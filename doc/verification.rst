@@ -840,7 +840,7 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
    * - M25
      - core
      - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
-     - assertion in ``nbl_ctrl``, permutation output out of step with the slots
+     - assertion in ``nbl_ctrl_issue``, permutation output out of step with the slots
      - 33
      - 32
    * - M26
