@@ -448,12 +448,12 @@ and over all runs.
      - ``axi_err_llr``
    * - ``app_write_at_phase2_read``
      - an APP write of a phase-2 vector in the cycle in which a later
-       phase-2 vector reads the check-state and edge RAMs (``nbl_ctrl``)
+       phase-2 vector reads the check-state and edge RAMs (``nbl_ctrl_issue``)
      - every test that decodes the default code, ``throughput`` and
        ``back_to_back`` among them
    * - ``one_port_write_between_reads``
      - a check-state or edge write between reads of those RAMs in the
-       cycles before and after it (``nbl_ctrl``)
+       cycles before and after it (``nbl_ctrl_issue``)
      - every test that decodes the default code
    * - ``output_read_held_by_init``
      - an output read of ``nbl_out`` held back a cycle by an init write on
@@ -469,7 +469,7 @@ and over all runs.
      - every test that decodes
    * - ``phase1_held_by_check_nodes``
      - a phase-1 group start held only because the check nodes hold two
-       rows (``nbl_ctrl``)
+       rows (``nbl_ctrl_issue``)
      - ``small_codes``, ``init_lengths``, ``short_after_long``
    * - ``bubble_during_output``
      - a failed job or an encode that passes execute while ``nbl_out``
@@ -981,7 +981,7 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
    * - M25
      - core
      - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
-     - assertion in ``nbl_ctrl``, permutation output out of step with the slots
+     - assertion in ``nbl_ctrl_issue``, permutation output out of step with the slots
      - 33
      - 32
    * - M26
