@@ -38,8 +38,8 @@ Units
      - function
    * - ``nbl_host``
      - AXI4-Lite registers, submission ring fetch, descriptor validation, the
-       in-order job table, code slots with the shadow table, completions,
-       error status and interrupt
+       in-order job table, code slots with the shadow table and their two read
+       ports, completions, error status and interrupt
    * - ``nbl_dma``
      - AXI4 master with read and write clients, unaligned buffers, at most 8
        reads outstanding, bursts that never cross 4 KB, per-request errors
@@ -50,11 +50,12 @@ Units
      - staged bit LLRs to full channel vectors for the APP init
    * - ``nbl_enc``
      - systematic encoder with forward substitution, reading its code slot one
-       entry a cycle
+       entry a cycle through the encoder port of ``nbl_host``
    * - ``nbl_out``
      - output of decoded information symbols and the symbols-changed count
    * - ``nbl_code``
-     - walk of the active code, edge orders, addresses
+     - walk of the active code through the code port of ``nbl_host``, edge
+       orders, addresses
    * - ``nbl_ctrl``
      - slot schedule, interlocks, iterations, syndrome and termination
    * - ``nbl_app``
@@ -122,6 +123,223 @@ address was accepted still gets all its data beats (with WSTRB = 0 after the
 error), and it releases the staging RAM at once. It then passes execute as a
 bubble and retires in order with its status. An error on the output write of
 job k never blocks the init of job k+1.
+
+Code slots
+----------
+
+Storage and ports
+^^^^^^^^^^^^^^^^^
+
+The active codes of all slots are kept in one storage, ``nbl_host_table``
+inside ``nbl_host``. It holds ``CFG.SLOTS`` tables of ``CFG.SLOT_ENTRIES``
+entries, and each entry keeps its block row, block column, exponent and shift
+in 3 + 5 + GF_PMAX + 6 bits. The default build holds 4 x 96 entries of 20
+bits, 7,680 bits. The storage is a flop array without reset behind its own
+module, because it has one write port and two read ports, and an ASAP7
+register file has one read port, so two ports would need two copies of every
+table. An entry is read only after the commit that wrote it, so nothing
+depends on its contents after reset. The shadow table stays a separate array
+of ``CFG.SLOT_ENTRIES`` entries with reset, because you can read it back and
+reset clears it.
+
+The commit writes the storage through the write port, one entry a cycle. Each
+read port returns one entry a cycle from a registered address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - read port
+   * - t
+     - the reader presents ``req_valid`` with a slot and an entry index
+   * - end of t
+     - the port registers the slot and the index
+   * - t + 1
+     - the port selects the entry (384 to 1 at the default build) and
+       registers it at the end of the cycle
+   * - t + 2
+     - ``rsp_valid`` and ``rsp_entry`` are at the port output
+
+A port takes a request in every cycle and never stalls, so it has no ready.
+The exponent leaves the port zero-extended to the 6 bits of
+``nbl_pkg::entry_t``, the format of ``CODE_DATA``. The selection is the only
+logic between the address and the data register, and at about ten levels of
+two-input multiplexers with the fan-out of the registered address it stays
+inside the stage budget of 1.6 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - reader
+     - reads
+   * - code port
+     - ``nbl_code``
+     - the derivation of the edge orders after a commit, and the walk of
+       phase 1 (stream 1) and phase 2 (stream 2) during a decode
+   * - encoder port
+     - ``nbl_enc``
+     - the row scan at the start of an encode, then one entry for every check
+       row and edge of each block row
+
+No unit receives a whole table, and ``nbl_top`` selects nothing. An encode and a decode read through different ports, so they read in
+the same cycle without meeting, even when they read the same entry.
+
+Arbitration of the code port
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``nbl_code`` has three readers of the code port and grants one request a
+cycle, by fixed priority: stream 1, then stream 2, then the derivation. A
+request that is not granted waits with its address unchanged. The response
+two cycles after a grant belongs to the reader that was granted, and every
+reader keeps a two-stage valid line of its own grants to pick it up, so a
+response is never taken by another reader. A flush or a new job clears the
+valid lines of both streams, so responses of a walk that was abandoned are
+dropped.
+
+A stream asks for an entry only while it holds fewer than two windows that
+are requested and not yet taken by ``nbl_ctrl`` (two credits, counting the
+window that ``nbl_ctrl`` takes in the same cycle). Stream 1 therefore wins at
+most two cycles in a row, stream 2 waits at most two cycles and the
+derivation at most four. The derivation never delays a window.
+
+In steady state ``nbl_ctrl`` takes a phase-1 window in cycle 0 of the slot
+and a phase-2 window in cycle 2. Each stream asks for the replacement in the
+cycle in which it gives a window away, so the two streams ask in different
+cycles and are granted at once, and the derivation of a commit gets cycles 1
+and 3. A window asked for in cycle t is in the stream's window buffer in
+cycle t + 3. The buffer then still holds the window that ``nbl_ctrl``
+decides on next (in cycle 3 for phase 1, cycle 1 for phase 2), and the
+replacement is needed for the decision after that, 7 cycles after the
+request, so the walk never makes ``nbl_ctrl`` wait, even when a request
+waits two cycles.
+
+Busy cycles
+^^^^^^^^^^^
+
+The walk reads one entry per window, not one per cycle, because every
+window is one circulant of one group. For the default code (GF(64), Z = 63,
+4 x 24, 90 circulants, rows of 21 to 24 entries, 8 groups per layer) each
+stream reads 8 x 90 = 720 entries an iteration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reader
+     - entries read, default code
+     - cycles
+   * - stream 1 and stream 2, 10 iterations
+     - 2 x 7,200 = 14,400
+     - 2 of the 4 cycles of each slot while a decode of about 30,000 cycles
+       runs, so the code port is busy for about half of a decode
+   * - derivation after a commit
+     - 90 (count) + 90 (fill) + 90 (match) = 270
+     - about 300 with the code port free, up to about 600 while a decode
+       walks
+   * - encoder, one encode
+     - 90 (scan) + 63 x 90 = 5,670 (multiply-accumulate) = 5,760
+     - one a cycle, except the cycles in which a parity write takes the
+       staging RAM
+
+After an early stop at most two windows of each stream have been read and
+are dropped. The walk ends with the last window of iteration max_iter, and
+the encoder reads nothing past its last block row.
+
+Latency
+^^^^^^^
+
+The first window of a job reaches the window buffer 5 cycles after the job
+handshake, against 4 cycles before. The init of every code in the envelope
+takes longer than that, so the decode does not start later. In steady state
+the walk adds no cycle, for the reason given above.
+
+The encoder asks for the next entry while fewer than four of its entries are
+requested or waiting in its buffer, which covers the two cycles of the port
+and the cycle of its buffer, so it reads one entry a cycle. It scans the
+table once per job while it loads the information symbols, and records where each block row starts and the exponent of its
+diagonal entry. This replaces the pass over the row before each block row
+(one cycle an entry and one more), so an encode of the default code is about
+94 cycles shorter. The entries of the next block row are read ahead while the
+last parities of a row are written, so no block row waits for the port. The
+scan takes entries + 3 cycles. An encode whose information load is shorter
+than that waits for the scan.
+
+A commit now copies the shadow table into the slot, one entry a cycle, after
+its checks and before the switch, which adds entries + 2 cycles. The
+derivation reads the storage through the code port at the lowest priority, so
+it takes up to twice as long while a decode walks. ``LOAD_STATUS`` reads BUSY
+for that time and fetching waits at the sampled index as before.
+
+Edge orders
+^^^^^^^^^^^
+
+The orders of section "Walk" put each entry of a layer either in a first part
+or in a last part, and keep table order within each part. ``nbl_code``
+therefore keeps one bit per entry and stream instead of a position per entry:
+``fed`` (stream 1 puts the entry last) and ``feeds`` (stream 2 puts it
+first). With the layer table (first entry and degree of each block row) this
+is 2 x 4 x 96 + 4 x 8 x 13 = 1,184 flops at the default build, against
+3,840 + 416 for two orders of 5-bit positions. When a stream enters a layer
+it loads a vector of 2 x 32 bits, the entries of the layer that go first
+followed by those that go last, taken from the slot's bits at the layer's
+first entry. The next edge is the lowest set bit at or above the stream's
+search position, so the stream walks exactly the orders of section "Walk" and
+stays bit-exact with the model. The derivation becomes shorter, because the
+two passes per layer that wrote the orders are gone: it counts the rows,
+then fills and matches each layer, and clears and sets the bits on the way.
+
+Builds with fewer slots
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The package constants ``nbl_pkg::SLOTS``, ``SLOT_W``, ``CIRC_MAX`` and
+``CIRC_W`` remain the envelope of the interface. They size the slot field of
+descriptors and of ``CODE_COMMIT`` and ``LOAD_STATUS``, the register fields of
+``CODE_ENTRIES`` and ``CODE_INDEX``, the four ``SLOT_GEOM`` registers, and the
+per-slot geometry, in-use and ready vectors between the units, whose entries
+for slots that are not built are constant 0. ``CFG.SLOTS`` and
+``CFG.SLOT_ENTRIES`` size what holds a code: the storage, the shadow table,
+the layer tables and order bits of ``nbl_code``, and the ranges of the two
+read ports, which no reader ever exceeds (each port asserts it). Whatever a
+build cannot hold is refused with BAD_CODE as the interface chapter states:
+a commit into a slot at or above ``CFG.SLOTS`` (reason SLOT), a table of more
+than ``CFG.SLOT_ENTRIES`` entries (reason ENTRIES), and a descriptor that names
+a slot that is not built, whose ``SLOT_GEOM`` is never valid. Writes to
+``CODE_INDEX`` and ``CODE_DATA`` past the last shadow entry are refused, and
+firmware reads the built sizes from ``CONFIG.SLOTS`` and ``SLOT_ENTRIES``.
+
+Commits that meet other work
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what happens
+   * - commit into slot s while a decode on slot s' walks
+     - The copy writes slot s through the write port while the walk reads
+       slot s' through the code port, and the two never touch one entry.
+       The derivation then reads slot s at the lowest priority and writes
+       only the layer table and bits of slot s. The windows of the decode are
+       not delayed, and the commit takes longer.
+   * - commit into the slot of a decode that walks
+     - Cannot be reached: a job that walks is in the job table, so the commit
+       is refused with SLOT_IN_USE before anything is written. ``nbl_host``
+       asserts that the write port never writes a slot that a job in the table
+       names, and ``nbl_code`` that no commit and no derivation names the slot
+       of the job that walks.
+   * - encode and decode reading in the same cycle
+     - Each reads its own port and gets its entry two cycles later, also when
+       both read the same slot and entry.
+   * - commit refused while a queued job holds the slot
+     - The refusal is decided before the copy, so the storage, the geometry,
+       the layer table and the bits of the slot are unchanged, and the queued
+       job decodes or encodes with the old code.
+   * - commit while an encode on another slot reads
+     - As for a decode: the encoder port and the write port never meet on one
+       entry.
+   * - reset during a commit
+     - Every slot is invalid after reset, and the storage is written again by
+       the next commit before any read.
 
 Decode core
 -----------
@@ -522,10 +740,14 @@ Walk
 ^^^^
 
 ``nbl_code`` walks the active code slot: layers in table order, then groups,
-then the edges of the row. For each window it produces the two runs, the
-edge-RAM and check-state addresses, the exponent and the edge position for
-both streams. The trellis does not depend on the order of edges, so phase 1
-and phase 2 use different orders, derived once per code when it is committed.
+then the edges of the row. For each window it reads the entry of the edge
+through the code port of ``nbl_host`` (section "Code slots") and produces the
+two runs, the edge-RAM and check-state addresses, the exponent and the edge
+position for both streams. The trellis does not depend on the order of edges,
+so phase 1 and phase 2 use different orders, derived once per code when it is
+committed and held as one bit per entry and stream (section "Edge orders").
+The exponent ports of the windows keep 6 bits at GF_PMAX 5, because the
+window ports of ``nbl_ctrl`` are 6 bits wide.
 
 Column c of layer L *feeds* the next layer L' (layer 0 after the last) when
 the symbols that the last group of L writes for c intersect the symbols that
@@ -1315,21 +1537,15 @@ accounting are those of the block, although 2-beat buffers never fill them.
 With these three also at 2 it measured 38,617 cells. ``make
 test_dma`` runs 2-beat buffers on one client of each engine only.
 
-No parameter brings ``nbl_host`` or ``nbl_code`` below 40,000 cells. Both are
-sized by the code envelope of ``nbl_pkg`` (four slots of 96 entries), which
-the configuration struct does not set. ``nbl_host`` holds the four slots and
-the shadow table in 9,600 flops, and its ``nbl_host_slots`` alone measured
-49,689 cells, so laying out its submodules one at a time does not help
-either. ``nbl_code`` keeps two edge orders per slot (3,840 flops) and takes
-all four slot tables at its ports (7,948 port bits in all), so its size
-hardly changes with the build. Two changes to the RTL would shrink both
-units, and neither has been made or measured:
-
-- the number of slots and the entries per slot as fields of the
-  configuration struct, so that a layout build can hold two slots;
-- the slot tables in RAM macros, read one entry a cycle by ``nbl_code`` and
-  ``nbl_enc``, which also removes the 7,680 table bits from the ports of
-  ``nbl_code`` and the table select from ``nbl_top``.
+Before the change of section "Code slots", no parameter brought ``nbl_host``
+or ``nbl_code`` below 40,000 cells. Both were sized by the code envelope of
+``nbl_pkg`` (four slots of 96 entries), which the configuration struct did not
+set. ``nbl_host`` held the four slots and the shadow table in 9,600 flops and
+handed every table whole to its neighbours, and its ``nbl_host_slots`` alone
+measured 49,689 cells. ``nbl_code`` kept two edge orders per slot (3,840
+flops) and took all four slot tables at its ports (7,948 port bits in all).
+The slot tables are now one storage read through two ports, and
+``CFG.SLOTS`` and ``CFG.SLOT_ENTRIES`` size both units.
 
 Gate-level simulation
 ---------------------

@@ -7,7 +7,7 @@ producer index. The block fetches it, checks it against the code slot that it
 names, moves its data over the AXI4 master and writes one completion record
 per descriptor, in order, to the completion ring. Registers are on AXI4-Lite.
 Codes are loaded at run time into one of four code slots through a shadow
-table. The arithmetic of decoding and encoding is defined in "Decoding
+table (fewer in a build for layout, see Ports and parameters). The arithmetic of decoding and encoding is defined in "Decoding
 algorithm". This chapter covers everything that is seen at the ports.
 
 Ports and parameters
@@ -59,8 +59,8 @@ The top module is ``nbl_top``. Every port belongs to the clock ``clk``.
      - description
    * - ``CFG``
      - ``nbl_pkg::CFG_DEFAULT``
-     - configuration struct ``nbl_pkg::cfg_t`` (LANES, NM, GF_PMAX and the
-       bus widths)
+     - configuration struct ``nbl_pkg::cfg_t`` (LANES, NM, GF_PMAX, SLOTS,
+       SLOT_ENTRIES and the bus widths)
    * - ``lite_req_t``, ``lite_rsp_t``
      - ``nbl_pkg::lite_req_t``, ``nbl_pkg::lite_rsp_t``
      - AXI4-Lite structs, 12-bit address and 32-bit data
@@ -68,9 +68,14 @@ The top module is ``nbl_top``. Every port belongs to the clock ``clk``.
      - ``nbl_pkg::axi_req_t``, ``nbl_pkg::axi_rsp_t``
      - AXI4 structs, 32-bit address, 128-bit data and 4-bit ID
 
-The default build has LANES = 8, NM = 16 and GF_PMAX = 6. Supported builds
-have LANES of 2, 4 or 8, NM of 8, 12 or 16 and GF_PMAX of 5 or 6. The field
-order of the structs is given in the shared package ``nbl_pkg``.
+The default build has LANES = 8, NM = 16, GF_PMAX = 6, SLOTS = 4 and
+SLOT_ENTRIES = 96. Supported builds have LANES of 2, 4 or 8, NM of 8, 12 or
+16 and GF_PMAX of 5 or 6. A build for layout can hold fewer code slots
+(SLOTS of 1 to 4) and fewer entries per slot (SLOT_ENTRIES of 1 to 96). The
+slot field of descriptors and registers keeps its width in every build, and
+what such a build cannot hold is refused as described under Code loading and
+Validation and status. The field order of the structs is given in the shared
+package ``nbl_pkg``.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -242,11 +247,17 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - RO
      - 0
      - state and result of the last commit
+   * - 0x05C
+     - ``SLOT_ENTRIES``
+     - RO
+     - build
+     - entries that a code slot holds
    * - 0x060 + 4 x s
      - ``SLOT_GEOM[s]``
      - RO
      - 0
-     - geometry of the active code in slot s (s = 0 to 3)
+     - geometry of the active code in slot s (s = 0 to 3, 0 for a slot that
+       is not built)
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -290,7 +301,7 @@ read 0x4E424C10. Software should check ``BLOCK`` and ``MAJOR`` and accept any
    * -
      - 23:20
      - ``SLOTS``
-     - number of code slots (4)
+     - number of code slots (4, fewer in a build for layout)
    * -
      - 31:24
      - ``JOBS``
@@ -383,6 +394,11 @@ read 0x4E424C10. Software should check ``BLOCK`` and ``MAJOR`` and accept any
      - 31
      - ``VALID``
      - the slot holds an active code
+   * - ``SLOT_ENTRIES``
+     - 6:0
+     - ``ENTRIES``
+     - entries of a code slot and of the shadow table (96, fewer in a build
+       for layout)
    * - ``CODE_ENTRIES``
      - 6:0
      - ``COUNT``
@@ -390,7 +406,8 @@ read 0x4E424C10. Software should check ``BLOCK`` and ``MAJOR`` and accept any
    * - ``CODE_INDEX``
      - 6:0
      - ``INDEX``
-     - entry that ``CODE_DATA`` reads and writes, 0 to 95
+     - entry that ``CODE_DATA`` reads and writes, 0 to
+       ``SLOT_ENTRIES`` - 1
    * - ``CODE_DATA``
      - 5:0
      - ``SHIFT``
@@ -447,9 +464,10 @@ A refused write changes nothing and is answered with SLVERR.
        ``CODE_COMMIT``
      - ``LOAD_STATUS`` is BUSY
    * - ``CODE_INDEX``
-     - the value is above 95
+     - the value is above ``SLOT_ENTRIES`` - 1 (95 in the default build)
    * - ``CODE_DATA``
-     - ``CODE_INDEX`` is above 95 (it stays there after entry 95 is written)
+     - ``CODE_INDEX`` is above ``SLOT_ENTRIES`` - 1 (it stays at
+       ``SLOT_ENTRIES`` after the last entry is written)
    * - read-only registers
      - always
 
@@ -458,8 +476,8 @@ A write to ``SQ_SIZE`` also sets ``SQ_TAIL`` and ``SQ_HEAD`` to 0. A write to
 to 1. A write to ``CODE_DATA`` stores the entry and then increments
 ``CODE_INDEX``, so you can load a table with one ``CODE_INDEX`` write
 followed by a run of ``CODE_DATA`` writes. A read of ``CODE_DATA`` returns
-the shadow entry at ``CODE_INDEX`` (0 when the index is 96) and does not
-increment it.
+the shadow entry at ``CODE_INDEX`` (0 when the index is ``SLOT_ENTRIES``) and
+does not increment it.
 
 Descriptors
 -----------
@@ -676,7 +694,8 @@ data and completes in order with BAD_CODE. The checks are:
    * - applies to
      - refused when
    * - all
-     - the slot holds no active code (``SLOT_GEOM[s].VALID`` is 0)
+     - the slot holds no active code (``SLOT_GEOM[s].VALID`` is 0), which
+       includes every slot at or above ``CONFIG.SLOTS``
    * - all
      - ``op`` is neither 0 nor 1
    * - all
@@ -712,7 +731,8 @@ Code loading
 A code is a base matrix of rows x cols blocks, each empty or a circulant of
 size Z with a shift s and a coefficient alpha^e, as "Decoding algorithm"
 defines (section "Encoding"). You load it into the shadow table and then
-commit the shadow table into one of the four slots:
+commit the shadow table into one of the slots (four in the default build,
+``CONFIG.SLOTS`` in any build):
 
 1. Write ``CODE_GEOM`` and ``CODE_ENTRIES``.
 2. Write 0 to ``CODE_INDEX`` and write each entry to ``CODE_DATA`` in table
@@ -729,8 +749,9 @@ The commit samples ``SQ_TAIL`` and ``LOAD_STATUS`` reads BUSY until the
 block has fetched every descriptor before the sampled index. The block then
 refuses the commit with reason SLOT_IN_USE if any job in the job table that
 passed validation names the slot. Otherwise it checks the whole shadow table
-and, if the table passes, makes it the active code of the slot in one step
-and then prepares its edge orders. ``LOAD_STATUS`` reads OK once the code can
+and, if the table passes, copies it into the slot, makes it the active code of
+the slot in one step and then prepares its edge orders. ``SLOT_GEOM[s]`` reads
+the old geometry until that step. ``LOAD_STATUS`` reads OK once the code can
 be used. A refused commit leaves the slot unchanged. Either way
 ``INT_STATUS.LOAD`` is set.
 
@@ -761,7 +782,8 @@ has finished and see the new code if the commit succeeded.
      - N = cols x Z is above 1512
    * - 6
      - ENTRIES
-     - the entry count is 0 or above 96
+     - the entry count is 0 or above ``SLOT_ENTRIES`` (96 in the default
+       build)
    * - 7
      - CHECK_ROWS
      - rows x ceil(Z / LANES) x LANES is above 256
@@ -785,9 +807,14 @@ has finished and see the new code if the commit succeeded.
    * - 13
      - DIAGONAL
      - block row i has no entry in parity column cols - rows + i
+   * - 14
+     - SLOT
+     - the slot is not built (it is at or above ``CONFIG.SLOTS``)
 
-The checks run in the order of the table. Reasons 2 to 8 concern the
-geometry. Reasons 9 to 12 are checked entry by entry in table order, and the
+Reason 14 is checked first, when the commit has reached its fetch point, and
+then the other checks run in the order of the table. A slot that is not built
+is never named by a job that passed validation, so reason 1 never hides
+reason 14. Reasons 2 to 8 concern the geometry. Reasons 9 to 12 are checked entry by entry in table order, and the
 first failing entry is reported in ``LOAD_STATUS.INDEX`` with the first of
 its reasons. Reason 13 reports the block row in ``LOAD_STATUS.INDEX``.
 
@@ -847,7 +874,10 @@ Requests that meet
      - ``LOAD_STATUS`` reads BUSY until they are fetched and then BAD_CODE
        (SLOT_IN_USE). The jobs decode with the old code
    * - commit while jobs on other slots are queued
-     - the commit waits for the same fetch point and then succeeds
+     - the commit waits for the same fetch point and then succeeds. Jobs
+       already accepted decode and encode unchanged while the commit copies
+       and prepares the code, and ``LOAD_STATUS`` can read BUSY longer while
+       a decode runs
    * - commit while ``CTRL.ENABLE`` is 0 or fetching is halted with
        descriptors waiting
      - ``LOAD_STATUS`` stays BUSY until fetching resumes and reaches the
