@@ -81,8 +81,9 @@ test_model:
 	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
 
 
-# Supported builds other than the default, as LANES-NM-GF_PMAX, linted through a wrapper of the top
-LINT_BUILDS := 4-16-5 2-8-6 8-12-5
+# Supported builds other than the default, as LANES-NM-GF_PMAX or LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES,
+# linted through a wrapper of the top
+LINT_BUILDS := 4-16-5 2-8-6 8-12-5 8-16-6-2-48
 LINT_WRAPPER := dv/lint/nbl_lint_build.sv
 
 LINT_VL := $(LINT_TOPS:%=lint_verilator_%)
@@ -98,8 +99,9 @@ $(LINT_BUILD_RUNS): lint_build_%:
 	@echo "lint: build $*"
 	@set -- $$(echo $* | tr - ' '); \
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -Irtl -f $(RTL_F) $(LINT_WRAPPER) --top-module nbl_lint_build \
-	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 && \
-	slang -q -Irtl -f $(RTL_F) $(LINT_WRAPPER) --top nbl_lint_build -G LANES=$$1 -G NM=$$2 -G PMAX=$$3
+	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -GSLOTS=$${4:-4} -GENTRIES=$${5:-96} && \
+	slang -q -Irtl -f $(RTL_F) $(LINT_WRAPPER) --top nbl_lint_build -G LANES=$$1 -G NM=$$2 -G PMAX=$$3 \
+	  -G SLOTS=$${4:-4} -G ENTRIES=$${5:-96}
 
 $(LINT_VL): lint_verilator_%:
 	@echo "lint: verilator $*"

@@ -28,6 +28,7 @@
 #define NBL_CODE_DATA 0x04Cu
 #define NBL_CODE_COMMIT 0x050u
 #define NBL_LOAD_STATUS 0x054u
+#define NBL_SLOT_ENTRIES 0x05Cu
 #define NBL_SLOT_GEOM(slot) (0x060u + 4u * (uint32_t)(slot))
 
 #define NBL_ID_VALUE 0x4E424C01u
@@ -43,6 +44,9 @@
 #define NBL_CONFIG_GF_PMAX(v) (((v) >> 16) & 0xFu)
 #define NBL_CONFIG_SLOTS(v) (((v) >> 20) & 0xFu)
 #define NBL_CONFIG_JOBS(v) (((v) >> 24) & 0xFFu)
+
+/* SLOT_ENTRIES */
+#define NBL_SLOT_ENTRIES_COUNT(v) ((v) & 0x7Fu)
 
 /* CTRL */
 #define NBL_CTRL_ENABLE (1u << 0)
@@ -85,6 +89,7 @@
 #define NBL_ENTRY(row, column, exponent, shift) \
   (((uint32_t)(shift) & 0x3Fu) | (((uint32_t)(exponent) & 0x3Fu) << 8) | \
    (((uint32_t)(column) & 0x1Fu) << 16) | (((uint32_t)(row) & 0x7u) << 24))
+/* Largest table of the interface; a build may hold fewer, read NBL_SLOT_ENTRIES */
 #define NBL_CODE_ENTRIES_MAX 96u
 
 /* LOAD_STATUS */
@@ -114,7 +119,8 @@ enum nbl_load_reason {
   NBL_REASON_ORDER = 10,
   NBL_REASON_DUPLICATE = 11,
   NBL_REASON_PARITY = 12,
-  NBL_REASON_DIAGONAL = 13
+  NBL_REASON_DIAGONAL = 13,
+  NBL_REASON_SLOT = 14
 };
 
 /* Operations and statuses */

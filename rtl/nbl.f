@@ -22,6 +22,7 @@ rtl/nbl_host_regs.sv
 rtl/nbl_host_fetch.sv
 rtl/nbl_host_jobs.sv
 rtl/nbl_host_slots.sv
+rtl/nbl_host_table.sv
 rtl/nbl_host.sv
 rtl/nbl_basis.sv
 rtl/nbl_cnu_extract.sv
@@ -31,6 +32,7 @@ rtl/nbl_geom.sv
 rtl/nbl_beat_pack.sv
 rtl/nbl_ratemat.sv
 rtl/nbl_symllr.sv
+rtl/nbl_enc_walk.sv
 rtl/nbl_enc.sv
 rtl/nbl_out.sv
 rtl/nbl_top.sv

@@ -6,7 +6,6 @@ module nbl_code #(
     clk,
     rst_n,
     slot_geom,
-    slot_table,
     commit_valid,
     commit_slot,
     commit_busy,
@@ -15,6 +14,11 @@ module nbl_code #(
     start_slot,
     start_max_iter,
     flush,
+    table_req_valid,
+    table_req_slot,
+    table_req_index,
+    table_rsp_valid,
+    table_rsp_entry,
     p1_valid,
     p1_ready,
     p1_iter,
@@ -47,15 +51,19 @@ module nbl_code #(
 
   localparam int unsigned LANES = CFG.LANES;
   localparam int unsigned LANE_W = (LANES > 1) ? nbl_pkg::clog2(LANES) : 1;
+  localparam int unsigned ACTIVE_W = LANE_W + 1;
   localparam int unsigned SLOTS = nbl_pkg::SLOTS;
+  localparam int unsigned BUILT_SLOTS = CFG.SLOTS;
+  localparam int unsigned ENTRIES = CFG.SLOT_ENTRIES;
   localparam int unsigned SLOT_W = nbl_pkg::SLOT_W;
   localparam int unsigned ITER_W = nbl_pkg::ITER_W;
   localparam int unsigned Z_W = nbl_pkg::Z_W;
   localparam int unsigned ROWS_MAX = nbl_pkg::ROWS_MAX;
   localparam int unsigned ROW_W = nbl_pkg::ROW_W;
+  localparam int unsigned ROWS_W = nbl_pkg::ROWS_W;
   localparam int unsigned COLS_MAX = nbl_pkg::COLS_MAX;
-  localparam int unsigned CIRC_MAX = nbl_pkg::CIRC_MAX;
   localparam int unsigned CIRC_W = nbl_pkg::CIRC_W;
+  localparam int unsigned EXP_W = nbl_pkg::EXP_W;
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned GROUPS_MAX = (nbl_pkg::Z_MAX + LANES - 1) / LANES;
@@ -65,11 +73,15 @@ module nbl_code #(
   localparam int unsigned EDGE_WORDS = nbl_pkg::EDGES_MAX / LANES;
   localparam int unsigned EDGE_ADDR_W = nbl_pkg::clog2(EDGE_WORDS);
   localparam int unsigned DC_W = EDGE_W + 1;
+  localparam int unsigned DERIVE_W = 3;
+  localparam int unsigned OP_W = 2;
+  localparam int unsigned READERS = 3;
+  localparam int unsigned BUILT_SLOT_W = (BUILT_SLOTS > 1) ? nbl_pkg::clog2(BUILT_SLOTS) : 1;
+  localparam int unsigned POS_W = (ENTRIES > 1) ? nbl_pkg::clog2(ENTRIES) : 1;
 
   input logic clk;
   input logic rst_n;
   input nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
-  input nbl_pkg::table_t [SLOTS-1:0] slot_table;
   input logic commit_valid;
   input logic [SLOT_W-1:0] commit_slot;
   output logic commit_busy;
@@ -78,6 +90,12 @@ module nbl_code #(
   input logic [SLOT_W-1:0] start_slot;
   input logic [ITER_W-1:0] start_max_iter;
   input logic flush;
+
+  output logic table_req_valid;
+  output logic [SLOT_W-1:0] table_req_slot;
+  output logic [CIRC_W-1:0] table_req_index;
+  input logic table_rsp_valid;
+  input nbl_pkg::entry_t table_rsp_entry;
 
   output logic p1_valid;
   input logic p1_ready;
@@ -88,11 +106,11 @@ module nbl_code #(
   output logic [CS_ADDR_W-1:0] p1_state_addr;
   output logic [EDGE_ADDR_W-1:0] p1_edge_addr;
   output logic [EDGE_W-1:0] p1_edge_pos;
-  output logic [5:0] p1_exponent;
+  output logic [EXP_W-1:0] p1_exponent;
   output logic [SYM_W-1:0] p1_start1;
-  output logic [LANE_W:0] p1_count1;
+  output logic [ACTIVE_W-1:0] p1_count1;
   output logic [SYM_W-1:0] p1_start2;
-  output logic [LANE_W:0] p1_count2;
+  output logic [ACTIVE_W-1:0] p1_count2;
 
   output logic p2_valid;
   input logic p2_ready;
@@ -103,43 +121,38 @@ module nbl_code #(
   output logic [CS_ADDR_W-1:0] p2_state_addr;
   output logic [EDGE_ADDR_W-1:0] p2_edge_addr;
   output logic [EDGE_W-1:0] p2_edge_pos;
-  output logic [5:0] p2_exponent;
+  output logic [EXP_W-1:0] p2_exponent;
   output logic [SYM_W-1:0] p2_start1;
-  output logic [LANE_W:0] p2_count1;
+  output logic [ACTIVE_W-1:0] p2_count1;
   output logic [SYM_W-1:0] p2_start2;
-  output logic [LANE_W:0] p2_count2;
+  output logic [ACTIVE_W-1:0] p2_count2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [DERIVE_W-1:0] {
     DERIVE_IDLE,
     DERIVE_COUNT,
     DERIVE_FILL,
     DERIVE_MATCH,
-    DERIVE_ORDER_FIRST,
-    DERIVE_ORDER_SECOND,
     DERIVE_WAIT
   } derive_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [OP_W-1:0] {
     OP_COUNT,
     OP_FILL,
-    OP_MATCH,
-    OP_ORDER_FIRST,
-    OP_ORDER_SECOND
+    OP_MATCH
   } op_e;
 
-  // Derived per slot
-  logic [ROWS_MAX-1:0][CIRC_W-1:0] lay_start[SLOTS];
-  logic [ROWS_MAX-1:0][DC_W-1:0] lay_dc[SLOTS];
-  logic [CIRC_MAX-1:0][EDGE_W-1:0] order1[SLOTS];
-  logic [CIRC_MAX-1:0][EDGE_W-1:0] order2[SLOTS];
+  // Derived per slot: the layer table and the order bits of each entry
+  logic [ROWS_MAX-1:0][CIRC_W-1:0] lay_start[BUILT_SLOTS];
+  logic [ROWS_MAX-1:0][DC_W-1:0] lay_dc[BUILT_SLOTS];
+  logic [ENTRIES-1:0] fed[BUILT_SLOTS];
+  logic [ENTRIES-1:0] feeds[BUILT_SLOTS];
 
   // Derivation control
   derive_e derive_state;
-  derive_e derive_next;
   logic [SLOTS-1:0] commit_pending;
   logic [SLOT_W-1:0] derive_slot;
   logic [CIRC_W-1:0] derive_entries;
-  logic [3:0] derive_rows;
+  logic [ROWS_W-1:0] derive_rows;
   logic [Z_W-1:0] derive_z;
   logic [Z_W:0] derive_last_base;
   logic [Z_W:0] derive_last_length;
@@ -148,6 +161,7 @@ module nbl_code #(
   logic [CIRC_W-1:0] derive_count;
   logic [EDGE_W-1:0] derive_index;
   logic derive_issue;
+  logic derive_go;
   logic derive_phase_end;
   logic [CIRC_W-1:0] issue_position;
   logic [DC_W-1:0] issue_dc;
@@ -155,7 +169,7 @@ module nbl_code #(
   logic pick_any;
   logic [GCOUNT_W-1:0] pick_groups;
 
-  // Derivation pipeline: issue, table read, action, match result
+  // Derivation pipeline: request, port address, entry, match result
   logic r1_valid;
   op_e r1_op;
   logic r1_end;
@@ -175,8 +189,8 @@ module nbl_code #(
   logic r3_valid;
   logic r3_end;
   logic r3_present;
-  logic [CIRC_W-1:0] r3_position;
-  logic [CIRC_W-1:0] r3_feed_position;
+  logic [POS_W-1:0] r3_position;
+  logic [POS_W-1:0] r3_feed_position;
   logic [Z_W-1:0] r3_last_offset;
   logic [Z_W-1:0] r3_shift;
 
@@ -184,35 +198,42 @@ module nbl_code #(
   logic [COLS_MAX-1:0] present;
   logic [Z_W-1:0] col_offset[COLS_MAX];
   logic [EDGE_W-1:0] col_index[COLS_MAX];
-  logic [CIRC_MAX-1:0] feeds;
-  logic [CIRC_MAX-1:0] fed;
   logic [ROW_W-1:0] count_row;
-  logic [EDGE_W:0] order1_fill;
-  logic [EDGE_W:0] order2_fill;
   logic [Z_W+1:0] fill_sum;
   logic [Z_W:0] match_forward;
   logic [Z_W:0] match_backward;
   logic match_hit;
   logic pipe_empty;
 
+  // Slot indices inside the built slots
+  logic [BUILT_SLOT_W-1:0] derive_built;
+  logic [BUILT_SLOT_W-1:0] job_built;
+
   // Job selection
   logic [SLOT_W-1:0] job_slot;
   logic [ITER_W-1:0] job_max_iter;
   logic [Z_W-1:0] job_z;
-  logic [3:0] job_rows;
+  logic [ROWS_W-1:0] job_rows;
   logic [GCOUNT_W-1:0] job_groups;
-  logic [LANE_W:0] job_last_active;
-  nbl_pkg::table_t job_table;
+  logic [ACTIVE_W-1:0] job_last_active;
   logic [ROWS_MAX-1:0][CIRC_W-1:0] job_lay_start;
   logic [ROWS_MAX-1:0][DC_W-1:0] job_lay_dc;
-  logic [CIRC_MAX-1:0][EDGE_W-1:0] job_order1;
-  logic [CIRC_MAX-1:0][EDGE_W-1:0] job_order2;
+  logic [ENTRIES-1:0] job_late1;
+  logic [ENTRIES-1:0] job_late2;
+
+  // Code port requests of the streams
+  logic w1_req_valid;
+  logic w1_req_grant;
+  logic [CIRC_W-1:0] w1_req_index;
+  logic w2_req_valid;
+  logic w2_req_grant;
+  logic [CIRC_W-1:0] w2_req_index;
 
   // Queue commits and pick the lowest pending slot
   always_comb begin
     pick_any  = 1'b0;
     pick_slot = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+    for (int slot = BUILT_SLOTS - 1; slot >= 0; slot--) begin
       if (commit_pending[slot]) begin
         pick_any  = 1'b1;
         pick_slot = SLOT_W'(slot);
@@ -225,7 +246,7 @@ module nbl_code #(
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_ready[slot] = !commit_pending[slot]
+      slot_ready[slot] = (slot < BUILT_SLOTS) && !commit_pending[slot]
           && !((derive_state != DERIVE_IDLE) && (derive_slot == SLOT_W'(slot)));
     end
   end
@@ -239,13 +260,22 @@ module nbl_code #(
     end
   end
 
+  // Share the code port: stream 1, then stream 2, then the derivation
+  assign w1_req_grant = w1_req_valid;
+  assign w2_req_grant = w2_req_valid && !w1_req_valid;
+  assign derive_go = derive_issue && !w1_req_valid && !w2_req_valid;
+  assign table_req_valid = w1_req_valid || w2_req_valid || derive_issue;
+  assign table_req_slot = (w1_req_valid || w2_req_valid) ? job_slot : derive_slot;
+  assign table_req_index = w1_req_valid ? w1_req_index
+      : (w2_req_valid ? w2_req_index : issue_position);
+
   // Sequence the derivation phases
-  assign issue_dc = (derive_state == DERIVE_MATCH) ? lay_dc[derive_slot][derive_next_layer]
-      : lay_dc[derive_slot][derive_layer];
-  assign derive_next_layer = (4'(derive_layer) == derive_rows - 4'd1) ? '0 : derive_layer + 1'b1;
+  assign derive_built = BUILT_SLOT_W'(derive_slot);
+  assign issue_dc = (derive_state == DERIVE_MATCH) ? lay_dc[derive_built][derive_next_layer]
+      : lay_dc[derive_built][derive_layer];
+  assign derive_next_layer = (ROWS_W'(derive_layer) == derive_rows - 1'b1) ? '0 : derive_layer + 1'b1;
   assign derive_issue = (derive_state == DERIVE_COUNT) || (derive_state == DERIVE_FILL)
-      || (derive_state == DERIVE_MATCH) || (derive_state == DERIVE_ORDER_FIRST)
-      || (derive_state == DERIVE_ORDER_SECOND);
+      || (derive_state == DERIVE_MATCH);
   assign derive_phase_end = (derive_state == DERIVE_COUNT) ? (derive_count == derive_entries - 1'b1)
       : (DC_W'(derive_index) == issue_dc - 1'b1);
   assign pipe_empty = !r1_valid && !r2_valid && !r3_valid;
@@ -253,22 +283,9 @@ module nbl_code #(
   always_comb begin
     case (derive_state)
       DERIVE_MATCH:
-      issue_position = lay_start[derive_slot][derive_next_layer] + CIRC_W'(derive_index);
+      issue_position = lay_start[derive_built][derive_next_layer] + CIRC_W'(derive_index);
       DERIVE_COUNT: issue_position = derive_count;
-      default: issue_position = lay_start[derive_slot][derive_layer] + CIRC_W'(derive_index);
-    endcase
-  end
-
-  always_comb begin
-    derive_next = derive_state;
-    case (derive_state)
-      DERIVE_IDLE: if (pick_any) derive_next = DERIVE_COUNT;
-      DERIVE_COUNT: if (derive_phase_end) derive_next = DERIVE_WAIT;
-      DERIVE_FILL: if (derive_phase_end) derive_next = DERIVE_WAIT;
-      DERIVE_MATCH: if (derive_phase_end) derive_next = DERIVE_WAIT;
-      DERIVE_ORDER_FIRST: if (derive_phase_end) derive_next = DERIVE_ORDER_SECOND;
-      DERIVE_ORDER_SECOND: if (derive_phase_end) derive_next = DERIVE_WAIT;
-      default: derive_next = DERIVE_WAIT;
+      default: issue_position = lay_start[derive_built][derive_layer] + CIRC_W'(derive_index);
     endcase
   end
 
@@ -311,50 +328,43 @@ module nbl_code #(
             case (wait_after)
               OP_COUNT: derive_state <= DERIVE_FILL;
               OP_FILL:  derive_state <= DERIVE_MATCH;
-              OP_MATCH: begin
-                if (4'(derive_layer) == derive_rows - 4'd1) begin
-                  derive_layer <= '0;
-                  derive_state <= DERIVE_ORDER_FIRST;
-                end else begin
-                  derive_layer <= derive_layer + 1'b1;
-                  derive_state <= DERIVE_FILL;
-                end
-              end
               default: begin
-                if (4'(derive_layer) == derive_rows - 4'd1) begin
+                if (ROWS_W'(derive_layer) == derive_rows - 1'b1) begin
+                  derive_layer <= '0;
                   derive_state <= DERIVE_IDLE;
                 end else begin
                   derive_layer <= derive_layer + 1'b1;
-                  derive_state <= DERIVE_ORDER_FIRST;
+                  derive_state <= DERIVE_FILL;
                 end
               end
             endcase
           end
         end
         default: begin
-          derive_state <= derive_next;
-          if (derive_state == DERIVE_COUNT) derive_count <= derive_count + 1'b1;
-          if (derive_phase_end) derive_index <= '0;
-          else derive_index <= derive_index + 1'b1;
-          case (derive_state)
-            DERIVE_COUNT: wait_after <= OP_COUNT;
-            DERIVE_FILL: wait_after <= OP_FILL;
-            DERIVE_MATCH: wait_after <= OP_MATCH;
-            default: wait_after <= OP_ORDER_SECOND;
-          endcase
+          if (derive_go) begin
+            if (derive_phase_end) derive_state <= DERIVE_WAIT;
+            if (derive_state == DERIVE_COUNT) derive_count <= derive_count + 1'b1;
+            if (derive_phase_end) derive_index <= '0;
+            else derive_index <= derive_index + 1'b1;
+            case (derive_state)
+              DERIVE_COUNT: wait_after <= OP_COUNT;
+              DERIVE_FILL: wait_after <= OP_FILL;
+              default: wait_after <= OP_MATCH;
+            endcase
+          end
         end
       endcase
     end
   end
 
-  // Issue one table position per cycle
+  // Issue one table position per granted cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid <= 1'b0;
       r2_valid <= 1'b0;
       r3_valid <= 1'b0;
     end else begin
-      r1_valid <= derive_issue;
+      r1_valid <= derive_go;
       r2_valid <= r1_valid;
       r3_valid <= r2_valid && (r2_op == OP_MATCH);
     end
@@ -364,21 +374,21 @@ module nbl_code #(
     case (derive_state)
       DERIVE_COUNT: r1_op <= OP_COUNT;
       DERIVE_FILL: r1_op <= OP_FILL;
-      DERIVE_MATCH: r1_op <= OP_MATCH;
-      DERIVE_ORDER_FIRST: r1_op <= OP_ORDER_FIRST;
-      default: r1_op <= OP_ORDER_SECOND;
+      default: r1_op <= OP_MATCH;
     endcase
     r1_end <= derive_phase_end;
     r1_position <= issue_position;
-    r1_layer_start <= lay_start[derive_slot][derive_layer];
+    r1_layer_start <= lay_start[derive_built][derive_layer];
     r1_index <= derive_index;
     r2_op <= r1_op;
     r2_end <= r1_end;
     r2_position <= r1_position;
     r2_layer_start <= r1_layer_start;
     r2_index <= r1_index;
-    r2_entry <= slot_table[derive_slot][r1_position];
   end
+
+  // Take the entry from the code port, two cycles after its request
+  assign r2_entry = table_rsp_entry;
 
   // Count entries per row
   always_ff @(posedge clk or negedge rst_n) begin
@@ -389,10 +399,10 @@ module nbl_code #(
   always_ff @(posedge clk) begin
     if (r2_valid && (r2_op == OP_COUNT)) begin
       if ((r2_position == '0) || (r2_entry.row != count_row)) begin
-        lay_start[derive_slot][r2_entry.row] <= r2_position;
-        lay_dc[derive_slot][r2_entry.row] <= DC_W'(1);
+        lay_start[derive_built][r2_entry.row] <= r2_position;
+        lay_dc[derive_built][r2_entry.row] <= DC_W'(1);
       end else begin
-        lay_dc[derive_slot][r2_entry.row] <= lay_dc[derive_slot][r2_entry.row] + 1'b1;
+        lay_dc[derive_built][r2_entry.row] <= lay_dc[derive_built][r2_entry.row] + 1'b1;
       end
     end
   end
@@ -421,8 +431,8 @@ module nbl_code #(
   always_ff @(posedge clk) begin
     r3_end <= r2_end;
     r3_present <= present[r2_entry.column];
-    r3_position <= r2_position;
-    r3_feed_position <= r2_layer_start + CIRC_W'(col_index[r2_entry.column]);
+    r3_position <= POS_W'(r2_position);
+    r3_feed_position <= POS_W'(r2_layer_start + CIRC_W'(col_index[r2_entry.column]));
     r3_last_offset <= col_offset[r2_entry.column];
     r3_shift <= r2_entry.shift;
   end
@@ -435,52 +445,13 @@ module nbl_code #(
   assign match_hit = r3_present && ((match_forward < derive_last_length)
       || (match_backward < (Z_W + 1)'(LANES)));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feeds <= '0;
-      fed   <= '0;
-    end else begin
-      if (r2_valid && (r2_op == OP_COUNT)) feeds[r2_position] <= 1'b0;
-      if (r3_valid) begin
-        fed[r3_position] <= match_hit;
-        if (match_hit) feeds[r3_feed_position] <= 1'b1;
-      end
-    end
-  end
-
-  // Write both orders: phase 2 feeding columns first, phase 1 fed columns last
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order1_fill <= '0;
-      order2_fill <= '0;
-    end else if (r2_valid && (r2_op == OP_ORDER_FIRST) && (r2_index == '0)) begin
-      order1_fill <= (EDGE_W + 1)'(!fed[r2_position]);
-      order2_fill <= (EDGE_W + 1)'(feeds[r2_position]);
-    end else if (r2_valid && (r2_op == OP_ORDER_FIRST)) begin
-      order1_fill <= order1_fill + (EDGE_W + 1)'(!fed[r2_position]);
-      order2_fill <= order2_fill + (EDGE_W + 1)'(feeds[r2_position]);
-    end else if (r2_valid && (r2_op == OP_ORDER_SECOND)) begin
-      order1_fill <= order1_fill + (EDGE_W + 1)'(fed[r2_position]);
-      order2_fill <= order2_fill + (EDGE_W + 1)'(!feeds[r2_position]);
-    end
-  end
-
-  logic [EDGE_W-1:0] order1_at;
-  logic [EDGE_W-1:0] order2_at;
-  logic order1_take;
-  logic order2_take;
-
-  always_comb begin
-    order1_at   = (r2_index == '0 && r2_op == OP_ORDER_FIRST) ? '0 : EDGE_W'(order1_fill);
-    order2_at   = (r2_index == '0 && r2_op == OP_ORDER_FIRST) ? '0 : EDGE_W'(order2_fill);
-    order1_take = (r2_op == OP_ORDER_FIRST) ? !fed[r2_position] : fed[r2_position];
-    order2_take = (r2_op == OP_ORDER_FIRST) ? feeds[r2_position] : !feeds[r2_position];
-  end
-
+  // Mark the fed entries of L+1 and the feeding entries of L. Stream 1 puts fed entries last,
+  // stream 2 puts feeding entries first, and each part keeps table order.
   always_ff @(posedge clk) begin
-    if (r2_valid && ((r2_op == OP_ORDER_FIRST) || (r2_op == OP_ORDER_SECOND))) begin
-      if (order1_take) order1[derive_slot][r2_layer_start+CIRC_W'(order1_at)] <= r2_index;
-      if (order2_take) order2[derive_slot][r2_layer_start+CIRC_W'(order2_at)] <= r2_index;
+    if (r2_valid && (r2_op == OP_COUNT)) feeds[derive_built][POS_W'(r2_position)] <= 1'b0;
+    if (r3_valid) begin
+      fed[derive_built][r3_position] <= match_hit;
+      if (match_hit) feeds[derive_built][r3_feed_position] <= 1'b1;
     end
   end
 
@@ -499,16 +470,16 @@ module nbl_code #(
       job_z <= slot_geom[start_slot].z;
       job_rows <= slot_geom[start_slot].rows;
       job_groups <= GCOUNT_W'((32'(slot_geom[start_slot].z) + LANES - 1) >> LANE_W);
-      job_last_active <= (LANE_W + 1)'(32'(slot_geom[start_slot].z)
+      job_last_active <= ACTIVE_W'(32'(slot_geom[start_slot].z)
           - (((32'(slot_geom[start_slot].z) + LANES - 1) >> LANE_W) - 1) * LANES);
     end
   end
 
-  assign job_table = slot_table[job_slot];
-  assign job_lay_start = lay_start[job_slot];
-  assign job_lay_dc = lay_dc[job_slot];
-  assign job_order1 = order1[job_slot];
-  assign job_order2 = order2[job_slot];
+  assign job_built = BUILT_SLOT_W'(job_slot);
+  assign job_lay_start = lay_start[job_built];
+  assign job_lay_dc = lay_dc[job_built];
+  assign job_late1 = fed[job_built];
+  assign job_late2 = ~feeds[job_built];
 
   // Walk both streams
   nbl_code_walk #(
@@ -525,8 +496,12 @@ module nbl_code #(
       .last_active    (job_last_active),
       .lay_start      (job_lay_start),
       .lay_dc         (job_lay_dc),
-      .order          (job_order1),
-      .table_entries  (job_table),
+      .late           (job_late1),
+      .req_valid      (w1_req_valid),
+      .req_grant      (w1_req_grant),
+      .req_index      (w1_req_index),
+      .rsp_valid      (table_rsp_valid),
+      .rsp_entry      (table_rsp_entry),
       .out_valid      (p1_valid),
       .out_ready      (p1_ready),
       .out_iter       (p1_iter),
@@ -557,8 +532,12 @@ module nbl_code #(
       .last_active    (job_last_active),
       .lay_start      (job_lay_start),
       .lay_dc         (job_lay_dc),
-      .order          (job_order2),
-      .table_entries  (job_table),
+      .late           (job_late2),
+      .req_valid      (w2_req_valid),
+      .req_grant      (w2_req_grant),
+      .req_index      (w2_req_index),
+      .rsp_valid      (table_rsp_valid),
+      .rsp_entry      (table_rsp_entry),
       .out_valid      (p2_valid),
       .out_ready      (p2_ready),
       .out_iter       (p2_iter),
@@ -577,6 +556,11 @@ module nbl_code #(
 
 `ifndef SYNTHESIS
   logic job_active;
+  logic [ROW_W-1:0] r1_row;
+  logic [ROW_W-1:0] r2_row;
+  logic [READERS-1:0] grant1;
+  logic [READERS-1:0] grant2;
+  int unsigned derive_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) job_active <= 1'b0;
@@ -584,25 +568,70 @@ module nbl_code #(
     else if (flush) job_active <= 1'b0;
   end
 
+  // Track the row that a fill or match request expects, and how long a derivation request waits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derive_wait <= 0;
+      grant1 <= '0;
+      grant2 <= '0;
+    end else begin
+      r1_row <= (derive_state == DERIVE_MATCH) ? derive_next_layer : derive_layer;
+      r2_row <= r1_row;
+      grant1 <= {w1_req_grant, w2_req_grant, derive_go};
+      grant2 <= grant1;
+      derive_wait <= (derive_issue && !derive_go) ? derive_wait + 1 : 0;
+    end
+  end
+
   // Never replace the code of the running job
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && job_active |-> commit_slot != job_slot)
   else $error("nbl_code: commit into slot %0d while a job decodes with it", commit_slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (derive_state != DERIVE_IDLE) && job_active |-> derive_slot != job_slot)
+  else $error("nbl_code: orders of slot %0d derived while a job walks them", derive_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> 32'(commit_slot) < BUILT_SLOTS)
+  else $error("nbl_code: commit into slot %0d, which is not built", commit_slot);
 
   // Start only on a derived slot
   assert property (@(posedge clk) disable iff (!rst_n) start |-> slot_ready[start_slot])
   else $error("nbl_code: job started on slot %0d while its orders are derived", start_slot);
 
+  // Grant one request a cycle and never starve the derivation past both streams' credits
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {w1_req_grant, w2_req_grant, derive_go}
+  ))
+  else $error("nbl_code: two code port requests granted at once");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_req_valid |-> (w1_req_grant || w2_req_grant || derive_go))
+  else $error("nbl_code: code port request without a grant");
+  assert property (@(posedge clk) disable iff (!rst_n) derive_wait <= 4)
+  else $error("nbl_code: derivation waited %0d cycles for the code port", derive_wait);
+
+  // Keep a derivation request until it is granted
+  assert property (@(posedge clk) disable iff (!rst_n)
+      derive_issue && !derive_go |=> derive_issue && $stable(
+      issue_position
+  ) && $stable(
+      derive_slot
+  ))
+  else $error("nbl_code: derivation request dropped before its grant");
+
+  // Take only the responses of derivation requests, with the row they asked for
+  assert property (@(posedge clk) disable iff (!rst_n) r2_valid |-> table_rsp_valid)
+  else $error("nbl_code: derivation response missing");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r2_valid && (r2_op != OP_COUNT) |-> r2_entry.row == r2_row)
+  else $error("nbl_code: entry of row %0d given to a request for row %0d", r2_entry.row, r2_row);
+  assert property (@(posedge clk) disable iff (!rst_n) r2_valid == grant2[0])
+  else $error("nbl_code: derivation took a response of a stream");
+  assert property (@(posedge clk) disable iff (!rst_n) table_rsp_valid == (grant2 != '0))
+  else $error("nbl_code: code port response without a grant");
+
   // Keep the table sorted by row
   assert property (@(posedge clk) disable iff (!rst_n)
       r2_valid && (r2_op == OP_COUNT) && (r2_position != '0) |-> r2_entry.row >= count_row)
   else $error("nbl_code: slot %0d table not sorted by row", derive_slot);
-
-  // Never overrun a row while writing an order
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r2_valid && (r2_op == OP_ORDER_SECOND) && r2_end |-> 32'(order1_fill) + 32'(order1_take)
-      == 32'(r2_index) + 1 && 32'(order2_fill) + 32'(order2_take) == 32'(r2_index) + 1)
-  else $error("nbl_code: order of layer %0d incomplete", derive_layer);
 
   // Start the next derivation step only on a drained pipeline
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,8 +14,12 @@ module nbl_code_walk #(
     last_active,
     lay_start,
     lay_dc,
-    order,
-    table_entries,
+    late,
+    req_valid,
+    req_grant,
+    req_index,
+    rsp_valid,
+    rsp_entry,
     out_valid,
     out_ready,
     out_iter,
@@ -34,13 +38,16 @@ module nbl_code_walk #(
 
   localparam int unsigned LANES = CFG.LANES;
   localparam int unsigned LANE_W = (LANES > 1) ? nbl_pkg::clog2(LANES) : 1;
+  localparam int unsigned ENTRIES = CFG.SLOT_ENTRIES;
   localparam int unsigned ITER_W = nbl_pkg::ITER_W;
   localparam int unsigned Z_W = nbl_pkg::Z_W;
   localparam int unsigned ROWS_MAX = nbl_pkg::ROWS_MAX;
   localparam int unsigned ROW_W = nbl_pkg::ROW_W;
-  localparam int unsigned CIRC_MAX = nbl_pkg::CIRC_MAX;
+  localparam int unsigned ROWS_W = nbl_pkg::ROWS_W;
   localparam int unsigned CIRC_W = nbl_pkg::CIRC_W;
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
+  localparam int unsigned DC_MAX = nbl_pkg::DC_MAX;
+  localparam int unsigned EXP_W = nbl_pkg::EXP_W;
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned GROUPS_MAX = (nbl_pkg::Z_MAX + LANES - 1) / LANES;
   localparam int unsigned GROUP_W = nbl_pkg::clog2(GROUPS_MAX);
@@ -51,6 +58,15 @@ module nbl_code_walk #(
   localparam int unsigned EDGE_ADDR_W = nbl_pkg::clog2(EDGE_WORDS);
   localparam int unsigned DC_W = EDGE_W + 1;
   localparam int unsigned OFFSET_W = Z_W + 1;
+  localparam int unsigned ACTIVE_W = LANE_W + 1;
+
+  // Order of a layer: the entries that go first, then those that go last
+  localparam int unsigned ORDER_W = 2 * DC_MAX;
+  localparam int unsigned PICK_W = EDGE_W + 1;
+
+  // Windows requested and not yet taken
+  localparam int unsigned CREDITS = 2;
+  localparam int unsigned CREDIT_W = nbl_pkg::clog2(CREDITS + 1);
 
   input logic clk;
   input logic rst_n;
@@ -58,13 +74,20 @@ module nbl_code_walk #(
   input logic flush;
   input logic [ITER_W-1:0] max_iter;
   input logic [Z_W-1:0] z;
-  input logic [3:0] rows;
+  input logic [ROWS_W-1:0] rows;
   input logic [GCOUNT_W-1:0] groups;
-  input logic [LANE_W:0] last_active;
+  input logic [ACTIVE_W-1:0] last_active;
   input logic [ROWS_MAX-1:0][CIRC_W-1:0] lay_start;
   input logic [ROWS_MAX-1:0][DC_W-1:0] lay_dc;
-  input logic [CIRC_MAX-1:0][EDGE_W-1:0] order;
-  input nbl_pkg::table_t table_entries;
+  input logic [ENTRIES-1:0] late;
+  output logic req_valid;
+  input logic req_grant;
+  output logic [CIRC_W-1:0] req_index;
+  // The response valid and the row of an entry are checked by assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic rsp_valid;
+  input nbl_pkg::entry_t rsp_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic out_valid;
   input logic out_ready;
   output logic [ITER_W-1:0] out_iter;
@@ -74,18 +97,52 @@ module nbl_code_walk #(
   output logic [CS_ADDR_W-1:0] out_state_addr;
   output logic [EDGE_ADDR_W-1:0] out_edge_addr;
   output logic [EDGE_W-1:0] out_edge_pos;
-  output logic [5:0] out_exponent;
+  output logic [EXP_W-1:0] out_exponent;
   output logic [SYM_W-1:0] out_start1;
-  output logic [LANE_W:0] out_count1;
+  output logic [ACTIVE_W-1:0] out_count1;
   output logic [SYM_W-1:0] out_start2;
-  output logic [LANE_W:0] out_count2;
+  output logic [ACTIVE_W-1:0] out_count2;
+
+  // Window fields known before the table entry
+  typedef struct packed {
+    logic [ITER_W-1:0] iter;
+    logic group_first;
+    logic group_last;
+    logic iter_last;
+    logic last_group;
+    logic [GROUP_W-1:0] group;
+    logic [CS_ADDR_W-1:0] state_addr;
+    logic [EDGE_ADDR_W-1:0] edge_addr;
+    logic [EDGE_W-1:0] edge_pos;
+  } side_t;
+
+  // Window as handed to nbl_ctrl
+  typedef struct packed {
+    logic [ITER_W-1:0] iter;
+    logic group_first;
+    logic group_last;
+    logic iter_last;
+    logic [CS_ADDR_W-1:0] state_addr;
+    logic [EDGE_ADDR_W-1:0] edge_addr;
+    logic [EDGE_W-1:0] edge_pos;
+    logic [EXP_W-1:0] exponent;
+    logic [SYM_W-1:0] start1;
+    logic [ACTIVE_W-1:0] count1;
+    logic [SYM_W-1:0] start2;
+    logic [ACTIVE_W-1:0] count2;
+  } window_t;
+
+  localparam int unsigned WINDOW_W = $bits(window_t);
 
   // Walker position
   logic walk_active;
+  logic walk_fresh;
   logic [ITER_W-1:0] walk_iter;
   logic [ROW_W-1:0] walk_layer;
   logic [GROUP_W-1:0] walk_group;
   logic [EDGE_W-1:0] walk_index;
+  logic [PICK_W-1:0] walk_from;
+  logic [ORDER_W-1:0] walk_order;
   logic [CS_ADDR_W-1:0] walk_state_addr;
   logic [EDGE_ADDR_W-1:0] walk_edge_base;
   logic [DC_W-1:0] walk_dc;
@@ -94,97 +151,109 @@ module nbl_code_walk #(
   logic walk_last_layer;
   logic walk_step;
 
-  // Stage A: edge position looked up
+  // Order of the layer that the walker enters next
+  logic [ROW_W-1:0] enter_layer;
+  logic [DC_MAX-1:0] enter_late;
+  logic [DC_MAX-1:0] enter_edges;
+  logic [ORDER_W-1:0] enter_order;
+  logic [ORDER_W-1:0] pick_candidates;
+  logic [PICK_W-1:0] pick;
+
+  // Request stage and the two cycles of the port
   logic a_valid;
-  logic [ITER_W-1:0] a_iter;
-  logic a_group_first;
-  logic a_group_last;
-  logic a_iter_last;
-  logic a_last_group;
-  logic [GROUP_W-1:0] a_group;
-  logic [CIRC_W-1:0] a_layer_start;
-  logic [CS_ADDR_W-1:0] a_state_addr;
-  logic [EDGE_ADDR_W-1:0] a_edge_base;
-  logic [EDGE_W-1:0] a_edge_pos;
-
-  // Stage B: table entry looked up
-  logic b_valid;
-  logic [ITER_W-1:0] b_iter;
-  logic b_group_first;
-  logic b_group_last;
-  logic b_iter_last;
-  logic [GROUP_W-1:0] b_group;
-  logic [CS_ADDR_W-1:0] b_state_addr;
-  logic [EDGE_ADDR_W-1:0] b_edge_addr;
-  logic [EDGE_W-1:0] b_edge_pos;
-  logic [LANE_W:0] b_active;
-  // The row of an entry is known from the walk
-  /* verilator lint_off UNUSEDSIGNAL */
-  nbl_pkg::entry_t b_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Stage C: circulant offset and column base
-  logic c_valid;
-  logic [ITER_W-1:0] c_iter;
-  logic c_group_first;
-  logic c_group_last;
-  logic c_iter_last;
-  logic [CS_ADDR_W-1:0] c_state_addr;
-  logic [EDGE_ADDR_W-1:0] c_edge_addr;
-  logic [EDGE_W-1:0] c_edge_pos;
-  logic [5:0] c_exponent;
-  logic [LANE_W:0] c_active;
-  logic [Z_W-1:0] c_offset;
-  logic [SYM_W-1:0] c_base;
-
-  logic advance;
+  side_t a_side;
   logic [CIRC_W-1:0] a_position;
-  logic [CIRC_W-1:0] b_position;
-  logic [OFFSET_W:0] b_offset_sum;
-  logic [Z_W-1:0] b_offset;
-  logic [Z_W:0] c_room;
-  logic [LANE_W:0] c_split;
+  logic a_grant;
+  logic g1_valid;
+  side_t g1_side;
+  logic g2_valid;
+  side_t g2_side;
 
-  assign advance = !out_valid || out_ready;
+  // Window buffer
+  window_t window_in;
+  window_t window_out;
+  logic [CREDIT_W-1:0] buffer_count;
+  logic buffer_ready;
+  logic [CREDIT_W:0] credits_used;
+  logic window_taken;
+
+  logic [OFFSET_W:0] offset_sum;
+  logic [Z_W-1:0] offset;
+  logic [Z_W:0] room;
+  logic [ACTIVE_W-1:0] active;
+  logic [ACTIVE_W-1:0] split;
+  logic [SYM_W-1:0] column_base;
 
   // Locate the walker in the code
   assign walk_dc = lay_dc[walk_layer];
   assign walk_last_edge = (DC_W'(walk_index) == walk_dc - 1'b1);
   assign walk_last_group = (GCOUNT_W'(walk_group) == groups - 1'b1);
-  assign walk_last_layer = (4'(walk_layer) == rows - 4'd1);
-  assign walk_step = walk_active && advance;
+  assign walk_last_layer = (ROWS_W'(walk_layer) == rows - 1'b1);
+  assign walk_step = walk_active && !walk_fresh && (!a_valid || a_grant);
+
+  // Take the order of a layer from the slot's bits at its first entry
+  assign enter_layer = walk_fresh ? walk_layer : (walk_last_layer ? '0 : walk_layer + 1'b1);
+  assign enter_late = DC_MAX'(late >> lay_start[enter_layer]);
+
+  always_comb begin
+    for (int unsigned i = 0; i < DC_MAX; i++) enter_edges[i] = (i < 32'(lay_dc[enter_layer]));
+  end
+
+  assign enter_order = {enter_late & enter_edges, ~enter_late & enter_edges};
+
+  // Find the next edge of the order at or above the search position
+  always_comb begin
+    for (int unsigned i = 0; i < ORDER_W; i++)
+    pick_candidates[i] = walk_order[i] && (i >= 32'(walk_from));
+    pick = '0;
+    for (int i = ORDER_W - 1; i >= 0; i--) begin
+      if (pick_candidates[i]) pick = PICK_W'(i);
+    end
+  end
 
   // Step layers, groups and edges
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active <= 1'b0;
+      walk_fresh <= 1'b0;
       walk_iter <= '0;
       walk_layer <= '0;
       walk_group <= '0;
       walk_index <= '0;
+      walk_from <= '0;
+      walk_order <= '0;
       walk_state_addr <= '0;
       walk_edge_base <= '0;
     end else if (flush) begin
       walk_active <= 1'b0;
+      walk_fresh  <= 1'b0;
     end else if (start) begin
       walk_active <= (max_iter != '0);
+      walk_fresh <= 1'b1;
       walk_iter <= ITER_W'(1);
       walk_layer <= '0;
       walk_group <= '0;
       walk_index <= '0;
+      walk_from <= '0;
       walk_state_addr <= '0;
       walk_edge_base <= '0;
+    end else if (walk_fresh) begin
+      walk_fresh <= 1'b0;
+      walk_order <= enter_order;
     end else if (walk_step) begin
       if (!walk_last_edge) begin
         walk_index <= walk_index + 1'b1;
+        walk_from  <= pick + 1'b1;
       end else begin
         walk_index <= '0;
+        walk_from <= '0;
         walk_state_addr <= walk_state_addr + 1'b1;
         walk_edge_base <= walk_edge_base + EDGE_ADDR_W'(walk_dc);
         if (!walk_last_group) begin
           walk_group <= walk_group + 1'b1;
         end else begin
           walk_group <= '0;
+          walk_order <= enter_order;
           if (!walk_last_layer) begin
             walk_layer <= walk_layer + 1'b1;
           end else begin
@@ -199,109 +268,124 @@ module nbl_code_walk #(
     end
   end
 
-  // Look up the edge position of this processing slot
-  assign a_position = lay_start[walk_layer] + CIRC_W'(walk_index);
+  // Hold the request of the edge until the port takes it
+  assign credits_used = (CREDIT_W + 1)'(g1_valid) + (CREDIT_W + 1)'(g2_valid)
+      + (CREDIT_W + 1)'(buffer_count);
+  assign window_taken = out_valid && out_ready;
+  assign req_valid = a_valid && (credits_used < (CREDIT_W + 1)'(CREDITS) + (CREDIT_W + 1)'(window_taken));
+  assign req_index = a_position;
+  assign a_grant = req_valid && req_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) a_valid <= 1'b0;
     else if (flush || start) a_valid <= 1'b0;
-    else if (advance) a_valid <= walk_active;
+    else if (walk_step) a_valid <= 1'b1;
+    else if (a_grant) a_valid <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      a_iter <= walk_iter;
-      a_group_first <= (walk_index == '0);
-      a_group_last <= walk_last_edge;
-      a_iter_last <= walk_last_edge && walk_last_group && walk_last_layer;
-      a_last_group <= walk_last_group;
-      a_group <= walk_group;
-      a_layer_start <= lay_start[walk_layer];
-      a_state_addr <= walk_state_addr;
-      a_edge_base <= walk_edge_base;
-      a_edge_pos <= order[a_position];
+    if (walk_step) begin
+      a_side <= '{
+          iter: walk_iter,
+          group_first: (walk_index == '0),
+          group_last: walk_last_edge,
+          iter_last: walk_last_edge && walk_last_group && walk_last_layer,
+          last_group: walk_last_group,
+          group: walk_group,
+          state_addr: walk_state_addr,
+          edge_addr: walk_edge_base + EDGE_ADDR_W'(pick[EDGE_W-1:0]),
+          edge_pos: pick[EDGE_W-1:0]
+      };
+      a_position <= lay_start[walk_layer] + CIRC_W'(pick[EDGE_W-1:0]);
     end
   end
 
-  // Look up the table entry
-  assign b_position = a_layer_start + CIRC_W'(a_edge_pos);
-
+  // Follow the request through the port
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) b_valid <= 1'b0;
-    else if (flush || start) b_valid <= 1'b0;
-    else if (advance) b_valid <= a_valid;
+    if (!rst_n) begin
+      g1_valid <= 1'b0;
+      g2_valid <= 1'b0;
+    end else if (flush || start) begin
+      g1_valid <= 1'b0;
+      g2_valid <= 1'b0;
+    end else begin
+      g1_valid <= a_grant;
+      g2_valid <= g1_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      b_iter <= a_iter;
-      b_group_first <= a_group_first;
-      b_group_last <= a_group_last;
-      b_iter_last <= a_iter_last;
-      b_group <= a_group;
-      b_state_addr <= a_state_addr;
-      b_edge_addr <= a_edge_base + EDGE_ADDR_W'(a_edge_pos);
-      b_edge_pos <= a_edge_pos;
-      b_active <= a_last_group ? last_active : (LANE_W + 1)'(LANES);
-      b_entry <= table_entries[b_position];
-    end
+    if (a_grant) g1_side <= a_side;
+    if (g1_valid) g2_side <= g1_side;
   end
 
   // Offset (LANES*g + s) mod Z of lane 0 and the column base b*Z
-  assign b_offset_sum = (OFFSET_W + 1)'({b_group, {LANE_W{1'b0}}}) + (OFFSET_W + 1)'(b_entry.shift);
-  assign b_offset = Z_W'((b_offset_sum >= (OFFSET_W + 1)'(z)) ? b_offset_sum - (OFFSET_W + 1)'(z)
-      : b_offset_sum);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) c_valid <= 1'b0;
-    else if (flush || start) c_valid <= 1'b0;
-    else if (advance) c_valid <= b_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      c_iter <= b_iter;
-      c_group_first <= b_group_first;
-      c_group_last <= b_group_last;
-      c_iter_last <= b_iter_last;
-      c_state_addr <= b_state_addr;
-      c_edge_addr <= b_edge_addr;
-      c_edge_pos <= b_edge_pos;
-      c_exponent <= b_entry.exponent;
-      c_active <= b_active;
-      c_offset <= b_offset;
-      c_base <= SYM_W'(b_entry.column) * SYM_W'(z);
-    end
-  end
+  assign active = g2_side.last_group ? last_active : ACTIVE_W'(LANES);
+  assign offset_sum = (OFFSET_W + 1)'({g2_side.group, {LANE_W{1'b0}}}) + (OFFSET_W + 1)'(rsp_entry.shift);
+  assign offset = Z_W'((offset_sum >= (OFFSET_W + 1)'(z)) ? offset_sum - (OFFSET_W + 1)'(z)
+      : offset_sum);
+  assign column_base = SYM_W'(rsp_entry.column) * SYM_W'(z);
 
   // Split the window at the end of the circulant
-  assign c_room  = (Z_W + 1)'(z) - (Z_W + 1)'(c_offset);
-  assign c_split = ((Z_W + 1)'(c_active) < c_room) ? c_active : (LANE_W + 1)'(c_room);
+  assign room = (Z_W + 1)'(z) - (Z_W + 1)'(offset);
+  assign split = ((Z_W + 1)'(active) < room) ? active : ACTIVE_W'(room);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_valid <= 1'b0;
-    else if (flush || start) out_valid <= 1'b0;
-    else if (advance) out_valid <= c_valid;
-  end
+  assign window_in = '{
+          iter: g2_side.iter,
+          group_first: g2_side.group_first,
+          group_last: g2_side.group_last,
+          iter_last: g2_side.iter_last,
+          state_addr: g2_side.state_addr,
+          edge_addr: g2_side.edge_addr,
+          edge_pos: g2_side.edge_pos,
+          exponent: rsp_entry.exponent,
+          start1: column_base + SYM_W'(offset),
+          count1: split,
+          start2: column_base,
+          count2: active - split
+      };
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      out_iter <= c_iter;
-      out_group_first <= c_group_first;
-      out_group_last <= c_group_last;
-      out_iter_last <= c_iter_last;
-      out_state_addr <= c_state_addr;
-      out_edge_addr <= c_edge_addr;
-      out_edge_pos <= c_edge_pos;
-      out_exponent <= c_exponent;
-      out_start1 <= c_base + SYM_W'(c_offset);
-      out_count1 <= c_split;
-      out_start2 <= c_base;
-      out_count2 <= c_active - c_split;
-    end
-  end
+  // Buffer the windows for nbl_ctrl
+  nbl_fifo #(
+      .DEPTH(CREDITS),
+      .WIDTH(WINDOW_W)
+  ) u_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush || start),
+      .in_valid (g2_valid),
+      .in_ready (buffer_ready),
+      .in_data  (window_in),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (window_out),
+      .count    (buffer_count)
+  );
+
+  assign out_iter = window_out.iter;
+  assign out_group_first = window_out.group_first;
+  assign out_group_last = window_out.group_last;
+  assign out_iter_last = window_out.iter_last;
+  assign out_state_addr = window_out.state_addr;
+  assign out_edge_addr = window_out.edge_addr;
+  assign out_edge_pos = window_out.edge_pos;
+  assign out_exponent = window_out.exponent;
+  assign out_start1 = window_out.start1;
+  assign out_count1 = window_out.count1;
+  assign out_start2 = window_out.start2;
+  assign out_count2 = window_out.count2;
 
 `ifndef SYNTHESIS
+  logic [ROW_W-1:0] a_layer;
+  logic [ROW_W-1:0] g1_layer;
+  logic [ROW_W-1:0] g2_layer;
+
+  always_ff @(posedge clk) begin
+    if (walk_step) a_layer <= walk_layer;
+    if (a_grant) g1_layer <= a_layer;
+    if (g1_valid) g2_layer <= g1_layer;
+  end
+
   // Hold a window until it is taken
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready && !flush && !start |=> out_valid && $stable(
@@ -314,6 +398,28 @@ module nbl_code_walk #(
       out_iter
   ))
   else $error("nbl_code_walk: window changed while stalled");
+
+  // Keep a request until the port takes it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_valid && !a_grant && !flush && !start |=> a_valid && $stable(
+      a_position
+  ))
+  else $error("nbl_code_walk: request dropped or changed before its grant");
+
+  // Take every response into the buffer, and only responses of this stream
+  assert property (@(posedge clk) disable iff (!rst_n) g2_valid |-> rsp_valid && buffer_ready)
+  else $error("nbl_code_walk: response lost");
+  assert property (@(posedge clk) disable iff (!rst_n) g2_valid |-> rsp_entry.row == g2_layer)
+  else $error("nbl_code_walk: entry of row %0d for layer %0d", rsp_entry.row, g2_layer);
+  assert property (@(posedge clk) disable iff (!rst_n) credits_used <= (CREDIT_W + 1)'(CREDITS))
+  else $error("nbl_code_walk: more windows in flight than credits");
+
+  // Pick an edge at every step, inside the row
+  assert property (@(posedge clk) disable iff (!rst_n) walk_step |-> pick_candidates != '0
+      && DC_W'(pick[EDGE_W-1:0]) < walk_dc)
+  else $error("nbl_code_walk: no edge left in layer %0d", walk_layer);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_step && !walk_last_edge |-> pick != '1)
+  else $error("nbl_code_walk: search position past the order");
 
   // Keep every window inside its circulant and the lane count
   assert property (@(posedge clk) disable iff (!rst_n)

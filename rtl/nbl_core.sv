@@ -6,7 +6,11 @@ module nbl_core #(
     clk,
     rst_n,
     slot_geom,
-    slot_table,
+    table_req_valid,
+    table_req_slot,
+    table_req_index,
+    table_rsp_valid,
+    table_rsp_entry,
     commit_valid,
     commit_slot,
     commit_busy,
@@ -60,7 +64,11 @@ module nbl_core #(
   input logic clk;
   input logic rst_n;
   input nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
-  input nbl_pkg::table_t [SLOTS-1:0] slot_table;
+  output logic table_req_valid;
+  output logic [SLOT_W-1:0] table_req_slot;
+  output logic [nbl_pkg::CIRC_W-1:0] table_req_index;
+  input logic table_rsp_valid;
+  input nbl_pkg::entry_t table_rsp_entry;
   input logic commit_valid;
   input logic [SLOT_W-1:0] commit_slot;
   output logic commit_busy;
@@ -240,46 +248,50 @@ module nbl_core #(
   nbl_code #(
       .CFG(CFG)
   ) u_code (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slot_geom     (slot_geom),
-      .slot_table    (slot_table),
-      .commit_valid  (commit_valid),
-      .commit_slot   (commit_slot),
-      .commit_busy   (commit_busy),
-      .slot_ready    (slot_ready),
-      .start         (code_start),
-      .start_slot    (job.slot),
-      .start_max_iter(job.max_iter),
-      .flush         (code_flush),
-      .p1_valid      (w1_valid),
-      .p1_ready      (w1_ready),
-      .p1_iter       (w1_iter),
-      .p1_group_first(w1_group_first),
-      .p1_group_last (w1_group_last),
-      .p1_iter_last  (w1_iter_last),
-      .p1_state_addr (w1_state_addr),
-      .p1_edge_addr  (w1_edge_addr),
-      .p1_edge_pos   (w1_edge_pos),
-      .p1_exponent   (w1_exponent),
-      .p1_start1     (w1_start1),
-      .p1_count1     (w1_count1),
-      .p1_start2     (w1_start2),
-      .p1_count2     (w1_count2),
-      .p2_valid      (w2_valid),
-      .p2_ready      (w2_ready),
-      .p2_iter       (w2_iter),
-      .p2_group_first(w2_group_first),
-      .p2_group_last (w2_group_last),
-      .p2_iter_last  (w2_iter_last),
-      .p2_state_addr (w2_state_addr),
-      .p2_edge_addr  (w2_edge_addr),
-      .p2_edge_pos   (w2_edge_pos),
-      .p2_exponent   (w2_exponent),
-      .p2_start1     (w2_start1),
-      .p2_count1     (w2_count1),
-      .p2_start2     (w2_start2),
-      .p2_count2     (w2_count2)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_geom      (slot_geom),
+      .commit_valid   (commit_valid),
+      .commit_slot    (commit_slot),
+      .commit_busy    (commit_busy),
+      .slot_ready     (slot_ready),
+      .start          (code_start),
+      .start_slot     (job.slot),
+      .start_max_iter (job.max_iter),
+      .flush          (code_flush),
+      .table_req_valid(table_req_valid),
+      .table_req_slot (table_req_slot),
+      .table_req_index(table_req_index),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp_entry(table_rsp_entry),
+      .p1_valid       (w1_valid),
+      .p1_ready       (w1_ready),
+      .p1_iter        (w1_iter),
+      .p1_group_first (w1_group_first),
+      .p1_group_last  (w1_group_last),
+      .p1_iter_last   (w1_iter_last),
+      .p1_state_addr  (w1_state_addr),
+      .p1_edge_addr   (w1_edge_addr),
+      .p1_edge_pos    (w1_edge_pos),
+      .p1_exponent    (w1_exponent),
+      .p1_start1      (w1_start1),
+      .p1_count1      (w1_count1),
+      .p1_start2      (w1_start2),
+      .p1_count2      (w1_count2),
+      .p2_valid       (w2_valid),
+      .p2_ready       (w2_ready),
+      .p2_iter        (w2_iter),
+      .p2_group_first (w2_group_first),
+      .p2_group_last  (w2_group_last),
+      .p2_iter_last   (w2_iter_last),
+      .p2_state_addr  (w2_state_addr),
+      .p2_edge_addr   (w2_edge_addr),
+      .p2_edge_pos    (w2_edge_pos),
+      .p2_exponent    (w2_exponent),
+      .p2_start1      (w2_start1),
+      .p2_count1      (w2_count1),
+      .p2_start2      (w2_start2),
+      .p2_count2      (w2_count2)
   );
 
   nbl_ctrl #(

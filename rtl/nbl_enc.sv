@@ -14,9 +14,11 @@ module nbl_enc #(
     stage_done_valid,
     stage_done_err,
     slot_geom,
-    table_slot,
-    table_position,
-    table_entry,
+    table_req_valid,
+    table_req_slot,
+    table_req_index,
+    table_rsp_valid,
+    table_rsp_entry,
     info_req_valid,
     info_req_ready,
     info_req_addr,
@@ -59,11 +61,22 @@ module nbl_enc #(
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned Z_W = nbl_pkg::Z_W;
   localparam int unsigned CIRC_W = nbl_pkg::CIRC_W;
+  localparam int unsigned COL_W = nbl_pkg::COL_W;
+  localparam int unsigned COLS_W = nbl_pkg::COLS_W;
+  localparam int unsigned ROWS_W = nbl_pkg::ROWS_W;
+  localparam int unsigned FIELD_W = nbl_pkg::FIELD_W;
+  localparam int unsigned EXP_W = nbl_pkg::EXP_W;
   localparam int unsigned SLOTS = nbl_pkg::SLOTS;
-  localparam int unsigned HALF_W = STAGE_W / 2;
+  localparam int unsigned SLOT_W = nbl_pkg::SLOT_W;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_W = STAGE_W / HALVES;
+  localparam int unsigned BYTE_W = 8;
   localparam int unsigned BEAT_BYTES = 16;
-  localparam int unsigned BEAT_W = 8 * BEAT_BYTES;
-  localparam int unsigned BYTES_W = 16;
+  localparam int unsigned BEAT_W = BYTE_W * BEAT_BYTES;
+  localparam int unsigned BYTE_INDEX_W = nbl_pkg::clog2(BEAT_BYTES);
+  localparam int unsigned BYTES_W = nbl_pkg::BYTES_W;
+  localparam int unsigned ADDR_W = CFG.AXI_ADDR_W;
+  localparam int unsigned STATE_W = 3;
 
   input logic clk;
   input logic rst_n;
@@ -81,13 +94,15 @@ module nbl_enc #(
   /* verilator lint_off UNUSEDSIGNAL */
   input nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic [nbl_pkg::SLOT_W-1:0] table_slot;
-  output logic [CIRC_W-1:0] table_position;
-  input nbl_pkg::entry_t table_entry;
+  output logic table_req_valid;
+  output logic [SLOT_W-1:0] table_req_slot;
+  output logic [CIRC_W-1:0] table_req_index;
+  input logic table_rsp_valid;
+  input nbl_pkg::entry_t table_rsp_entry;
 
   output logic info_req_valid;
   input logic info_req_ready;
-  output logic [31:0] info_req_addr;
+  output logic [ADDR_W-1:0] info_req_addr;
   output logic [BYTES_W-1:0] info_req_bytes;
   input logic info_data_valid;
   output logic info_data_ready;
@@ -99,7 +114,7 @@ module nbl_enc #(
 
   output logic cw_req_valid;
   input logic cw_req_ready;
-  output logic [31:0] cw_req_addr;
+  output logic [ADDR_W-1:0] cw_req_addr;
   output logic [BYTES_W-1:0] cw_req_bytes;
   output logic cw_data_valid;
   input logic cw_data_ready;
@@ -117,11 +132,10 @@ module nbl_enc #(
   output logic [STAGE_W-1:0] stage_wdata;
   input logic [STAGE_W-1:0] stage_rdata;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [STATE_W-1:0] {
     IDLE,
     SETUP,
     LOAD,
-    PREP,
     MAC,
     DRAIN,
     OUTPUT,
@@ -133,27 +147,27 @@ module nbl_enc #(
   logic failed;
 
   // Job fields
-  logic [nbl_pkg::SLOT_W-1:0] job_slot;
-  logic [31:0] job_in_addr;
-  logic [31:0] job_out_addr;
+  logic [SLOT_W-1:0] job_slot;
+  logic [ADDR_W-1:0] job_in_addr;
+  logic [ADDR_W-1:0] job_out_addr;
   logic [CIRC_W-1:0] job_entries;
 
   // Job geometry
   logic geom_done;
-  logic [2:0] field_p;
+  logic [FIELD_W-1:0] field_p;
   logic [Z_W-1:0] job_z;
-  logic [3:0] job_rows;
+  logic [ROWS_W-1:0] job_rows;
   logic [SYM_W-1:0] n_syms;
   logic [SYM_W-1:0] k_syms;
   logic [SYM_W-1:0] punct_end;
   logic [SYM_W-1:0] short_start;
   logic [SYM_W-1:0] cw_syms;
-  logic [5:0] info_cols;
-  logic [5:0] order;
+  logic [COLS_W-1:0] info_cols;
+  logic [P-1:0] order;
 
   // Codeword placement
   logic [SYM_W-1:0] place_sym;
-  logic [1:0][P-1:0] assembly;
+  logic [HALVES-1:0][P-1:0] assembly;
   logic place_valid;
   logic [P-1:0] place_index;
   logic place_flush;
@@ -163,32 +177,33 @@ module nbl_enc #(
   // Information load
   logic info_pending;
   logic info_open;
-  logic [3:0] info_byte;
+  logic [BYTE_INDEX_W-1:0] info_byte;
   logic info_need;
   logic info_pop;
   logic info_release;
   logic load_step;
 
   // Block-row walk
-  logic [3:0] block_row;
-  logic [CIRC_W-1:0] table_index;
-  logic [CIRC_W-1:0] row_start;
-  logic [CIRC_W-1:0] row_end;
-  logic [5:0] diag_exp;
-  logic [5:0] diag_inverse;
-  logic [Z_W-1:0] check_row;
-  logic front_active;
+  logic scan_done;
+  logic row_last;
+  logic [P-1:0] diag_inverse;
+  logic walk_valid;
+  logic [COL_W-1:0] walk_column;
+  logic [Z_W-1:0] walk_shift;
+  logic [P-1:0] walk_exponent;
+  logic walk_first;
+  logic walk_last;
+  logic walk_diag;
+  logic walk_row_last;
+  logic [Z_W-1:0] walk_check_row;
   logic front_go;
   logic front_last;
-  logic [5:0] parity_col;
-  nbl_pkg::entry_t entry;
-  logic entry_in_row;
 
   // Multiply-accumulate pipeline
   logic ent_valid;
-  logic [4:0] ent_col;
+  logic [COL_W-1:0] ent_col;
   logic [Z_W-1:0] ent_shift;
-  logic [5:0] ent_exp;
+  logic [P-1:0] ent_exp;
   logic ent_diag;
   logic ent_first;
   logic ent_last;
@@ -200,7 +215,7 @@ module nbl_enc #(
   logic adr_valid;
   logic [STAGE_ADDR_W-1:0] adr_addr;
   logic adr_half;
-  logic [5:0] adr_exp;
+  logic [P-1:0] adr_exp;
   logic adr_diag;
   logic adr_first;
   logic adr_last;
@@ -208,24 +223,24 @@ module nbl_enc #(
 
   logic rdv_valid;
   logic rdv_half;
-  logic [5:0] rdv_exp;
+  logic [P-1:0] rdv_exp;
   logic rdv_diag;
   logic rdv_first;
   logic rdv_last;
-  logic [5:0] rdv_symbol;
+  logic [P-1:0] rdv_symbol;
 
   logic term_valid;
-  logic [5:0] term_index;
+  logic [P-1:0] term_index;
   logic term_first;
   logic term_last;
-  logic [5:0] term_poly;
-  logic [5:0] accumulator;
-  logic [5:0] accumulator_next;
+  logic [P-1:0] term_poly;
+  logic [P-1:0] accumulator;
+  logic [P-1:0] accumulator_next;
 
   logic sum_valid;
-  logic [5:0] sum_poly;
+  logic [P-1:0] sum_poly;
   logic par_valid;
-  logic [5:0] par_index;
+  logic [P-1:0] par_index;
   logic [Z_W-1:0] parity_count;
   logic pipe_empty;
 
@@ -242,7 +257,7 @@ module nbl_enc #(
   logic [SYM_W-1:0] out_read_sym;
   logic emit_go;
   logic emit_valid;
-  logic [5:0] emit_index;
+  logic [P-1:0] emit_index;
   logic emit_last;
   logic emit_take;
   logic [BEAT_W-1:0] cw_beat;
@@ -284,11 +299,6 @@ module nbl_enc #(
       job_out_addr <= '0;
       job_entries <= '0;
       order <= '0;
-      block_row <= '0;
-      row_start <= '0;
-      row_end <= '0;
-      diag_exp <= '0;
-      diag_inverse <= '0;
       info_pending <= 1'b0;
       cw_pending <= 1'b0;
     end else begin
@@ -304,39 +314,27 @@ module nbl_enc #(
         end
         SETUP: begin
           if (geom_done) begin
-            order <= (6'd1 << field_p) - 6'd1;
+            order <= P'((1 << field_p) - 1);
             info_pending <= (short_start != '0);
-            block_row <= '0;
-            row_start <= '0;
             state <= LOAD;
           end
         end
         LOAD: begin
           if (info_req_ready) info_pending <= 1'b0;
           if (failed) state <= FINISH;
-          else if ((place_sym == k_syms) && !info_pending && !info_open && !write_now) begin
-            state <= PREP;
-          end
-        end
-        PREP: begin
-          if (!entry_in_row) begin
-            row_end <= table_index;
-            diag_inverse <= (diag_exp == '0) ? '0 : order - diag_exp;
+          else if ((place_sym == k_syms) && !info_pending && !info_open && !write_now && scan_done)
+          begin
             state <= MAC;
-          end else if (entry.column == 5'(parity_col)) begin
-            diag_exp <= entry.exponent;
           end
         end
         MAC: if (front_go && front_last) state <= DRAIN;
         DRAIN: begin
           if (pipe_empty) begin
-            block_row <= block_row + 1'b1;
-            row_start <= row_end;
-            if (block_row == job_rows - 1'b1) begin
+            if (row_last) begin
               cw_pending <= 1'b1;
               state <= OUTPUT;
             end else begin
-              state <= PREP;
+              state <= MAC;
             end
           end
         end
@@ -395,7 +393,8 @@ module nbl_enc #(
   assign load_step = (state == LOAD) && !failed && (place_sym != k_syms)
       && (!info_need || info_data_valid);
   assign info_pop = load_step && info_need;
-  assign info_release = info_pop && ((info_byte == 4'd15) || (place_sym == short_start - 1'b1));
+  assign info_release = info_pop && ((info_byte == BYTE_INDEX_W'(BEAT_BYTES - 1))
+      || (place_sym == short_start - 1'b1));
   assign info_data_ready = (state == LOAD) && (failed ? info_open : info_release);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -408,48 +407,43 @@ module nbl_enc #(
     end
   end
 
-  // Walk the rows of one block row in table order
-  assign parity_col = info_cols + 6'(block_row);
-  assign table_slot = job_slot;
-  assign table_position = table_index;
-  assign entry = table_entry;
-  assign entry_in_row = (table_index < job_entries) && (entry.row == block_row[2:0]);
-  assign front_go = (state == MAC) && front_active && !write_now;
-  assign front_last = (table_index == row_end - 1'b1) && (check_row == job_z - 1'b1);
+  // Walk the block rows of the code table
+  nbl_enc_walk #(
+      .CFG(CFG)
+  ) u_walk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (stage_fire || (state == FINISH)),
+      .scan_start     ((state == SETUP) && geom_done),
+      .job_slot       (job_slot),
+      .job_entries    (job_entries),
+      .job_z          (job_z),
+      .job_rows       (job_rows),
+      .info_cols      (info_cols),
+      .order          (order),
+      .scan_done      (scan_done),
+      .row_next       ((state == DRAIN) && pipe_empty),
+      .row_last       (row_last),
+      .diag_inverse   (diag_inverse),
+      .ent_valid      (walk_valid),
+      .ent_take       (front_go),
+      .ent_column     (walk_column),
+      .ent_shift      (walk_shift),
+      .ent_exponent   (walk_exponent),
+      .ent_first      (walk_first),
+      .ent_last       (walk_last),
+      .ent_diag       (walk_diag),
+      .ent_row_last   (walk_row_last),
+      .ent_check_row  (walk_check_row),
+      .table_req_valid(table_req_valid),
+      .table_req_slot (table_req_slot),
+      .table_req_index(table_req_index),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp_entry(table_rsp_entry)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_index <= '0;
-      check_row <= '0;
-      front_active <= 1'b0;
-    end else begin
-      unique case (state)
-        PREP: begin
-          if (entry_in_row) begin
-            table_index <= table_index + 1'b1;
-          end else begin
-            table_index  <= row_start;
-            check_row    <= '0;
-            front_active <= 1'b1;
-          end
-        end
-        MAC: begin
-          if (front_go) begin
-            if (table_index == row_end - 1'b1) begin
-              table_index <= row_start;
-              check_row   <= check_row + 1'b1;
-              if (front_last) front_active <= 1'b0;
-            end else begin
-              table_index <= table_index + 1'b1;
-            end
-          end
-        end
-        DRAIN:   table_index <= row_end;
-        SETUP:   table_index <= '0;
-        default: ;
-      endcase
-    end
-  end
+  assign front_go   = (state == MAC) && walk_valid && !write_now;
+  assign front_last = walk_row_last;
 
   // Register the entry
   always_ff @(posedge clk or negedge rst_n) begin
@@ -462,13 +456,13 @@ module nbl_enc #(
 
   always_ff @(posedge clk) begin
     if (front_go) begin
-      ent_col <= entry.column;
-      ent_shift <= entry.shift;
-      ent_exp <= entry.exponent;
-      ent_diag <= (6'(entry.column) == parity_col);
-      ent_first <= (table_index == row_start);
-      ent_last <= (table_index == row_end - 1'b1);
-      ent_k <= check_row;
+      ent_col <= walk_column;
+      ent_shift <= walk_shift;
+      ent_exp <= walk_exponent;
+      ent_diag <= walk_diag;
+      ent_first <= walk_first;
+      ent_last <= walk_last;
+      ent_k <= walk_check_row;
     end
   end
 
@@ -518,7 +512,7 @@ module nbl_enc #(
   end
 
   // Multiply by the coefficient in power form
-  assign rdv_symbol = 6'(stage_rdata[rdv_half*HALF_W+:P]);
+  assign rdv_symbol = stage_rdata[rdv_half*HALF_W+:P];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,13 +523,15 @@ module nbl_enc #(
   end
 
   always_ff @(posedge clk) begin
-    term_index <= rdv_diag ? '0 : nbl_pkg::gf_scale(field_p, rdv_symbol, rdv_exp);
+    term_index <= rdv_diag ? '0 : P'(nbl_pkg::gf_scale(
+        field_p, EXP_W'(rdv_symbol), EXP_W'(rdv_exp)
+    ));
     term_first <= rdv_first;
-    term_last  <= rdv_last;
+    term_last <= rdv_last;
   end
 
   // Accumulate the row sum in polynomial form
-  assign term_poly = nbl_pkg::to_poly(field_p, term_index);
+  assign term_poly = P'(nbl_pkg::to_poly(field_p, EXP_W'(term_index)));
   assign accumulator_next = (term_first ? '0 : accumulator) ^ term_poly;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -562,7 +558,7 @@ module nbl_enc #(
   end
 
   always_ff @(posedge clk) begin
-    par_index <= nbl_pkg::to_index(field_p, sum_poly);
+    par_index <= P'(nbl_pkg::to_index(field_p, EXP_W'(sum_poly)));
   end
 
   // Divide by the diagonal coefficient and place the parity symbol
@@ -572,12 +568,12 @@ module nbl_enc #(
     place_flush = 1'b0;
     if (state == LOAD) begin
       place_valid = load_step;
-      place_index = info_need ? P'(nbl_pkg::to_index(field_p, info_data[8*info_byte+:6] & order)) :
-          '0;
+      place_index = info_need ?
+          P'(nbl_pkg::to_index(field_p, EXP_W'(info_data[BYTE_W*info_byte+:P] & order))) : '0;
       place_flush = (place_sym == k_syms - 1'b1);
     end else begin
       place_valid = par_valid;
-      place_index = P'(nbl_pkg::gf_scale(field_p, par_index, diag_inverse));
+      place_index = P'(nbl_pkg::gf_scale(field_p, EXP_W'(par_index), EXP_W'(diag_inverse)));
       place_flush = (parity_count == job_z - 1'b1);
     end
   end
@@ -606,13 +602,13 @@ module nbl_enc #(
     if (place_valid) assembly[place_sym[0]] <= place_index;
   end
 
-  assign pipe_empty = !front_active && !ent_valid && !adr_valid && !rdv_valid && !term_valid
-      && !sum_valid && !par_valid && !write_now;
+  assign pipe_empty = !ent_valid && !adr_valid && !rdv_valid && !term_valid && !sum_valid
+      && !par_valid && !write_now;
 
   // Read the codeword back in transmitted order
   assign emit_take = emit_valid && (!cw_full || cw_data_ready);
   assign emit_go = (state == OUTPUT) && out_active && word_ready && (!emit_valid || emit_take);
-  assign output_start = (state == DRAIN) && pipe_empty && (block_row == job_rows - 1'b1);
+  assign output_start = (state == DRAIN) && pipe_empty && row_last;
   assign out_read = output_start
       || (emit_go && (out_next != n_syms) && (out_next[SYM_W-1:1] != out_sym[SYM_W-1:1]));
   assign out_read_sym = output_start ? out_first : out_next;
@@ -642,7 +638,7 @@ module nbl_enc #(
   end
 
   always_ff @(posedge clk) begin
-    if (emit_go) emit_index <= 6'(stage_rdata[out_sym[0]*HALF_W+:P]);
+    if (emit_go) emit_index <= stage_rdata[out_sym[0]*HALF_W+:P];
   end
 
   // Pack codeword bytes into beats
@@ -653,7 +649,7 @@ module nbl_enc #(
       .rst_n    (rst_n),
       .clear    (state == SETUP),
       .push     (emit_take),
-      .push_byte({2'b00, nbl_pkg::to_poly(field_p, emit_index)}),
+      .push_byte(BYTE_W'(nbl_pkg::to_poly(field_p, EXP_W'(emit_index)))),
       .push_last(emit_last),
       .pop      (cw_data_valid && cw_data_ready),
       .full     (cw_full),
@@ -669,7 +665,7 @@ module nbl_enc #(
     stage_we = 1'b0;
     stage_addr = out_read ? STAGE_ADDR_W'(out_read_sym >> 1) : adr_addr;
     stage_wdata = '0;
-    for (int unsigned half = 0; half < 2; half++) begin
+    for (int unsigned half = 0; half < HALVES; half++) begin
       stage_wdata[half*HALF_W+:P] = assembly[half];
     end
     if (write_now) begin
@@ -722,7 +718,7 @@ module nbl_enc #(
   ))
   else $error("nbl_enc: information beat changed before its release");
   assert property (@(posedge clk) disable iff (!rst_n) info_release && !failed
-      |-> (info_byte == 4'd15) || info_data_last)
+      |-> (info_byte == BYTE_INDEX_W'(BEAT_BYTES - 1)) || info_data_last)
   else $error("nbl_enc: information beat released early");
 
   // Staging RAM only between claim and release, one access per cycle
@@ -740,8 +736,7 @@ module nbl_enc #(
   else $error("nbl_enc: placement past the codeword");
   assert property (@(posedge clk) disable iff (!rst_n) adr_valid |-> 32'(adr_addr) < STAGE_WORDS)
   else $error("nbl_enc: source address out of range");
-  assert property (@(posedge clk) disable iff (!rst_n) (state == MAC) |-> table_index < row_end
-      && check_row < job_z)
+  assert property (@(posedge clk) disable iff (!rst_n) front_go |-> walk_check_row < job_z)
   else $error("nbl_enc: walk out of range");
   assert property (@(posedge clk) disable iff (!rst_n) (state == OUTPUT) && out_active
       |-> out_sym < n_syms && !((out_sym >= short_start) && (out_sym < k_syms)))

@@ -4,7 +4,11 @@ module nbl_host #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter type lite_req_t = nbl_pkg::lite_req_t,
     parameter type lite_rsp_t = nbl_pkg::lite_rsp_t,
-    parameter int unsigned JOBS = 4
+    parameter int unsigned JOBS = 4,
+    localparam int unsigned ADDR_W = CFG.AXI_ADDR_W,
+    localparam int unsigned DATA_W = CFG.AXI_DATA_W,
+    localparam int unsigned BYTES_W = nbl_pkg::BYTES_W,
+    localparam int unsigned CHANGED_W = 16
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -13,27 +17,36 @@ module nbl_host #(
     output logic                                   irq,
     output logic                                   fetch_req_valid,
     input  logic                                   fetch_req_ready,
-    output logic             [               31:0] fetch_req_addr,
-    output logic             [               15:0] fetch_req_bytes,
+    output logic             [         ADDR_W-1:0] fetch_req_addr,
+    output logic             [        BYTES_W-1:0] fetch_req_bytes,
     input  logic                                   fetch_data_valid,
     output logic                                   fetch_data_ready,
-    input  logic             [              127:0] fetch_data,
+    input  logic             [         DATA_W-1:0] fetch_data,
     input  logic                                   fetch_data_last,
     input  logic                                   fetch_done_valid,
     input  logic                                   fetch_done_err,
     output logic                                   fetch_cancel,
     output logic                                   cpl_req_valid,
     input  logic                                   cpl_req_ready,
-    output logic             [               31:0] cpl_req_addr,
-    output logic             [               15:0] cpl_req_bytes,
+    output logic             [         ADDR_W-1:0] cpl_req_addr,
+    output logic             [        BYTES_W-1:0] cpl_req_bytes,
     output logic                                   cpl_data_valid,
     input  logic                                   cpl_data_ready,
-    output logic             [              127:0] cpl_data,
+    output logic             [         DATA_W-1:0] cpl_data,
     input  logic                                   cpl_done_valid,
     input  logic                                   cpl_done_err,
     output logic                                   cpl_cancel,
     output nbl_pkg::geom_t   [ nbl_pkg::SLOTS-1:0] slot_geom,
-    output nbl_pkg::table_t  [ nbl_pkg::SLOTS-1:0] slot_table,
+    input  logic                                   code_req_valid,
+    input  logic             [nbl_pkg::SLOT_W-1:0] code_req_slot,
+    input  logic             [nbl_pkg::CIRC_W-1:0] code_req_index,
+    output logic                                   code_rsp_valid,
+    output nbl_pkg::entry_t                        code_rsp_entry,
+    input  logic                                   enc_req_valid,
+    input  logic             [nbl_pkg::SLOT_W-1:0] enc_req_slot,
+    input  logic             [nbl_pkg::CIRC_W-1:0] enc_req_index,
+    output logic                                   enc_rsp_valid,
+    output nbl_pkg::entry_t                        enc_rsp_entry,
     output logic                                   commit_valid,
     output logic             [nbl_pkg::SLOT_W-1:0] commit_slot,
     input  logic                                   commit_busy,
@@ -59,63 +72,71 @@ module nbl_host #(
     output nbl_pkg::job_t                          ret_job,
     input  logic                                   ret_done_valid,
     input  logic                                   ret_done_err,
-    input  logic             [               15:0] ret_done_changed
+    input  logic             [      CHANGED_W-1:0] ret_done_changed
 );
 
   import nbl_pkg::SLOTS;
+  import nbl_pkg::REG_W;
+  import nbl_pkg::RING_W;
   import nbl_pkg::job_t;
 
   localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1);
 
   // Registers
-  logic                         ctrl_enable;
-  logic [           31:0]       sq_base;
-  logic [           15:0]       sq_size;
-  logic [           15:0]       sq_tail;
-  logic                         sq_reset;
-  logic [           15:0]       sq_head;
-  logic [           31:0]       cq_base;
-  logic [           15:0]       cq_size;
-  logic [           15:0]       cq_head;
-  logic                         cq_reset;
-  logic [           15:0]       cq_tail;
-  logic                         cq_phase;
-  logic                         err_fetch;
-  logic                         err_cpl;
+  logic                                             ctrl_enable;
+  logic            [         ADDR_W-1:0]            sq_base;
+  logic            [         RING_W-1:0]            sq_size;
+  logic            [         RING_W-1:0]            sq_tail;
+  logic                                             sq_reset;
+  logic            [         RING_W-1:0]            sq_head;
+  logic            [         ADDR_W-1:0]            cq_base;
+  logic            [         RING_W-1:0]            cq_size;
+  logic            [         RING_W-1:0]            cq_head;
+  logic                                             cq_reset;
+  logic            [         RING_W-1:0]            cq_tail;
+  logic                                             cq_phase;
+  logic                                             err_fetch;
+  logic                                             err_cpl;
 
   // Fetch and job table
-  logic                         fetch_idle;
-  logic                         insert_valid;
-  job_t                         insert_job;
-  logic                         table_free;
-  logic                         table_empty;
-  logic [JOB_COUNT_W-1:0]       job_count;
-  logic [      SLOTS-1:0]       slot_in_use;
-  logic                         block_idle;
+  logic                                             fetch_idle;
+  logic                                             insert_valid;
+  job_t                                             insert_job;
+  logic                                             table_free;
+  logic                                             table_empty;
+  logic            [    JOB_COUNT_W-1:0]            job_count;
+  logic            [          SLOTS-1:0]            slot_in_use;
+  logic                                             block_idle;
 
   // Events
-  logic                         cpl_event;
-  logic                         fetch_err_event;
-  logic [           15:0]       fetch_err_index;
-  logic                         cpl_err_event;
-  logic [           15:0]       cpl_err_index;
-  logic                         load_event;
+  logic                                             cpl_event;
+  logic                                             fetch_err_event;
+  logic            [         RING_W-1:0]            fetch_err_index;
+  logic                                             cpl_err_event;
+  logic            [         RING_W-1:0]            cpl_err_index;
+  logic                                             load_event;
 
   // Code loading
-  logic                         commit_hold;
-  logic                         load_busy;
-  logic [           31:0]       load_status_word;
-  logic [           31:0]       code_geom_word;
-  logic [           31:0]       code_entries_word;
-  logic [           31:0]       code_index_word;
-  logic [           31:0]       code_data_word;
-  logic [      SLOTS-1:0][31:0] slot_geom_word;
-  logic                         code_geom_we;
-  logic                         code_entries_we;
-  logic                         code_index_we;
-  logic                         code_data_we;
-  logic                         code_commit_we;
-  logic [           31:0]       code_wdata;
+  logic                                             commit_hold;
+  logic                                             load_busy;
+  logic            [          REG_W-1:0]            load_status_word;
+  logic            [          REG_W-1:0]            code_geom_word;
+  logic            [          REG_W-1:0]            code_entries_word;
+  logic            [          REG_W-1:0]            code_index_word;
+  logic            [          REG_W-1:0]            code_data_word;
+  logic            [          SLOTS-1:0][REG_W-1:0] slot_geom_word;
+  logic                                             code_geom_we;
+  logic                                             code_entries_we;
+  logic                                             code_index_we;
+  logic                                             code_data_we;
+  logic                                             code_commit_we;
+  logic            [          REG_W-1:0]            code_wdata;
+
+  // Slot storage writes
+  logic                                             table_wr_valid;
+  logic            [nbl_pkg::SLOT_W-1:0]            table_wr_slot;
+  logic            [nbl_pkg::CIRC_W-1:0]            table_wr_index;
+  nbl_pkg::entry_t                                  table_wr_entry;
 
   assign block_idle = fetch_idle && table_empty;
 
@@ -279,13 +300,51 @@ module nbl_host #(
       .code_data_word   (code_data_word),
       .slot_geom_word   (slot_geom_word),
       .slot_geom        (slot_geom),
-      .slot_table       (slot_table),
+      .table_wr_valid   (table_wr_valid),
+      .table_wr_slot    (table_wr_slot),
+      .table_wr_index   (table_wr_index),
+      .table_wr_entry   (table_wr_entry),
       .commit_valid     (commit_valid),
       .commit_slot      (commit_slot),
       .commit_busy      (commit_busy)
   );
 
+  nbl_host_table #(
+      .CFG(CFG)
+  ) u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_valid      (table_wr_valid),
+      .wr_slot       (table_wr_slot),
+      .wr_index      (table_wr_index),
+      .wr_entry      (table_wr_entry),
+      .code_req_valid(code_req_valid),
+      .code_req_slot (code_req_slot),
+      .code_req_index(code_req_index),
+      .code_rsp_valid(code_rsp_valid),
+      .code_rsp_entry(code_rsp_entry),
+      .enc_req_valid (enc_req_valid),
+      .enc_req_slot  (enc_req_slot),
+      .enc_req_index (enc_req_index),
+      .enc_rsp_valid (enc_rsp_valid),
+      .enc_rsp_entry (enc_rsp_entry)
+  );
+
 `ifndef SYNTHESIS
+  // Read only slots that hold an active code
+  assert property (@(posedge clk) disable iff (!rst_n) code_req_valid |-> slot_geom[code_req_slot].valid
+      && code_req_index < slot_geom[code_req_slot].entries)
+  else
+    $error(
+        "nbl_host: code read of slot %0d entry %0d outside its code", code_req_slot, code_req_index
+    );
+  assert property (@(posedge clk) disable iff (!rst_n) enc_req_valid |-> slot_geom[enc_req_slot].valid
+      && enc_req_index < slot_geom[enc_req_slot].entries)
+  else
+    $error(
+        "nbl_host: encoder read of slot %0d entry %0d outside its code", enc_req_slot, enc_req_index
+    );
+
   // Keep ring indices inside their rings
   assert property (@(posedge clk) disable iff (!rst_n) sq_size >= 16'd2 |-> sq_head < sq_size && sq_tail < sq_size)
   else $error("nbl_host: submission index outside the ring");

@@ -1,34 +1,34 @@
 // Descriptor fetch and validation
 
 module nbl_host_fetch (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                ctrl_enable,
-    input  logic                                halted,
-    input  logic           [              31:0] sq_base,
-    input  logic           [              15:0] sq_size,
-    input  logic           [              15:0] sq_tail,
-    input  logic                                sq_reset,
-    output logic           [              15:0] sq_head,
-    input  logic                                commit_hold,
-    input  logic                                table_free,
-    input  nbl_pkg::geom_t [nbl_pkg::SLOTS-1:0] slot_geom,
-    output logic                                fetch_idle,
-    output logic                                rd_req_valid,
-    input  logic                                rd_req_ready,
-    output logic           [              31:0] rd_req_addr,
-    output logic           [              15:0] rd_req_bytes,
-    input  logic                                rd_data_valid,
-    output logic                                rd_data_ready,
-    input  logic           [             127:0] rd_data,
-    input  logic                                rd_data_last,
-    input  logic                                rd_done_valid,
-    input  logic                                rd_done_err,
-    output logic                                rd_cancel,
-    output logic                                insert_valid,
-    output nbl_pkg::job_t                       insert_job,
-    output logic                                fetch_err_event,
-    output logic           [              15:0] fetch_err_index
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  ctrl_enable,
+    input  logic                                  halted,
+    input  logic           [ nbl_pkg::ADDR_W-1:0] sq_base,
+    input  logic           [ nbl_pkg::RING_W-1:0] sq_size,
+    input  logic           [ nbl_pkg::RING_W-1:0] sq_tail,
+    input  logic                                  sq_reset,
+    output logic           [ nbl_pkg::RING_W-1:0] sq_head,
+    input  logic                                  commit_hold,
+    input  logic                                  table_free,
+    input  nbl_pkg::geom_t [  nbl_pkg::SLOTS-1:0] slot_geom,
+    output logic                                  fetch_idle,
+    output logic                                  rd_req_valid,
+    input  logic                                  rd_req_ready,
+    output logic           [ nbl_pkg::ADDR_W-1:0] rd_req_addr,
+    output logic           [nbl_pkg::BYTES_W-1:0] rd_req_bytes,
+    input  logic                                  rd_data_valid,
+    output logic                                  rd_data_ready,
+    input  logic           [ nbl_pkg::BEAT_W-1:0] rd_data,
+    input  logic                                  rd_data_last,
+    input  logic                                  rd_done_valid,
+    input  logic                                  rd_done_err,
+    output logic                                  rd_cancel,
+    output logic                                  insert_valid,
+    output nbl_pkg::job_t                         insert_job,
+    output logic                                  fetch_err_event,
+    output logic           [ nbl_pkg::RING_W-1:0] fetch_err_index
 );
 
   import nbl_pkg::SYM_W;
@@ -38,12 +38,20 @@ module nbl_host_fetch (
   import nbl_pkg::OP_DECODE;
   import nbl_pkg::OP_ENCODE;
 
+  import nbl_pkg::RING_W;
+  import nbl_pkg::BYTES_W;
+  import nbl_pkg::COLS_W;
+
   localparam int unsigned DESC_BYTES = 32;
-  localparam int unsigned BEAT_W = 128;
+  localparam int unsigned BEAT_W = nbl_pkg::BEAT_W;
   localparam int unsigned K_W = 12;
   localparam int unsigned SPAN_W = 17;
+  localparam int unsigned STATE_W = 3;
+  localparam int unsigned DESC_OP_W = 8;
+  localparam int unsigned SHORT_W = 16;
+  localparam int unsigned OP_W = $bits(op_e);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [STATE_W-1:0] {
     FETCH_IDLE,
     FETCH_REQUEST,
     FETCH_DATA,
@@ -66,9 +74,9 @@ module nbl_host_fetch (
   logic                      done_error;
   logic                      start;
   logic                      head_wrap;
-  logic         [      15:0] head_next;
+  logic         [RING_W-1:0] head_next;
 
-  logic         [       5:0] info_cols;
+  logic         [COLS_W-1:0] info_cols;
   logic         [   K_W-1:0] info_syms;
   logic         [SPAN_W-1:0] punct_syms;
   logic                      op_known;
@@ -80,7 +88,7 @@ module nbl_host_fetch (
   assign rd_data_ready = 1'b1;
   assign rd_cancel = 1'b0;
   assign rd_req_valid = (state == FETCH_REQUEST);
-  assign rd_req_bytes = 16'(DESC_BYTES);
+  assign rd_req_bytes = BYTES_W'(DESC_BYTES);
   assign fetch_idle = (state == FETCH_IDLE);
   assign insert_valid = (state == FETCH_INSERT);
 
@@ -88,13 +96,13 @@ module nbl_host_fetch (
   assign start = (state == FETCH_IDLE) && ctrl_enable && !halted && !commit_hold && table_free &&
       (sq_tail != sq_head) && !sq_reset;
 
-  assign head_wrap = (sq_head + 16'd1 == sq_size);
-  assign head_next = head_wrap ? '0 : sq_head + 16'd1;
+  assign head_wrap = (sq_head + RING_W'(1) == sq_size);
+  assign head_next = head_wrap ? '0 : sq_head + RING_W'(1);
 
   // Look up the slot of the descriptor
   assign geom = slot_geom[desc.slot];
-  assign op_known = (desc.op == 8'(OP_DECODE)) || (desc.op == 8'(OP_ENCODE));
-  assign is_decode = (desc.op == 8'(OP_DECODE));
+  assign op_known = (desc.op == DESC_OP_W'(OP_DECODE)) || (desc.op == DESC_OP_W'(OP_ENCODE));
+  assign is_decode = (desc.op == DESC_OP_W'(OP_DECODE));
 
   // Sequence the fetch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,7 +166,7 @@ module nbl_host_fetch (
 
         // Size the code
         FETCH_SIZE: begin
-          info_cols <= geom.cols - 6'(geom.rows);
+          info_cols <= geom.cols - COLS_W'(geom.rows);
           bad_geometry <= !geom.valid || !op_known;
           state <= FETCH_CHECK;
         end
@@ -181,7 +189,7 @@ module nbl_host_fetch (
   end
 
   // Check the descriptor against its slot
-  assign bad_rate = (punct_syms > SPAN_W'(info_syms)) || (desc.short_syms >= 16'(info_syms));
+  assign bad_rate = (punct_syms > SPAN_W'(info_syms)) || (desc.short_syms >= SHORT_W'(info_syms));
   always_comb begin
     bad = bad_geometry || bad_rate;
     if (is_decode && desc.max_iter == '0) bad = 1'b1;
@@ -192,13 +200,13 @@ module nbl_host_fetch (
   always_comb begin
     insert_job = '0;
     insert_job.tag = desc.tag;
-    insert_job.op = op_e'(desc.op[1:0]);
+    insert_job.op = op_e'(desc.op[OP_W-1:0]);
     insert_job.slot = desc.slot;
     insert_job.bad = bad;
     insert_job.combine = desc.combine;
     insert_job.et = desc.et;
     insert_job.max_iter = desc.max_iter;
-    insert_job.punct_cols = desc.punct_cols[5:0];
+    insert_job.punct_cols = desc.punct_cols[COLS_W-1:0];
     insert_job.short_syms = desc.short_syms[SYM_W-1:0];
     insert_job.in_addr = desc.in_addr;
     insert_job.harq_addr = desc.harq_addr;

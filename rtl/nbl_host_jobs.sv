@@ -2,59 +2,60 @@
 
 module nbl_host_jobs #(
     parameter int unsigned JOBS = 4,
-    localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1)
+    localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1),
+    localparam int unsigned CHANGED_W = 16
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   insert_valid,
-    input  nbl_pkg::job_t                          insert_job,
-    output logic                                   table_free,
-    output logic                                   table_empty,
-    output logic             [    JOB_COUNT_W-1:0] job_count,
-    output logic             [ nbl_pkg::SLOTS-1:0] slot_in_use,
-    output logic                                   dec_stage_valid,
-    input  logic                                   dec_stage_ready,
-    output nbl_pkg::job_t                          dec_stage_job,
-    input  logic                                   dec_stage_done_valid,
-    input  logic                                   dec_stage_done_err,
-    output logic                                   enc_stage_valid,
-    input  logic                                   enc_stage_ready,
-    output nbl_pkg::job_t                          enc_stage_job,
-    input  logic                                   enc_stage_done_valid,
-    input  logic                                   enc_stage_done_err,
-    output logic                                   exec_valid,
-    input  logic                                   exec_ready,
-    output nbl_pkg::job_t                          exec_job,
-    input  logic                                   done_valid,
-    output logic                                   done_ready,
-    input  nbl_pkg::status_e                       done_status,
-    input  logic             [nbl_pkg::ITER_W-1:0] done_iterations,
-    output logic                                   ret_valid,
-    input  logic                                   ret_ready,
-    output nbl_pkg::job_t                          ret_job,
-    input  logic                                   ret_done_valid,
-    input  logic                                   ret_done_err,
-    input  logic             [               15:0] ret_done_changed,
-    input  logic             [               31:0] cq_base,
-    input  logic             [               15:0] cq_size,
-    input  logic             [               15:0] cq_head,
-    input  logic                                   cq_reset,
-    output logic             [               15:0] cq_tail,
-    output logic                                   cq_phase,
-    input  logic                                   err_cpl,
-    output logic                                   wr_req_valid,
-    input  logic                                   wr_req_ready,
-    output logic             [               31:0] wr_req_addr,
-    output logic             [               15:0] wr_req_bytes,
-    output logic                                   wr_data_valid,
-    input  logic                                   wr_data_ready,
-    output logic             [              127:0] wr_data,
-    input  logic                                   wr_done_valid,
-    input  logic                                   wr_done_err,
-    output logic                                   wr_cancel,
-    output logic                                   cpl_event,
-    output logic                                   cpl_err_event,
-    output logic             [               15:0] cpl_err_index
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    insert_valid,
+    input  nbl_pkg::job_t                           insert_job,
+    output logic                                    table_free,
+    output logic                                    table_empty,
+    output logic             [     JOB_COUNT_W-1:0] job_count,
+    output logic             [  nbl_pkg::SLOTS-1:0] slot_in_use,
+    output logic                                    dec_stage_valid,
+    input  logic                                    dec_stage_ready,
+    output nbl_pkg::job_t                           dec_stage_job,
+    input  logic                                    dec_stage_done_valid,
+    input  logic                                    dec_stage_done_err,
+    output logic                                    enc_stage_valid,
+    input  logic                                    enc_stage_ready,
+    output nbl_pkg::job_t                           enc_stage_job,
+    input  logic                                    enc_stage_done_valid,
+    input  logic                                    enc_stage_done_err,
+    output logic                                    exec_valid,
+    input  logic                                    exec_ready,
+    output nbl_pkg::job_t                           exec_job,
+    input  logic                                    done_valid,
+    output logic                                    done_ready,
+    input  nbl_pkg::status_e                        done_status,
+    input  logic             [ nbl_pkg::ITER_W-1:0] done_iterations,
+    output logic                                    ret_valid,
+    input  logic                                    ret_ready,
+    output nbl_pkg::job_t                           ret_job,
+    input  logic                                    ret_done_valid,
+    input  logic                                    ret_done_err,
+    input  logic             [       CHANGED_W-1:0] ret_done_changed,
+    input  logic             [ nbl_pkg::ADDR_W-1:0] cq_base,
+    input  logic             [ nbl_pkg::RING_W-1:0] cq_size,
+    input  logic             [ nbl_pkg::RING_W-1:0] cq_head,
+    input  logic                                    cq_reset,
+    output logic             [ nbl_pkg::RING_W-1:0] cq_tail,
+    output logic                                    cq_phase,
+    input  logic                                    err_cpl,
+    output logic                                    wr_req_valid,
+    input  logic                                    wr_req_ready,
+    output logic             [ nbl_pkg::ADDR_W-1:0] wr_req_addr,
+    output logic             [nbl_pkg::BYTES_W-1:0] wr_req_bytes,
+    output logic                                    wr_data_valid,
+    input  logic                                    wr_data_ready,
+    output logic             [ nbl_pkg::BEAT_W-1:0] wr_data,
+    input  logic                                    wr_done_valid,
+    input  logic                                    wr_done_err,
+    output logic                                    wr_cancel,
+    output logic                                    cpl_event,
+    output logic                                    cpl_err_event,
+    output logic             [ nbl_pkg::RING_W-1:0] cpl_err_index
 );
 
   import nbl_pkg::ITER_W;
@@ -70,8 +71,14 @@ module nbl_host_jobs #(
   localparam int unsigned INDEX_W = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam int unsigned PTR_W = INDEX_W + 1;
   localparam int unsigned CPL_BYTES = 16;
+  localparam int unsigned RING_SIZE_MIN = 2;
+  localparam int unsigned CPL_SHIFT = $clog2(CPL_BYTES);
+  localparam int unsigned RING_W = nbl_pkg::RING_W;
+  localparam int unsigned ADDR_W = nbl_pkg::ADDR_W;
+  localparam int unsigned BYTES_W = nbl_pkg::BYTES_W;
+  localparam int unsigned CPL_STATE_W = 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [CPL_STATE_W-1:0] {
     CPL_IDLE,
     CPL_REQUEST,
     CPL_DATA,
@@ -79,56 +86,56 @@ module nbl_host_jobs #(
   } cpl_state_e;
 
   // Table entries
-  logic       [   JOBS-1:0]             entry_valid;
-  job_t       [   JOBS-1:0]             entry_job;
-  status_e    [   JOBS-1:0]             entry_status;
-  logic       [   JOBS-1:0]             entry_staged;
-  logic       [   JOBS-1:0]             entry_executed;
-  logic       [   JOBS-1:0]             entry_output;
-  logic       [   JOBS-1:0][ITER_W-1:0] entry_iterations;
-  logic       [   JOBS-1:0][      15:0] entry_changed;
+  logic       [   JOBS-1:0]                entry_valid;
+  job_t       [   JOBS-1:0]                entry_job;
+  status_e    [   JOBS-1:0]                entry_status;
+  logic       [   JOBS-1:0]                entry_staged;
+  logic       [   JOBS-1:0]                entry_executed;
+  logic       [   JOBS-1:0]                entry_output;
+  logic       [   JOBS-1:0][   ITER_W-1:0] entry_iterations;
+  logic       [   JOBS-1:0][CHANGED_W-1:0] entry_changed;
 
   // Pointers in job order: head <= retire <= execute <= stage <= tail
-  logic       [  PTR_W-1:0]             tail_ptr;
-  logic       [  PTR_W-1:0]             stage_ptr;
-  logic       [  PTR_W-1:0]             exec_ptr;
-  logic       [  PTR_W-1:0]             out_ptr;
-  logic       [  PTR_W-1:0]             head_ptr;
-  logic       [INDEX_W-1:0]             stage_index;
-  logic       [INDEX_W-1:0]             exec_index;
-  logic       [INDEX_W-1:0]             out_index;
-  logic       [INDEX_W-1:0]             head_index;
+  logic       [  PTR_W-1:0]                tail_ptr;
+  logic       [  PTR_W-1:0]                stage_ptr;
+  logic       [  PTR_W-1:0]                exec_ptr;
+  logic       [  PTR_W-1:0]                out_ptr;
+  logic       [  PTR_W-1:0]                head_ptr;
+  logic       [INDEX_W-1:0]                stage_index;
+  logic       [INDEX_W-1:0]                exec_index;
+  logic       [INDEX_W-1:0]                out_index;
+  logic       [INDEX_W-1:0]                head_index;
 
   // Units in use
-  logic                                 stage_busy;
-  logic       [INDEX_W-1:0]             stage_owner;
-  logic                                 exec_busy;
-  logic       [INDEX_W-1:0]             exec_owner;
-  logic                                 ret_busy;
-  logic       [INDEX_W-1:0]             ret_owner;
+  logic                                    stage_busy;
+  logic       [INDEX_W-1:0]                stage_owner;
+  logic                                    exec_busy;
+  logic       [INDEX_W-1:0]                exec_owner;
+  logic                                    ret_busy;
+  logic       [INDEX_W-1:0]                ret_owner;
 
-  logic                                 stage_pending;
-  logic                                 stage_runs;
-  logic                                 stage_bubble;
-  logic                                 stage_take;
-  logic                                 exec_pending;
-  logic                                 exec_runs;
-  logic                                 exec_bubble;
-  logic                                 exec_take;
-  logic                                 out_pending;
-  logic                                 out_runs;
-  logic                                 out_bubble;
-  logic                                 out_take;
-  logic                                 stage_done;
-  logic                                 stage_done_err;
+  logic                                    stage_pending;
+  logic                                    stage_runs;
+  logic                                    stage_bubble;
+  logic                                    stage_take;
+  logic                                    exec_pending;
+  logic                                    exec_runs;
+  logic                                    exec_bubble;
+  logic                                    exec_take;
+  logic                                    out_pending;
+  logic                                    out_runs;
+  logic                                    out_bubble;
+  logic                                    out_take;
+  logic                                    stage_done;
+  logic                                    stage_done_err;
 
-  cpl_state_e                           cpl_state;
-  logic                                 cpl_pending;
-  logic                                 cq_full;
-  logic       [       15:0]             cq_tail_next;
-  logic                                 cq_wrap;
-  logic                                 cpl_retire;
-  cpl_t                                 record;
+  cpl_state_e                              cpl_state;
+  logic                                    cpl_pending;
+  logic                                    cq_full;
+  logic       [ RING_W-1:0]                cq_tail_next;
+  logic                                    cq_wrap;
+  logic                                    cpl_retire;
+  cpl_t                                    record;
 
   assign stage_index = stage_ptr[INDEX_W-1:0];
   assign exec_index  = exec_ptr[INDEX_W-1:0];
@@ -285,14 +292,14 @@ module nbl_host_jobs #(
   end
 
   // Check room in the completion ring
-  assign cq_wrap = (cq_tail + 16'd1 == cq_size);
-  assign cq_tail_next = cq_wrap ? '0 : cq_tail + 16'd1;
-  assign cq_full = (cq_size < 16'd2) || (cq_tail_next == cq_head);
+  assign cq_wrap = (cq_tail + RING_W'(1) == cq_size);
+  assign cq_tail_next = cq_wrap ? '0 : cq_tail + RING_W'(1);
+  assign cq_full = (cq_size < RING_W'(RING_SIZE_MIN)) || (cq_tail_next == cq_head);
   assign cpl_pending = (head_ptr != out_ptr) && entry_output[head_index];
   assign cpl_retire = (cpl_state == CPL_WAIT) && wr_done_valid && !wr_done_err;
 
   assign wr_req_valid = (cpl_state == CPL_REQUEST);
-  assign wr_req_bytes = 16'(CPL_BYTES);
+  assign wr_req_bytes = BYTES_W'(CPL_BYTES);
   assign wr_data_valid = (cpl_state == CPL_DATA);
   assign wr_cancel = 1'b0;
 
@@ -318,7 +325,7 @@ module nbl_host_jobs #(
       unique case (cpl_state)
         CPL_IDLE: begin
           if (cpl_pending && !cq_full && !err_cpl && !cpl_err_event && !cq_reset) begin
-            wr_req_addr <= cq_base + {12'b0, cq_tail, 4'b0};
+            wr_req_addr <= cq_base + (ADDR_W'(cq_tail) << CPL_SHIFT);
             wr_data <= record;
             cpl_state <= CPL_REQUEST;
           end
@@ -353,9 +360,11 @@ module nbl_host_jobs #(
 
 `ifndef SYNTHESIS
   // Ghost sequence numbers for the ordering checks
-  logic [31:0] accepted_count;
-  logic [31:0] completed_count;
-  logic [JOBS-1:0][31:0] entry_sequence;
+  localparam int unsigned SEQ_W = 32;
+
+  logic [SEQ_W-1:0] accepted_count;
+  logic [SEQ_W-1:0] completed_count;
+  logic [JOBS-1:0][SEQ_W-1:0] entry_sequence;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,7 +385,7 @@ module nbl_host_jobs #(
   else $error("nbl_host_jobs: completion out of order");
   assert property (@(posedge clk) disable iff (!rst_n) completed_count <= accepted_count)
   else $error("nbl_host_jobs: more completions than accepted jobs");
-  assert property (@(posedge clk) disable iff (!rst_n) accepted_count - completed_count == 32'(job_count))
+  assert property (@(posedge clk) disable iff (!rst_n) accepted_count - completed_count == SEQ_W'(job_count))
   else $error("nbl_host_jobs: job count disagrees with accepted and completed jobs");
   assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid |-> cpl_pending)
   else $error("nbl_host_jobs: completion written for an unfinished job");

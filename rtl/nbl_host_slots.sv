@@ -3,35 +3,38 @@
 module nbl_host_slots #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        code_geom_we,
-    input  logic                                        code_entries_we,
-    input  logic                                        code_index_we,
-    input  logic                                        code_data_we,
-    input  logic                                        code_commit_we,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      code_geom_we,
+    input  logic                                                      code_entries_we,
+    input  logic                                                      code_index_we,
+    input  logic                                                      code_data_we,
+    input  logic                                                      code_commit_we,
     // Unlisted register bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic            [               31:0]       code_wdata,
+    input  logic            [ nbl_pkg::REG_W-1:0]                     code_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            [               15:0]       sq_tail,
-    input  logic            [               15:0]       sq_head,
-    input  logic                                        fetch_idle,
-    input  logic            [ nbl_pkg::SLOTS-1:0]       slot_in_use,
-    output logic                                        commit_hold,
-    output logic                                        load_busy,
-    output logic                                        load_event,
-    output logic            [               31:0]       load_status_word,
-    output logic            [               31:0]       code_geom_word,
-    output logic            [               31:0]       code_entries_word,
-    output logic            [               31:0]       code_index_word,
-    output logic            [               31:0]       code_data_word,
-    output logic            [ nbl_pkg::SLOTS-1:0][31:0] slot_geom_word,
-    output nbl_pkg::geom_t  [ nbl_pkg::SLOTS-1:0]       slot_geom,
-    output nbl_pkg::table_t [ nbl_pkg::SLOTS-1:0]       slot_table,
-    output logic                                        commit_valid,
-    output logic            [nbl_pkg::SLOT_W-1:0]       commit_slot,
-    input  logic                                        commit_busy
+    input  logic            [nbl_pkg::RING_W-1:0]                     sq_tail,
+    input  logic            [nbl_pkg::RING_W-1:0]                     sq_head,
+    input  logic                                                      fetch_idle,
+    input  logic            [ nbl_pkg::SLOTS-1:0]                     slot_in_use,
+    output logic                                                      commit_hold,
+    output logic                                                      load_busy,
+    output logic                                                      load_event,
+    output logic            [ nbl_pkg::REG_W-1:0]                     load_status_word,
+    output logic            [ nbl_pkg::REG_W-1:0]                     code_geom_word,
+    output logic            [ nbl_pkg::REG_W-1:0]                     code_entries_word,
+    output logic            [ nbl_pkg::REG_W-1:0]                     code_index_word,
+    output logic            [ nbl_pkg::REG_W-1:0]                     code_data_word,
+    output logic            [ nbl_pkg::SLOTS-1:0][nbl_pkg::REG_W-1:0] slot_geom_word,
+    output nbl_pkg::geom_t  [ nbl_pkg::SLOTS-1:0]                     slot_geom,
+    output logic                                                      table_wr_valid,
+    output logic            [nbl_pkg::SLOT_W-1:0]                     table_wr_slot,
+    output logic            [nbl_pkg::CIRC_W-1:0]                     table_wr_index,
+    output nbl_pkg::entry_t                                           table_wr_entry,
+    output logic                                                      commit_valid,
+    output logic            [nbl_pkg::SLOT_W-1:0]                     commit_slot,
+    input  logic                                                      commit_busy
 );
 
   import nbl_pkg::SLOTS;
@@ -39,23 +42,49 @@ module nbl_host_slots #(
   import nbl_pkg::Z_W;
   import nbl_pkg::ROW_W;
   import nbl_pkg::ROWS_MAX;
+  import nbl_pkg::ROWS_W;
+  import nbl_pkg::COL_W;
   import nbl_pkg::COLS_MAX;
+  import nbl_pkg::COLS_W;
   import nbl_pkg::CIRC_W;
-  import nbl_pkg::CIRC_MAX;
+  import nbl_pkg::EXP_W;
+  import nbl_pkg::FIELD_W;
   import nbl_pkg::N_MAX;
   import nbl_pkg::CHECK_ROWS_MAX;
   import nbl_pkg::EDGES_MAX;
+  import nbl_pkg::REG_W;
+  import nbl_pkg::RING_W;
   import nbl_pkg::geom_t;
-  import nbl_pkg::table_t;
   import nbl_pkg::entry_t;
 
   localparam int unsigned LANES = CFG.LANES;
+  localparam int unsigned BUILT_SLOTS = CFG.SLOTS;
+  localparam int unsigned ENTRIES = CFG.SLOT_ENTRIES;
   localparam int unsigned GROUP_W = Z_W + 1;
-  localparam int unsigned LENGTH_W = 12;
-  localparam int unsigned CHECK_W = 11;
-  localparam int unsigned EDGE_COUNT_W = 14;
+  // Products of the register fields, wide enough for any value written
+  localparam int unsigned LENGTH_W = COLS_W + Z_W;
+  localparam int unsigned CHECK_W = ROWS_W + GROUP_W;
+  localparam int unsigned EDGE_COUNT_W = CIRC_W + GROUP_W;
+  localparam int unsigned STATE_W = 4;
+  localparam int unsigned RESULT_W = 2;
+  localparam int unsigned REASON_W = 4;
 
-  typedef enum logic [3:0] {
+  // Register fields, as bit positions of the register words
+  localparam int unsigned GEOM_P_LSB = 0;
+  localparam int unsigned GEOM_Z_LSB = 8;
+  localparam int unsigned GEOM_ROWS_LSB = 16;
+  localparam int unsigned GEOM_COLS_LSB = 24;
+  localparam int unsigned GEOM_VALID_BIT = 31;
+  localparam int unsigned DATA_SHIFT_LSB = 0;
+  localparam int unsigned DATA_EXP_LSB = 8;
+  localparam int unsigned DATA_COL_LSB = 16;
+  localparam int unsigned DATA_ROW_LSB = 24;
+  localparam int unsigned LOAD_STATE_LSB = 0;
+  localparam int unsigned LOAD_REASON_LSB = 4;
+  localparam int unsigned LOAD_SLOT_LSB = 8;
+  localparam int unsigned LOAD_INDEX_LSB = 16;
+
+  typedef enum logic [STATE_W-1:0] {
     LOAD_IDLE,
     LOAD_WAIT,
     LOAD_CHECK,
@@ -63,19 +92,20 @@ module nbl_host_slots #(
     LOAD_LIMIT,
     LOAD_SCAN,
     LOAD_FINISH,
+    LOAD_COPY,
     LOAD_ACTIVATE,
     LOAD_SETTLE,
     LOAD_CORE
   } load_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [RESULT_W-1:0] {
     RESULT_IDLE = 2'd0,
     RESULT_BUSY = 2'd1,
     RESULT_OK = 2'd2,
     RESULT_BAD_CODE = 2'd3
   } result_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [REASON_W-1:0] {
     REASON_NONE = 4'd0,
     REASON_SLOT_IN_USE = 4'd1,
     REASON_FIELD = 4'd2,
@@ -89,7 +119,8 @@ module nbl_host_slots #(
     REASON_ORDER = 4'd10,
     REASON_DUPLICATE = 4'd11,
     REASON_PARITY = 4'd12,
-    REASON_DIAGONAL = 4'd13
+    REASON_DIAGONAL = 4'd13,
+    REASON_SLOT = 4'd14
   } reason_e;
 
   // Shadow table
@@ -97,7 +128,7 @@ module nbl_host_slots #(
   /* verilator lint_off UNUSEDSIGNAL */
   geom_t                          shadow_geom;
   /* verilator lint_on UNUSEDSIGNAL */
-  table_t                         shadow_table;
+  entry_t      [     ENTRIES-1:0] shadow_table;
   logic        [      CIRC_W-1:0] code_index;
 
   // Commit
@@ -106,12 +137,12 @@ module nbl_host_slots #(
   reason_e                        reason;
   logic        [      CIRC_W-1:0] fail_index;
   logic        [      SLOT_W-1:0] target_slot;
-  logic        [            15:0] sampled_tail;
+  logic        [      RING_W-1:0] sampled_tail;
 
   // Geometry checks
   logic        [     GROUP_W-1:0] z_rounded;
-  logic        [             5:0] info_cols;
-  logic        [             5:0] field_top;
+  logic        [      COLS_W-1:0] info_cols;
+  logic        [       EXP_W-1:0] field_top;
   logic        [    LENGTH_W-1:0] code_length;
   logic        [     CHECK_W-1:0] check_rows;
   logic        [EDGE_COUNT_W-1:0] edge_count;
@@ -127,7 +158,7 @@ module nbl_host_slots #(
   logic        [    COLS_MAX-1:0] row_columns;
   logic        [    ROWS_MAX-1:0] diagonal_seen;
   logic        [    ROWS_MAX-1:0] diagonal_missing;
-  logic        [             5:0] parity_index;
+  logic        [      COLS_W-1:0] parity_index;
   logic                           in_parity;
   reason_e                        entry_reason;
   logic        [       ROW_W-1:0] missing_row;
@@ -140,21 +171,21 @@ module nbl_host_slots #(
       code_index   <= '0;
     end else begin
       if (code_geom_we) begin
-        shadow_geom.p <= code_wdata[2:0];
-        shadow_geom.z <= code_wdata[13:8];
-        shadow_geom.rows <= code_wdata[19:16];
-        shadow_geom.cols <= code_wdata[29:24];
+        shadow_geom.p <= code_wdata[GEOM_P_LSB+:FIELD_W];
+        shadow_geom.z <= code_wdata[GEOM_Z_LSB+:Z_W];
+        shadow_geom.rows <= code_wdata[GEOM_ROWS_LSB+:ROWS_W];
+        shadow_geom.cols <= code_wdata[GEOM_COLS_LSB+:COLS_W];
       end
       if (code_entries_we) shadow_geom.entries <= code_wdata[CIRC_W-1:0];
       if (code_index_we) code_index <= code_wdata[CIRC_W-1:0];
       if (code_data_we) code_index <= code_index + 1'b1;
-      for (int unsigned i = 0; i < CIRC_MAX; i++) begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
         if (code_data_we && code_index == CIRC_W'(i)) begin
           shadow_table[i] <= '{
-              row: code_wdata[26:24],
-              column: code_wdata[20:16],
-              exponent: code_wdata[13:8],
-              shift: code_wdata[5:0]
+              row: code_wdata[DATA_ROW_LSB+:ROW_W],
+              column: code_wdata[DATA_COL_LSB+:COL_W],
+              exponent: code_wdata[DATA_EXP_LSB+:EXP_W],
+              shift: code_wdata[DATA_SHIFT_LSB+:Z_W]
           };
         end
       end
@@ -167,18 +198,19 @@ module nbl_host_slots #(
   assign load_busy = (state != LOAD_IDLE);
 
   // Derive geometry limits
-  assign info_cols = shadow_geom.cols - 6'(shadow_geom.rows);
-  assign field_top = 6'((1 << shadow_geom.p) - 1);
+  assign info_cols = shadow_geom.cols - COLS_W'(shadow_geom.rows);
+  assign field_top = EXP_W'((1 << shadow_geom.p) - 1);
 
   always_comb begin
     geometry_reason = REASON_NONE;
-    if (shadow_geom.p < 3'd4 || 32'(shadow_geom.p) > CFG.GF_PMAX) geometry_reason = REASON_FIELD;
+    if (shadow_geom.p < FIELD_W'(nbl_pkg::GF_PMIN) || 32'(shadow_geom.p) > CFG.GF_PMAX)
+      geometry_reason = REASON_FIELD;
     else if (32'(shadow_geom.z) < LANES) geometry_reason = REASON_CIRCULANT;
-    else if (shadow_geom.rows == '0 || shadow_geom.rows > 4'(ROWS_MAX) ||
-             shadow_geom.cols > 6'(COLS_MAX) || 6'(shadow_geom.rows) >= shadow_geom.cols)
+    else if (shadow_geom.rows == '0 || shadow_geom.rows > ROWS_W'(ROWS_MAX) ||
+             shadow_geom.cols > COLS_W'(COLS_MAX) || COLS_W'(shadow_geom.rows) >= shadow_geom.cols)
       geometry_reason = REASON_SHAPE;
     else if (code_length > LENGTH_W'(N_MAX)) geometry_reason = REASON_LENGTH;
-    else if (shadow_geom.entries == '0 || shadow_geom.entries > CIRC_W'(CIRC_MAX))
+    else if (shadow_geom.entries == '0 || shadow_geom.entries > CIRC_W'(ENTRIES))
       geometry_reason = REASON_ENTRIES;
     else if (check_rows > CHECK_W'(CHECK_ROWS_MAX)) geometry_reason = REASON_CHECK_ROWS;
     else if (edge_count > EDGE_COUNT_W'(EDGES_MAX)) geometry_reason = REASON_EDGES;
@@ -196,8 +228,8 @@ module nbl_host_slots #(
       entry_reason = REASON_RANGE;
     else if (scan_entry.row < previous_row) entry_reason = REASON_ORDER;
     else if (row_columns[scan_entry.column]) entry_reason = REASON_DUPLICATE;
-    else if (in_parity && (6'(scan_entry.row) < parity_index ||
-                           (6'(scan_entry.row) == parity_index && scan_entry.shift != '0)))
+    else if (in_parity && (COLS_W'(scan_entry.row) < parity_index ||
+                           (COLS_W'(scan_entry.row) == parity_index && scan_entry.shift != '0)))
       entry_reason = REASON_PARITY;
   end
 
@@ -236,7 +268,6 @@ module nbl_host_slots #(
       load_event <= 1'b0;
       commit_valid <= 1'b0;
       slot_geom <= '0;
-      slot_table <= '0;
     end else begin
       load_event   <= 1'b0;
       commit_valid <= 1'b0;
@@ -259,7 +290,12 @@ module nbl_host_slots #(
         end
 
         LOAD_CHECK: begin
-          if (slot_in_use[target_slot]) begin
+          if (32'(target_slot) >= BUILT_SLOTS) begin
+            reason <= REASON_SLOT;
+            result <= RESULT_BAD_CODE;
+            load_event <= 1'b1;
+            state <= LOAD_IDLE;
+          end else if (slot_in_use[target_slot]) begin
             reason <= REASON_SLOT_IN_USE;
             result <= RESULT_BAD_CODE;
             load_event <= 1'b1;
@@ -313,7 +349,7 @@ module nbl_host_slots #(
           end else if (scan_valid) begin
             previous_row <= scan_entry.row;
             column_seen  <= row_columns | (COLS_MAX'(1) << scan_entry.column);
-            if (in_parity && 6'(scan_entry.row) == parity_index)
+            if (in_parity && COLS_W'(scan_entry.row) == parity_index)
               diagonal_seen[scan_entry.row] <= 1'b1;
           end else if (scan_index >= shadow_geom.entries) begin
             state <= LOAD_FINISH;
@@ -328,15 +364,29 @@ module nbl_host_slots #(
             load_event <= 1'b1;
             state <= LOAD_IDLE;
           end else begin
-            state <= LOAD_ACTIVATE;
+            scan_index <= '0;
+            scan_valid <= 1'b0;
+            state <= LOAD_COPY;
+          end
+        end
+
+        // Copy one entry a cycle into the slot
+        LOAD_COPY: begin
+          if (scan_index < shadow_geom.entries) begin
+            scan_entry <= shadow_table[scan_index];
+            scan_at <= scan_index;
+            scan_valid <= 1'b1;
+            scan_index <= scan_index + 1'b1;
+          end else begin
+            scan_valid <= 1'b0;
+            if (!scan_valid) state <= LOAD_ACTIVATE;
           end
         end
 
         // Switch the slot in one step
         LOAD_ACTIVATE: begin
-          for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          for (int unsigned slot = 0; slot < BUILT_SLOTS; slot++) begin
             if (target_slot == SLOT_W'(slot)) begin
-              slot_table[slot] <= shadow_table;
               slot_geom[slot] <= '{
                   valid: 1'b1,
                   p: shadow_geom.p,
@@ -369,37 +419,53 @@ module nbl_host_slots #(
 
   assign commit_slot = target_slot;
 
+  // Write the copied entries into the slot storage
+  assign table_wr_valid = (state == LOAD_COPY) && scan_valid;
+  assign table_wr_slot = target_slot;
+  assign table_wr_index = scan_at;
+  assign table_wr_entry = scan_entry;
+
   // Format read-back words
-  assign code_geom_word = {
-    2'b0, shadow_geom.cols, 4'b0, shadow_geom.rows, 2'b0, shadow_geom.z, 5'b0, shadow_geom.p
-  };
-  assign code_entries_word = 32'(shadow_geom.entries);
-  assign code_index_word = 32'(code_index);
-  assign code_data_word = (code_index < CIRC_W'(CIRC_MAX)) ? {
-    5'b0,
-    shadow_table[code_index].row,
-    3'b0,
-    shadow_table[code_index].column,
-    2'b0,
-    shadow_table[code_index].exponent,
-    2'b0,
-    shadow_table[code_index].shift
-  } : '0;
-  assign load_status_word = {9'b0, fail_index, 6'b0, target_slot, reason, 2'b0, result};
+  function automatic logic [REG_W-1:0] geom_word(logic [FIELD_W-1:0] p, logic [Z_W-1:0] z,
+                                                 logic [ROWS_W-1:0] rows, logic [COLS_W-1:0] cols);
+    logic [REG_W-1:0] word;
+    word = '0;
+    word[GEOM_P_LSB+:FIELD_W] = p;
+    word[GEOM_Z_LSB+:Z_W] = z;
+    word[GEOM_ROWS_LSB+:ROWS_W] = rows;
+    word[GEOM_COLS_LSB+:COLS_W] = cols;
+    return word;
+  endfunction
+
+  always_comb begin
+    code_data_word = '0;
+    if (code_index < CIRC_W'(ENTRIES)) begin
+      code_data_word[DATA_SHIFT_LSB+:Z_W] = shadow_table[code_index].shift;
+      code_data_word[DATA_EXP_LSB+:EXP_W] = shadow_table[code_index].exponent;
+      code_data_word[DATA_COL_LSB+:COL_W] = shadow_table[code_index].column;
+      code_data_word[DATA_ROW_LSB+:ROW_W] = shadow_table[code_index].row;
+    end
+  end
+
+  always_comb begin
+    load_status_word = '0;
+    load_status_word[LOAD_STATE_LSB+:RESULT_W] = result;
+    load_status_word[LOAD_REASON_LSB+:REASON_W] = reason;
+    load_status_word[LOAD_SLOT_LSB+:SLOT_W] = target_slot;
+    load_status_word[LOAD_INDEX_LSB+:CIRC_W] = fail_index;
+  end
+
+  assign code_geom_word = geom_word(
+      shadow_geom.p, shadow_geom.z, shadow_geom.rows, shadow_geom.cols
+  );
+  assign code_entries_word = REG_W'(shadow_geom.entries);
+  assign code_index_word = REG_W'(code_index);
 
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      slot_geom_word[s] = {
-        slot_geom[s].valid,
-        1'b0,
-        slot_geom[s].cols,
-        4'b0,
-        slot_geom[s].rows,
-        2'b0,
-        slot_geom[s].z,
-        5'b0,
-        slot_geom[s].p
-      };
+      slot_geom_word[s] =
+          geom_word(slot_geom[s].p, slot_geom[s].z, slot_geom[s].rows, slot_geom[s].cols);
+      slot_geom_word[s][GEOM_VALID_BIT] = slot_geom[s].valid;
     end
   end
 
@@ -409,14 +475,25 @@ module nbl_host_slots #(
                                                                         code_index_we || code_data_we ||
                                                                         code_commit_we))
   else $error("nbl_host_slots: shadow written during a commit");
-  assert property (@(posedge clk) disable iff (!rst_n) code_data_we |-> code_index < CIRC_W'(CIRC_MAX))
+  assert property (@(posedge clk) disable iff (!rst_n) code_data_we |-> code_index < CIRC_W'(ENTRIES))
   else $error("nbl_host_slots: shadow entry index out of range");
 
   // Switch a slot only when no job in the table uses it
   assert property (@(posedge clk) disable iff (!rst_n) state == LOAD_ACTIVATE |-> !slot_in_use[target_slot] && fetch_idle)
   else $error("nbl_host_slots: slot switched while a job uses it");
-  assert property (@(posedge clk) disable iff (!rst_n) state == LOAD_ACTIVATE |-> shadow_geom.entries <= CIRC_W'(CIRC_MAX))
-  else $error("nbl_host_slots: slot switched with too many entries");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == LOAD_ACTIVATE |-> shadow_geom.entries <= CIRC_W'(ENTRIES) && 32'(target_slot) < BUILT_SLOTS)
+  else $error("nbl_host_slots: slot switched with too many entries or outside the build");
+
+  // Write a slot only while no job in the table names it
+  assert property (@(posedge clk) disable iff (!rst_n) table_wr_valid |-> !slot_in_use[table_wr_slot] && fetch_idle)
+  else $error("nbl_host_slots: slot %0d written while a job uses it", table_wr_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) table_wr_valid |-> commit_hold)
+  else $error("nbl_host_slots: slot written while fetching runs");
+
+  // Keep slots that are not built empty
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(commit_slot) >= BUILT_SLOTS |-> !commit_valid)
+  else $error("nbl_host_slots: commit into a slot that is not built");
 
   // Report busy exactly while the commit runs
   assert property (@(posedge clk) disable iff (!rst_n) load_busy == (result == RESULT_BUSY))

@@ -50,6 +50,16 @@ package nbl_pkg;
   localparam int unsigned EDGE_W = 5;
   localparam int unsigned CIRC_MAX = 96;
   localparam int unsigned CIRC_W = 7;
+  localparam int unsigned EXP_W = 6;
+  localparam int unsigned FIELD_W = 3;
+  localparam int unsigned GF_PMIN = 4;
+  localparam int unsigned ROWS_W = 4;
+  localparam int unsigned COLS_W = 6;
+  localparam int unsigned REG_W = 32;
+  localparam int unsigned RING_W = 16;
+  localparam int unsigned BYTES_W = 16;
+  localparam int unsigned ADDR_W = 32;
+  localparam int unsigned BEAT_W = 128;
   localparam int unsigned N_MAX = 1512;
   localparam int unsigned SYM_W = 11;
   localparam int unsigned CHECK_ROWS_MAX = 256;
@@ -164,17 +174,17 @@ package nbl_pkg;
   typedef struct packed {
     logic [ROW_W-1:0] row;
     logic [COL_W-1:0] column;
-    logic [5:0] exponent;
+    logic [EXP_W-1:0] exponent;
     logic [Z_W-1:0] shift;
   } entry_t;
 
   // Geometry of a code slot
   typedef struct packed {
     logic valid;
-    logic [2:0] p;
+    logic [FIELD_W-1:0] p;
     logic [Z_W-1:0] z;
-    logic [3:0] rows;
-    logic [5:0] cols;
+    logic [ROWS_W-1:0] rows;
+    logic [COLS_W-1:0] cols;
     logic [CIRC_W-1:0] entries;
   } geom_t;
 

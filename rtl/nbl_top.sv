@@ -85,13 +85,19 @@ module nbl_top #(
 
   // Code slots
   nbl_pkg::geom_t   [       SLOTS-1:0]              slot_geom;
-  nbl_pkg::table_t  [       SLOTS-1:0]              slot_table;
   logic                                             commit_valid;
   logic             [      SLOT_W-1:0]              commit_slot;
   logic                                             commit_busy;
-  logic             [      SLOT_W-1:0]              enc_table_slot;
-  logic             [      CIRC_W-1:0]              enc_table_position;
-  nbl_pkg::entry_t                                  enc_table_entry;
+  logic                                             code_req_valid;
+  logic             [      SLOT_W-1:0]              code_req_slot;
+  logic             [      CIRC_W-1:0]              code_req_index;
+  logic                                             code_rsp_valid;
+  nbl_pkg::entry_t                                  code_rsp_entry;
+  logic                                             enc_req_valid;
+  logic             [      SLOT_W-1:0]              enc_req_slot;
+  logic             [      CIRC_W-1:0]              enc_req_index;
+  logic                                             enc_rsp_valid;
+  nbl_pkg::entry_t                                  enc_rsp_entry;
 
   // Job commands
   logic                                             dec_stage_valid;
@@ -206,7 +212,16 @@ module nbl_top #(
       .cpl_done_err        (wr_done_err[WR_COMPLETION]),
       .cpl_cancel          (wr_cancel[WR_COMPLETION]),
       .slot_geom           (slot_geom),
-      .slot_table          (slot_table),
+      .code_req_valid      (code_req_valid),
+      .code_req_slot       (code_req_slot),
+      .code_req_index      (code_req_index),
+      .code_rsp_valid      (code_rsp_valid),
+      .code_rsp_entry      (code_rsp_entry),
+      .enc_req_valid       (enc_req_valid),
+      .enc_req_slot        (enc_req_slot),
+      .enc_req_index       (enc_req_index),
+      .enc_rsp_valid       (enc_rsp_valid),
+      .enc_rsp_entry       (enc_rsp_entry),
       .commit_valid        (commit_valid),
       .commit_slot         (commit_slot),
       .commit_busy         (commit_busy),
@@ -345,9 +360,6 @@ module nbl_top #(
       .stage_rdata     (stage_rdata)
   );
 
-  // Read one table entry a cycle for the encoder
-  assign enc_table_entry = slot_table[enc_table_slot][enc_table_position];
-
   nbl_enc #(
       .CFG(CFG)
   ) u_enc (
@@ -359,9 +371,11 @@ module nbl_top #(
       .stage_done_valid(enc_stage_done_valid),
       .stage_done_err  (enc_stage_done_err),
       .slot_geom       (slot_geom),
-      .table_slot      (enc_table_slot),
-      .table_position  (enc_table_position),
-      .table_entry     (enc_table_entry),
+      .table_req_valid (enc_req_valid),
+      .table_req_slot  (enc_req_slot),
+      .table_req_index (enc_req_index),
+      .table_rsp_valid (enc_rsp_valid),
+      .table_rsp_entry (enc_rsp_entry),
       .info_req_valid  (info_req_valid),
       .info_req_ready  (info_req_ready),
       .info_req_addr   (info_req_addr),
@@ -422,7 +436,11 @@ module nbl_top #(
       .clk            (clk),
       .rst_n          (rst_n_sync),
       .slot_geom      (slot_geom),
-      .slot_table     (slot_table),
+      .table_req_valid(code_req_valid),
+      .table_req_slot (code_req_slot),
+      .table_req_index(code_req_index),
+      .table_rsp_valid(code_rsp_valid),
+      .table_rsp_entry(code_rsp_entry),
       .commit_valid   (commit_valid),
       .commit_slot    (commit_slot),
       .commit_busy    (commit_busy),

@@ -3,7 +3,9 @@
 module nbl_lint_build #(
     parameter int unsigned LANES = 8,
     parameter int unsigned NM = 16,
-    parameter int unsigned PMAX = 6
+    parameter int unsigned PMAX = 6,
+    parameter int unsigned SLOTS = nbl_pkg::CFG_DEFAULT.SLOTS,
+    parameter int unsigned ENTRIES = nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -23,8 +25,8 @@ module nbl_lint_build #(
       AXI_ID_W: nbl_pkg::CFG_DEFAULT.AXI_ID_W,
       LITE_ADDR_W: nbl_pkg::CFG_DEFAULT.LITE_ADDR_W,
       LITE_DATA_W: nbl_pkg::CFG_DEFAULT.LITE_DATA_W,
-      SLOTS: nbl_pkg::CFG_DEFAULT.SLOTS,
-      SLOT_ENTRIES: nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES
+      SLOTS: SLOTS,
+      SLOT_ENTRIES: ENTRIES
   };
 
   nbl_top #(

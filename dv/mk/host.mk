@@ -10,8 +10,8 @@ HOST_SEED ?= 1
 # STOP_FIRST=1 ends the run at its first failing check
 HOST_PLUSARGS := +verilator+seed+$(HOST_SEED) $(if $(filter 1,$(STOP_FIRST)),+stop_first=1)
 
-# Builds as LANES-NM-GF_PMAX
-HOST_CONFIGS := 8-16-6 2-8-5
+# Builds as LANES-NM-GF_PMAX, or LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES for a build with fewer code slots
+HOST_CONFIGS := 8-16-6 2-8-5 8-16-6-2-48
 HOST_RUNS := $(HOST_CONFIGS:%=test_host_%)
 
 .PHONY: test_host $(HOST_RUNS)
@@ -21,9 +21,10 @@ test_host: $(HOST_RUNS)
 $(HOST_RUNS): test_host_%:
 	@mkdir -p $(HOST_BUILD)
 	@set -- $$(echo $* | tr - ' '); \
-	echo "test_host: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
+	echo "test_host: LANES=$$1 NM=$$2 GF_PMAX=$$3 SLOTS=$${4:-4} SLOT_ENTRIES=$${5:-96} build"; \
 	$(VERILATOR) -j $(VERILATOR_JOBS) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -f dv/tb/host/host.f \
-	  --top-module tb_host -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(HOST_BUILD)/obj_$* -o tb_host \
+	  --top-module tb_host -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -GBUILT_SLOTS=$${4:-4} -GSLOT_ENTRIES=$${5:-96} \
+	  -Mdir $(HOST_BUILD)/obj_$* -o tb_host \
 	  > $(HOST_BUILD)/$*.build.log 2>&1 \
 	  || { tail -40 $(HOST_BUILD)/$*.build.log; echo "test_host: build failed"; echo "0 passed, 1 failed"; exit 1; }
 	@echo "test_host: LANES-NM-GF_PMAX $* run (seed $(HOST_SEED))"

@@ -46,6 +46,11 @@ module tb_core;
   // DUT ports
   nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
   nbl_pkg::table_t [SLOTS-1:0] slot_table;
+  logic table_req_valid;
+  logic [nbl_pkg::SLOT_W-1:0] table_req_slot;
+  logic [nbl_pkg::CIRC_W-1:0] table_req_index;
+  logic table_rsp_valid = 1'b0;
+  nbl_pkg::entry_t table_rsp_entry;
   logic commit_valid = 1'b0;
   logic [nbl_pkg::SLOT_W-1:0] commit_slot = '0;
   logic commit_busy;
@@ -73,7 +78,11 @@ module tb_core;
       .clk            (clk),
       .rst_n          (rst_n),
       .slot_geom      (slot_geom),
-      .slot_table     (slot_table),
+      .table_req_valid(table_req_valid),
+      .table_req_slot (table_req_slot),
+      .table_req_index(table_req_index),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp_entry(table_rsp_entry),
       .commit_valid   (commit_valid),
       .commit_slot    (commit_slot),
       .commit_busy    (commit_busy),
@@ -95,6 +104,34 @@ module tb_core;
       .out_poly       (out_poly),
       .out_changed    (out_changed)
   );
+
+  // Code port of the slot tables: the address is registered, then the entry, as in nbl_host
+  logic table_addr_valid = 1'b0;
+  logic [nbl_pkg::SLOT_W-1:0] table_addr_slot;
+  logic [nbl_pkg::CIRC_W-1:0] table_addr_index;
+  longint unsigned table_reads = 0;
+  longint unsigned derive_waits = 0;
+
+  // Count the cycles in which the derivation of a commit waits for a walking stream
+  always @(posedge clk) begin
+    if (rst_n && dut.u_code.derive_issue && !dut.u_code.derive_go) derive_waits <= derive_waits + 1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_addr_valid <= 1'b0;
+      table_rsp_valid  <= 1'b0;
+    end else begin
+      table_addr_valid <= table_req_valid;
+      table_rsp_valid  <= table_addr_valid;
+      if (table_req_valid) begin
+        table_addr_slot  <= table_req_slot;
+        table_addr_index <= table_req_index;
+        table_reads <= table_reads + 1;
+      end
+      if (table_addr_valid) table_rsp_entry <= slot_table[table_addr_slot][table_addr_index];
+    end
+  end
 
   // Case contents
   string case_dir;
@@ -371,9 +408,29 @@ module tb_core;
       failed++;
       return;
     end
-    foreach (entries[t]) begin
-      if (int'(dut.u_code.order1[target][t]) != int'(words[t])) errors++;
-      if (int'(dut.u_code.order2[target][t]) != int'(words[entries.size()+t])) errors++;
+    // Rebuild each layer's two orders from the bits of the slot: stream 1 puts the fed entries
+    // last, stream 2 the feeding entries first, each part in table order
+    for (int first = 0; first < entries.size();) begin
+      int last = first;
+      int next1 = first;
+      int next2 = first;
+      while (last + 1 < entries.size() && entries[last+1].row == entries[first].row) last++;
+      if (int'(dut.u_code.lay_start[target][entries[first].row]) != first ||
+          int'(dut.u_code.lay_dc[target][entries[first].row]) != last - first + 1)
+        errors++;
+      for (int part = 0; part < 2; part++) begin
+        for (int t = first; t <= last; t++) begin
+          if (dut.u_code.fed[target][t] == (part == 1)) begin
+            if (int'(words[next1]) != t - first) errors++;
+            next1++;
+          end
+          if (dut.u_code.feeds[target][t] == (part == 0)) begin
+            if (int'(words[entries.size()+next2]) != t - first) errors++;
+            next2++;
+          end
+        end
+      end
+      first = last + 1;
     end
     if (errors == 0) begin
       passed++;
@@ -620,6 +677,7 @@ module tb_core;
       expect_t current;
       nbl_pkg::job_t request;
       longint unsigned t_job;
+      longint unsigned reads_at_job;
       longint unsigned t_init;
       longint unsigned t_done;
 
@@ -660,13 +718,29 @@ module tb_core;
         #1;
       end
       t_job = cycle;
+      reads_at_job = table_reads;
       @(negedge clk);
       job_valid = 1'b0;
 
-      // Commit the same code into a second slot while the first job decodes
+      // Commit the same code into a second slot while the first job decodes, so that the
+      // derivation shares the code port with the walk
       if (alternate && decodes_started == 0) begin
         fork
-          commit_code(second_slot);
+          begin
+            longint unsigned waits_before;
+            wait (dut.decoding);
+            waits_before = derive_waits;
+            commit_code(second_slot);
+            $display("[%s] derivation of slot %0d waited %0d cycles for the walk", case_name,
+                     second_slot, derive_waits - waits_before);
+            if (dut.decoding) begin
+              if (derive_waits > waits_before) passed++;
+              else begin
+                failed++;
+                $display("[%s] FAIL: derivation never met the walk on the code port", case_name);
+              end
+            end
+          end
         join_none
       end
       decodes_started++;
@@ -709,6 +783,8 @@ module tb_core;
       end
 
       // Measure cycles per codeword at 10 iterations without early termination
+      $display("[%s] job %0d read %0d code-port entries in %0d cycles from its start", case_name, j,
+               table_reads - reads_at_job, cycle - t_job);
       $display(
           "[%s] job %0d phase-1 slots lost: %0d to pending variables, %0d to check states, %0d to CNU credit, %0d without a window; phase-2 slots waiting: %0d",
           case_name, j, stall_app, stall_state, stall_cnu, stall_empty, p2_idle);

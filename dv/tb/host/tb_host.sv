@@ -5,7 +5,9 @@
 module tb_host #(
     parameter int unsigned LANES = 8,
     parameter int unsigned NM = 16,
-    parameter int unsigned PMAX = 6
+    parameter int unsigned PMAX = 6,
+    parameter int unsigned BUILT_SLOTS = 4,
+    parameter int unsigned SLOT_ENTRIES = 96
 );
 
   import nbl_pkg::*;
@@ -19,8 +21,8 @@ module tb_host #(
       AXI_ID_W: 4,
       LITE_ADDR_W: 12,
       LITE_DATA_W: 32,
-      SLOTS: 4,
-      SLOT_ENTRIES: 96
+      SLOTS: BUILT_SLOTS,
+      SLOT_ENTRIES: SLOT_ENTRIES
   };
   localparam int unsigned JOBS = 4;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
@@ -48,6 +50,7 @@ module tb_host #(
   localparam logic [11:0] CODE_DATA = 12'h04C;
   localparam logic [11:0] CODE_COMMIT = 12'h050;
   localparam logic [11:0] LOAD_STATUS = 12'h054;
+  localparam logic [11:0] SLOT_ENTRIES_REG = 12'h05C;
   localparam logic [11:0] SLOT_GEOM = 12'h060;
 
   localparam logic [31:0] SQ_ADDR = 32'h0001_0000;
@@ -90,7 +93,16 @@ module tb_host #(
   logic cpl_done_err;
   logic cpl_cancel;
   geom_t [SLOTS-1:0] slot_geom;
-  table_t [SLOTS-1:0] slot_table;
+  logic code_req_valid;
+  logic [SLOT_W-1:0] code_req_slot;
+  logic [CIRC_W-1:0] code_req_index;
+  logic code_rsp_valid;
+  entry_t code_rsp_entry;
+  logic enc_req_valid;
+  logic [SLOT_W-1:0] enc_req_slot;
+  logic [CIRC_W-1:0] enc_req_index;
+  logic enc_rsp_valid;
+  entry_t enc_rsp_entry;
   logic commit_valid;
   logic [SLOT_W-1:0] commit_slot;
   logic commit_busy;
@@ -149,7 +161,16 @@ module tb_host #(
       .cpl_done_err        (cpl_done_err),
       .cpl_cancel          (cpl_cancel),
       .slot_geom           (slot_geom),
-      .slot_table          (slot_table),
+      .code_req_valid      (code_req_valid),
+      .code_req_slot       (code_req_slot),
+      .code_req_index      (code_req_index),
+      .code_rsp_valid      (code_rsp_valid),
+      .code_rsp_entry      (code_rsp_entry),
+      .enc_req_valid       (enc_req_valid),
+      .enc_req_slot        (enc_req_slot),
+      .enc_req_index       (enc_req_index),
+      .enc_rsp_valid       (enc_rsp_valid),
+      .enc_rsp_entry       (enc_rsp_entry),
       .commit_valid        (commit_valid),
       .commit_slot         (commit_slot),
       .commit_busy         (commit_busy),
@@ -629,6 +650,120 @@ module tb_host #(
     end
   end
 
+  // Table readers: the code port and the encoder port read the entries that the firmware
+  // tasks loaded, at random and in sweeps over a whole slot on both ports at once
+  typedef struct {
+    int unsigned slot;
+    int unsigned index;
+  } read_t;
+
+  logic [31:0] slot_words[SLOTS][$];
+  bit slot_readable[SLOTS];
+  read_t sweep_reads[$];
+  read_t code_issued[$];
+  read_t enc_issued[$];
+  bit reads_on = 0;
+  int unsigned code_reads = 0;
+  int unsigned enc_reads = 0;
+  int unsigned paired_reads = 0;
+  int unsigned read_errors = 0;
+
+  function automatic logic [31:0] entry_word(entry_t value);
+    return {5'b0, value.row, 3'b0, value.column, 2'b0, value.exponent, 2'b0, value.shift};
+  endfunction
+
+  // Pick a random entry of a slot that holds a code and is not being committed
+  function automatic bit pick_read(output read_t read);
+    int unsigned choices[$];
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (slot_readable[s] && slot_words[s].size() != 0) choices.push_back(s);
+    end
+    if (choices.size() == 0) return 0;
+    read.slot  = choices[$urandom_range(0, choices.size() - 1)];
+    read.index = $urandom_range(0, slot_words[read.slot].size() - 1);
+    return 1;
+  endfunction
+
+  function automatic void check_read(string port, read_t read, entry_t value);
+    logic [31:0] want;
+    want = slot_words[read.slot][read.index];
+    if (entry_word(value) != want) begin
+      read_errors++;
+      check(0, $sformatf("%s port read of slot %0d entry %0d gives 0x%08x, loaded 0x%08x", port,
+                         read.slot, read.index, entry_word(value), want));
+    end
+  endfunction
+
+  initial begin
+    code_req_valid = 1'b0;
+    code_req_slot  = '0;
+    code_req_index = '0;
+    enc_req_valid  = 1'b0;
+    enc_req_slot   = '0;
+    enc_req_index  = '0;
+  end
+
+  always @(posedge clk) begin
+    read_t code_read;
+    read_t enc_read;
+    bit code_go;
+    bit enc_go;
+
+    // Drop the requests that a reset ends
+    if (!rst_n) begin
+      code_issued = {};
+      enc_issued  = {};
+    end
+
+    // Check the responses of requests two cycles back, in order
+    if (code_rsp_valid) begin
+      if (code_issued.size() == 0) check(0, "code port response without a request");
+      else check_read("code", code_issued.pop_front(), code_rsp_entry);
+    end
+    if (enc_rsp_valid) begin
+      if (enc_issued.size() == 0) check(0, "encoder port response without a request");
+      else check_read("encoder", enc_issued.pop_front(), enc_rsp_entry);
+    end
+
+    // Issue a sweep read on both ports, or random reads on either
+    code_go = 0;
+    enc_go  = 0;
+    if (rst_n && sweep_reads.size() != 0) begin
+      code_read = sweep_reads.pop_front();
+      enc_read = code_read;
+      code_go = 1;
+      enc_go = 1;
+    end else if (rst_n && reads_on) begin
+      if ($urandom_range(0, 1) == 0) code_go = pick_read(code_read);
+      if ($urandom_range(0, 1) == 0) enc_go = pick_read(enc_read);
+    end
+    code_req_valid <= code_go;
+    enc_req_valid  <= enc_go;
+    if (code_go) begin
+      code_req_slot  <= SLOT_W'(code_read.slot);
+      code_req_index <= CIRC_W'(code_read.index);
+      code_issued.push_back(code_read);
+      code_reads++;
+    end
+    if (enc_go) begin
+      enc_req_slot  <= SLOT_W'(enc_read.slot);
+      enc_req_index <= CIRC_W'(enc_read.index);
+      enc_issued.push_back(enc_read);
+      enc_reads++;
+    end
+    if (code_go && enc_go) paired_reads++;
+  end
+
+  // Read every entry of a slot on both ports in the same cycles and wait for the answers
+  task automatic sweep_slot(input int unsigned slot);
+    int unsigned errors_before = read_errors;
+    for (int unsigned i = 0; i < slot_words[slot].size(); i++) sweep_reads.push_back('{slot, i});
+    wait (sweep_reads.size() == 0);
+    repeat (4) @(posedge clk);
+    check(read_errors == errors_before, $sformatf(
+          "slot %0d reads back its %0d entries on both ports", slot, slot_words[slot].size()));
+  endtask
+
   // Firmware tasks
   task automatic setup_rings();
     write_ok(SQ_BASE, SQ_ADDR);
@@ -763,6 +898,7 @@ module tb_host #(
     write_ok(CODE_ENTRIES, (count < 0) ? 32'(entries.size()) : 32'(count));
     write_ok(CODE_INDEX, 32'h0);
     foreach (entries[i]) write_ok(CODE_DATA, entries[i]);
+    slot_readable[slot] = 0;
     write_ok(CODE_COMMIT, 32'(slot));
     wait_load(status);
     check(
@@ -781,12 +917,10 @@ module tb_host #(
       check(
           slot_geom[slot].valid && slot_geom[slot].z == z && slot_geom[slot].entries == 7'(entries.size()),
           "active slot geometry matches the load");
-      foreach (entries[i])
-      check(
-          {5'b0, slot_table[slot][i].row, 3'b0, slot_table[slot][i].column, 2'b0,
-               slot_table[slot][i].exponent, 2'b0, slot_table[slot][i].shift} == entries[i],
-          $sformatf("slot %0d entry %0d active", slot, i));
+      slot_words[slot] = entries;
     end
+    slot_readable[slot] = (slot < BUILT_SLOTS);
+    if (want_state == LOAD_OK) sweep_slot(slot);
   endtask
 
   function automatic logic [31:0] entry(int row, int column, int exponent, int shift);
@@ -845,7 +979,8 @@ module tb_host #(
     r_ready <= 1'b0;
 
     expect_reg(ID, 32'h4E42_4C01);
-    expect_reg(CONFIG, {8'(JOBS), 4'(SLOTS), 4'(CFG.GF_PMAX), 8'(CFG.NM), 8'(CFG.LANES)});
+    expect_reg(CONFIG, {8'(JOBS), 4'(BUILT_SLOTS), 4'(PMAX), 8'(NM), 8'(LANES)});
+    expect_reg(SLOT_ENTRIES_REG, SLOT_ENTRIES);
     expect_reg(CTRL, 0);
     expect_reg(STATUS, 32'h1);
     expect_reg(INT_STATUS, 0);
@@ -872,12 +1007,14 @@ module tb_host #(
     expect_reg(CTRL, 0);
     write_refused(SQ_SIZE, 32'h1);
     write_refused(SQ_TAIL, 32'h0);
-    write_refused(CODE_INDEX, 32'd96);
-    write_ok(CODE_INDEX, 32'd95);
+    write_refused(CODE_INDEX, SLOT_ENTRIES);
+    write_refused(SLOT_ENTRIES_REG, 32'h1);
+    write_ok(CODE_INDEX, SLOT_ENTRIES - 1);
     write_ok(CODE_DATA, entry(1, 2, 3, 4));
-    expect_reg(CODE_INDEX, 32'd96);
+    expect_reg(CODE_INDEX, SLOT_ENTRIES);
+    expect_reg(CODE_DATA, 0);
     write_refused(CODE_DATA, entry(1, 2, 3, 4));
-    write_ok(CODE_INDEX, 32'd95);
+    write_ok(CODE_INDEX, SLOT_ENTRIES - 1);
     expect_reg(CODE_DATA, entry(1, 2, 3, 4));
     write_ok(CTRL, 32'h1);
     write_refused(SQ_BASE, SQ_ADDR);
@@ -991,9 +1128,16 @@ module tb_host #(
     cases.push_back('{1, 4, 8, 1, 33, good, LOAD_BAD, 4, 0, -1});
     cases.push_back('{1, 4, 63, 1, 32, good, LOAD_BAD, 5, 0, -1});
     cases.push_back('{1, 4, 8, 1, 4, good, LOAD_BAD, 6, 0, 0});
-    cases.push_back('{1, 4, 8, 1, 4, good, LOAD_BAD, 6, 0, 97});
+    cases.push_back('{1, 4, 8, 1, 4, good, LOAD_BAD, 6, 0, SLOT_ENTRIES + 1});
     cases.push_back('{1, 5, 63, 8, 9, good, LOAD_BAD, 7, 0, -1});
-    cases.push_back('{1, 5, 63, 4, 24, good, LOAD_BAD, 8, 0, 91});
+    cases.push_back('{1, 5, 63, 4, 24, good, LOAD_BAD, (91 > SLOT_ENTRIES) ? 6 : 8, 0, 91});
+
+    // Refuse five layers of Z = 63 with 96 entries, which overflow the check-state and edge RAMs
+    cases.push_back('{1, 5, 63, 5, 24, good, LOAD_BAD, (96 > SLOT_ENTRIES) ? 6 : 7, 0, 96});
+
+    // Refuse a commit into a slot that is not built
+    if (BUILT_SLOTS < SLOTS) cases.push_back('{2'(BUILT_SLOTS), 4, 8, 1, 4, good, LOAD_BAD, 14, 0, -1});
+    if (BUILT_SLOTS < SLOTS) cases.push_back('{2'(SLOTS - 1), 4, 8, 1, 4, good, LOAD_BAD, 14, 0, -1});
     bad = good;
     bad[2] = entry(0, 1, 0, 8);
     cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 9, 2, -1});
@@ -1040,6 +1184,10 @@ module tb_host #(
 
     check(slot_geom[1].p == 3'd5 && slot_geom[1].rows == 4'd2 && slot_geom[1].cols == 6'd5,
           "slot 1 geometry after a good load");
+    for (int s = BUILT_SLOTS; s < SLOTS; s++) begin
+      expect_reg(SLOT_GEOM + 12'(4 * s), 0);
+      check(!slot_geom[s].valid, $sformatf("slot %0d, which is not built, stays empty", s));
+    end
     expect_reg(INT_STATUS, 32'h4, 32'h4);
     write_ok(INT_STATUS, 32'h4);
     expect_reg(INT_STATUS, 32'h0, 32'h4);
@@ -1096,6 +1244,7 @@ module tb_host #(
   task automatic test_commit_rules();
     logic [31:0] entries[$];
     logic [31:0] status;
+    int unsigned free_slot;
     $display("tb_host: commit against queued and unfetched jobs");
     small_code(entries);
 
@@ -1113,6 +1262,7 @@ module tb_host #(
     submit(8'd0, 1, 16'h0405);
     repeat (300) @(posedge clk);
     expect_reg(STATUS, 32'h400, 32'h700);
+    slot_readable[1] = 0;
     write_ok(CODE_COMMIT, 32'h1);
     repeat (50) @(posedge clk);
     expect_reg(LOAD_STATUS, LOAD_BUSY, 32'h3);
@@ -1122,25 +1272,33 @@ module tb_host #(
     hold_stage = 0;
     wait_load(status);
     check(status[1:0] == LOAD_BAD && status[7:4] == 4'd1, "commit behind unfetched jobs refused");
+    slot_readable[1] = 1;
+    sweep_slot(1);
     drain();
     check(staged_z[16'h0405] == 6'd16, "late job on slot 1 used the old code");
 
-    // A commit into a slot that no queued job uses succeeds and later jobs see it
+    // A commit into a slot that no queued job uses succeeds and later jobs see it. The
+    // table readers keep reading the other slots meanwhile.
+    free_slot = BUILT_SLOTS - 1;
     hold_stage = 1;
     submit(8'd0, 0, 16'h0410);
     submit(8'd0, 0, 16'h0411);
-    submit(8'd0, 1, 16'h0412);
+    submit(8'd0, (BUILT_SLOTS > 2) ? 2'd1 : 2'd0, 16'h0412);
     entries = {entry(0, 0, 3, 1), entry(0, 1, 0, 2), entry(0, 2, 3, 0)};
     write_ok(CODE_GEOM, {2'b0, 6'd3, 4'b0, 4'd1, 2'b0, 6'd12, 5'b0, 3'd5});
     write_ok(CODE_ENTRIES, 32'd3);
     write_ok(CODE_INDEX, 32'h0);
     foreach (entries[i]) write_ok(CODE_DATA, entries[i]);
-    write_ok(CODE_COMMIT, 32'h2);
-    submit(8'd0, 2, 16'h0413);
+    slot_readable[free_slot] = 0;
+    write_ok(CODE_COMMIT, 32'(free_slot));
+    submit(8'd0, 2'(free_slot), 16'h0413);
     hold_stage = 0;
     wait_load(status);
     check(status[1:0] == LOAD_OK, "commit into an unused slot succeeds");
-    slot_code[2] = '{valid: 1'b1, p: 3'd5, z: 6'd12, rows: 4'd1, cols: 6'd3};
+    slot_code[free_slot] = '{valid: 1'b1, p: 3'd5, z: 6'd12, rows: 4'd1, cols: 6'd3};
+    slot_words[free_slot] = entries;
+    slot_readable[free_slot] = 1;
+    sweep_slot(free_slot);
 
     // The job written before the commit was fetched after it and sees the new code
     expected[expected.size()-1].iterations = decode_iterations(16'h0413);
@@ -1198,8 +1356,10 @@ module tb_host #(
   endtask
 
   task automatic test_reset_again();
-    $display("tb_host: reset after traffic");
+    $display("tb_host: reset after traffic, with table reads in flight");
+    wait (code_issued.size() != 0 || enc_issued.size() != 0);
     rst_n <= 1'b0;
+    for (int s = 0; s < SLOTS; s++) slot_readable[s] = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -1208,10 +1368,17 @@ module tb_host #(
     expect_reg(CQ_TAIL, 32'h0001_0000);
     expect_reg(SLOT_GEOM, 0);
     check(!slot_geom[0].valid && !slot_geom[1].valid, "slots empty after reset");
-    for (int s = 0; s < SLOTS; s++) slot_code[s].valid = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_code[s].valid = 0;
+      slot_words[s] = {};
+    end
     setup_rings();
     submit(8'd0, 0, 16'h0600);
     drain();
+
+    // Load a code again and read it back on both ports
+    load_code(0, 4, 8, 1, 4, '{entry(0, 0, 3, 1), entry(0, 2, 7, 5), entry(0, 1, 0, 2),
+                               entry(0, 3, 9, 0)}, LOAD_OK);
   endtask
 
   initial begin
@@ -1221,6 +1388,7 @@ module tb_host #(
     test_reset_values();
     test_refused_writes();
     test_write_channels();
+    reads_on = 1;
     test_code_loading();
     test_jobs();
     test_job_errors();
@@ -1228,7 +1396,13 @@ module tb_host #(
     test_ring_errors();
     test_order_logs();
     test_reset_again();
+    reads_on = 0;
     repeat (20) @(posedge clk);
+    $display("tb_host: %0d code port reads, %0d encoder port reads, %0d in the same cycle", code_reads,
+             enc_reads, paired_reads);
+    check(code_reads > 1000 && enc_reads > 1000 && paired_reads > 500,
+          "both table ports read, often in the same cycle");
+    check(code_issued.size() == 0 && enc_issued.size() == 0, "every table read answered");
     check(split_writes == 0, $sformatf("%0d writes took AW and W apart over the run", split_writes
           ));
     $display("%0d passed, %0d failed", passed, failed);

@@ -110,8 +110,14 @@ module tb_stage #(
   logic enc_done_err;
   nbl_pkg::geom_t [SLOTS-1:0] slot_geom;
   nbl_pkg::table_t [SLOTS-1:0] slot_table;
-  logic [nbl_pkg::SLOT_W-1:0] enc_table_slot;
-  logic [nbl_pkg::CIRC_W-1:0] enc_table_position;
+  logic enc_table_req_valid;
+  logic [nbl_pkg::SLOT_W-1:0] enc_table_req_slot;
+  logic [nbl_pkg::CIRC_W-1:0] enc_table_req_index;
+  logic enc_table_rsp_valid;
+  nbl_pkg::entry_t enc_table_rsp_entry;
+  logic enc_table_addr_valid;
+  logic [nbl_pkg::SLOT_W-1:0] enc_table_addr_slot;
+  logic [nbl_pkg::CIRC_W-1:0] enc_table_addr_index;
   logic info_req_valid;
   logic [31:0] info_req_addr;
   logic [15:0] info_req_bytes;
@@ -310,9 +316,11 @@ module tb_stage #(
       .stage_done_valid(enc_done_valid),
       .stage_done_err(enc_done_err),
       .slot_geom(slot_geom),
-      .table_slot(enc_table_slot),
-      .table_position(enc_table_position),
-      .table_entry(slot_table[enc_table_slot][enc_table_position]),
+      .table_req_valid(enc_table_req_valid),
+      .table_req_slot(enc_table_req_slot),
+      .table_req_index(enc_table_req_index),
+      .table_rsp_valid(enc_table_rsp_valid),
+      .table_rsp_entry(enc_table_rsp_entry),
       .info_req_valid(info_req_valid),
       .info_req_ready(rd_req_ready[0]),
       .info_req_addr(info_req_addr),
@@ -429,6 +437,32 @@ module tb_stage #(
   int unsigned cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Encoder port of the slot tables: the address is registered, then the entry, as in nbl_host
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_table_addr_valid <= 1'b0;
+      enc_table_rsp_valid  <= 1'b0;
+    end else begin
+      enc_table_addr_valid <= enc_table_req_valid;
+      enc_table_rsp_valid  <= enc_table_addr_valid;
+      if (enc_table_req_valid) begin
+        enc_table_addr_slot  <= enc_table_req_slot;
+        enc_table_addr_index <= enc_table_req_index;
+      end
+      if (enc_table_addr_valid)
+        enc_table_rsp_entry <= slot_table[enc_table_addr_slot][enc_table_addr_index];
+    end
+  end
+
+  // Read only inside the code of the job's slot
+  always @(posedge clk) begin
+    if (rst_n && enc_table_req_valid && !(slot_geom[enc_table_req_slot].valid &&
+        enc_table_req_index < slot_geom[enc_table_req_slot].entries)) begin
+      check(0, $sformatf("encoder reads slot %0d entry %0d inside its code", enc_table_req_slot,
+                         enc_table_req_index));
+    end
+  end
 
   function automatic void check(bit condition, string what);
     if (condition) begin
