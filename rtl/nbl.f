@@ -33,6 +33,7 @@ rtl/nbl_beat_pack.sv
 rtl/nbl_ratemat.sv
 rtl/nbl_symllr.sv
 rtl/nbl_enc_walk.sv
+rtl/nbl_enc_mac.sv
 rtl/nbl_enc.sv
 rtl/nbl_out.sv
 rtl/nbl_top.sv

@@ -200,45 +200,9 @@ module nbl_enc #(
   logic front_last;
 
   // Multiply-accumulate pipeline
-  logic ent_valid;
-  logic [COL_W-1:0] ent_col;
-  logic [Z_W-1:0] ent_shift;
-  logic [P-1:0] ent_exp;
-  logic ent_diag;
-  logic ent_first;
-  logic ent_last;
-  logic [Z_W-1:0] ent_k;
-  logic [Z_W:0] wrapped_sum;
-  logic [Z_W:0] wrapped;
-  logic [SYM_W-1:0] source_sym;
-
-  logic adr_valid;
-  logic [STAGE_ADDR_W-1:0] adr_addr;
-  logic adr_half;
-  logic [P-1:0] adr_exp;
-  logic adr_diag;
-  logic adr_first;
-  logic adr_last;
   logic mac_read;
-
-  logic rdv_valid;
-  logic rdv_half;
-  logic [P-1:0] rdv_exp;
-  logic rdv_diag;
-  logic rdv_first;
-  logic rdv_last;
-  logic [P-1:0] rdv_symbol;
-
-  logic term_valid;
-  logic [P-1:0] term_index;
-  logic term_first;
-  logic term_last;
-  logic [P-1:0] term_poly;
-  logic [P-1:0] accumulator;
-  logic [P-1:0] accumulator_next;
-
-  logic sum_valid;
-  logic [P-1:0] sum_poly;
+  logic [STAGE_ADDR_W-1:0] mac_addr;
+  logic mac_busy;
   logic par_valid;
   logic [P-1:0] par_index;
   logic [Z_W-1:0] parity_count;
@@ -445,121 +409,30 @@ module nbl_enc #(
   assign front_go   = (state == MAC) && walk_valid && !write_now;
   assign front_last = walk_row_last;
 
-  // Register the entry
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_valid <= 1'b0;
-    end else if (!write_now) begin
-      ent_valid <= front_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (front_go) begin
-      ent_col <= walk_column;
-      ent_shift <= walk_shift;
-      ent_exp <= walk_exponent;
-      ent_diag <= walk_diag;
-      ent_first <= walk_first;
-      ent_last <= walk_last;
-      ent_k <= walk_check_row;
-    end
-  end
-
-  // Find the symbol that the entry connects to the check row
-  assign wrapped_sum = (Z_W + 1)'(ent_k) + (Z_W + 1)'(ent_shift);
-  assign wrapped = (wrapped_sum >= (Z_W + 1)'(job_z)) ? wrapped_sum - (Z_W + 1)'(job_z)
-      : wrapped_sum;
-  assign source_sym = SYM_W'(ent_col) * SYM_W'(job_z) + SYM_W'(wrapped);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adr_valid <= 1'b0;
-    end else if (!write_now) begin
-      adr_valid <= ent_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!write_now) begin
-      adr_addr  <= STAGE_ADDR_W'(source_sym >> 1);
-      adr_half  <= source_sym[0];
-      adr_exp   <= ent_exp;
-      adr_diag  <= ent_diag;
-      adr_first <= ent_first;
-      adr_last  <= ent_last;
-    end
-  end
-
-  // Read the symbol, skipping the diagonal. A parity write takes the port first, and the
-  // entry and address stages hold for that cycle.
-  assign mac_read = adr_valid && !adr_diag;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdv_valid <= 1'b0;
-    end else begin
-      rdv_valid <= adr_valid && !write_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rdv_half  <= adr_half;
-    rdv_exp   <= adr_exp;
-    rdv_diag  <= adr_diag;
-    rdv_first <= adr_first;
-    rdv_last  <= adr_last;
-  end
-
-  // Multiply by the coefficient in power form
-  assign rdv_symbol = stage_rdata[rdv_half*HALF_W+:P];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      term_valid <= 1'b0;
-    end else begin
-      term_valid <= rdv_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    term_index <= rdv_diag ? '0 : P'(nbl_pkg::gf_scale(
-        field_p, EXP_W'(rdv_symbol), EXP_W'(rdv_exp)
-    ));
-    term_first <= rdv_first;
-    term_last <= rdv_last;
-  end
-
-  // Accumulate the row sum in polynomial form
-  assign term_poly = P'(nbl_pkg::to_poly(field_p, EXP_W'(term_index)));
-  assign accumulator_next = (term_first ? '0 : accumulator) ^ term_poly;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accumulator <= '0;
-      sum_valid   <= 1'b0;
-    end else begin
-      if (term_valid) accumulator <= accumulator_next;
-      sum_valid <= term_valid && term_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (term_valid && term_last) sum_poly <= accumulator_next;
-  end
-
-  // Take the logarithm of the row sum
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      par_valid <= 1'b0;
-    end else begin
-      par_valid <= sum_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    par_index <= P'(nbl_pkg::to_index(field_p, EXP_W'(sum_poly)));
-  end
+  // Multiply and accumulate the row sums
+  nbl_enc_mac #(
+      .CFG(CFG)
+  ) u_mac (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .field_p     (field_p),
+      .job_z       (job_z),
+      .hold        (write_now),
+      .take        (front_go),
+      .column      (walk_column),
+      .shift       (walk_shift),
+      .exponent    (walk_exponent),
+      .first       (walk_first),
+      .last        (walk_last),
+      .diag        (walk_diag),
+      .check_row   (walk_check_row),
+      .stage_rdata (stage_rdata),
+      .read_valid  (mac_read),
+      .read_addr   (mac_addr),
+      .parity_valid(par_valid),
+      .parity_index(par_index),
+      .busy        (mac_busy)
+  );
 
   // Divide by the diagonal coefficient and place the parity symbol
   always_comb begin
@@ -602,8 +475,7 @@ module nbl_enc #(
     if (place_valid) assembly[place_sym[0]] <= place_index;
   end
 
-  assign pipe_empty = !ent_valid && !adr_valid && !rdv_valid && !term_valid && !sum_valid
-      && !par_valid && !write_now;
+  assign pipe_empty = !mac_busy && !write_now;
 
   // Read the codeword back in transmitted order
   assign emit_take = emit_valid && (!cw_full || cw_data_ready);
@@ -663,7 +535,7 @@ module nbl_enc #(
   always_comb begin
     stage_en = 1'b0;
     stage_we = 1'b0;
-    stage_addr = out_read ? STAGE_ADDR_W'(out_read_sym >> 1) : adr_addr;
+    stage_addr = out_read ? STAGE_ADDR_W'(out_read_sym >> 1) : mac_addr;
     stage_wdata = '0;
     for (int unsigned half = 0; half < HALVES; half++) begin
       stage_wdata[half*HALF_W+:P] = assembly[half];
@@ -734,14 +606,12 @@ module nbl_enc #(
   // Counters in range
   assert property (@(posedge clk) disable iff (!rst_n) place_valid |-> place_sym < n_syms)
   else $error("nbl_enc: placement past the codeword");
-  assert property (@(posedge clk) disable iff (!rst_n) adr_valid |-> 32'(adr_addr) < STAGE_WORDS)
-  else $error("nbl_enc: source address out of range");
   assert property (@(posedge clk) disable iff (!rst_n) front_go |-> walk_check_row < job_z)
   else $error("nbl_enc: walk out of range");
   assert property (@(posedge clk) disable iff (!rst_n) (state == OUTPUT) && out_active
       |-> out_sym < n_syms && !((out_sym >= short_start) && (out_sym < k_syms)))
   else $error("nbl_enc: output symbol not transmitted");
-  assert property (@(posedge clk) disable iff (!rst_n) sum_valid |-> (state == MAC)
+  assert property (@(posedge clk) disable iff (!rst_n) mac_busy |-> (state == MAC)
       || (state == DRAIN))
   else $error("nbl_enc: parity outside a block row");
 `endif

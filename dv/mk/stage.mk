@@ -5,7 +5,8 @@ LINT_TOPS += nbl_ratemat nbl_symllr nbl_enc nbl_out
 ELAB_TOPS += nbl_ratemat nbl_symllr nbl_enc nbl_out
 
 STAGE_BUILD := $(BUILD)/stage
-STAGE_RTL := rtl/nbl_pkg.sv rtl/nbl_ratemat.sv rtl/nbl_symllr.sv rtl/nbl_enc_walk.sv rtl/nbl_enc.sv rtl/nbl_out.sv
+STAGE_RTL := rtl/nbl_pkg.sv rtl/nbl_ratemat.sv rtl/nbl_symllr.sv rtl/nbl_enc_walk.sv \
+	rtl/nbl_enc_mac.sv rtl/nbl_enc.sv rtl/nbl_out.sv
 STAGE_TB := dv/tb/stage/tb_stage_dma.sv dv/tb/stage/tb_stage.sv
 STAGE_SEED ?= 5
 
