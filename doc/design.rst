@@ -142,8 +142,14 @@ depends on its contents after reset. The shadow table stays a separate array
 of ``CFG.SLOT_ENTRIES`` entries with reset, because you can read it back and
 reset clears it.
 
-The commit writes the storage through the write port, one entry a cycle. Each
-read port returns one entry a cycle from a registered address:
+The commit writes the storage through the write port, one entry a cycle, and
+only a table that passed every check of the commit. The readers rely on
+that: entries are grouped by block row in increasing order, every block row
+holds at least its diagonal entry, and the entry count is at most
+``CFG.SLOT_ENTRIES``. A reader asks only for an entry below the entry count of
+a valid slot, which ``nbl_host`` asserts, so an entry left over from a longer
+code of an earlier commit is never read. Each read port returns one entry a
+cycle from a registered address:
 
 .. list-table::
    :header-rows: 1
@@ -163,9 +169,9 @@ read port returns one entry a cycle from a registered address:
 A port takes a request in every cycle and never stalls, so it has no ready.
 The exponent leaves the port zero-extended to the 6 bits of
 ``nbl_pkg::entry_t``, the format of ``CODE_DATA``. The selection is the only
-logic between the address and the data register, and at about ten levels of
-two-input multiplexers with the fan-out of the registered address it stays
-inside the stage budget of 1.6 ns.
+logic between the address and the data register. With the buffers that the
+fan-out of the registered address needs, it measures 0.469 ns of logic
+(section "Synthesis results"), well inside the stage budget of 1.6 ns.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +188,9 @@ inside the stage budget of 1.6 ns.
      - the row scan at the start of an encode, then one entry for every check
        row and edge of each block row
 
-No unit receives a whole table, and ``nbl_top`` selects nothing. An encode and a decode read through different ports, so they read in
-the same cycle without meeting, even when they read the same entry.
+No unit receives a whole table, and ``nbl_top`` selects nothing. An encode and
+a decode read through different ports, so they read in the same cycle without
+meeting, even when they read the same entry.
 
 Arbitration of the code port
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -194,8 +201,10 @@ request that is not granted waits with its address unchanged. The response
 two cycles after a grant belongs to the reader that was granted, and every
 reader keeps a two-stage valid line of its own grants to pick it up, so a
 response is never taken by another reader. A flush or a new job clears the
-valid lines of both streams, so responses of a walk that was abandoned are
-dropped.
+request stage, the valid lines and the window buffers of both streams, which
+returns all their credits, so the responses of a walk that was abandoned are
+dropped. The encoder clears its own in the same way when a job starts or
+ends.
 
 A stream asks for an entry only while it holds fewer than two windows that
 are requested and not yet taken by ``nbl_ctrl`` (two credits, counting the
@@ -231,11 +240,14 @@ stream reads 8 x 90 = 720 entries an iteration.
    * - stream 1 and stream 2, 10 iterations
      - 2 x 7,200 = 14,400
      - 2 of the 4 cycles of each slot while a decode of about 30,000 cycles
-       runs, so the code port is busy for about half of a decode
+       runs, so the code port is busy for about half of a decode. ``make
+       test_core`` counts 14,400 reads in the 30,681 cycles of a job of the
+       default code
    * - derivation after a commit
      - 90 (count) + 90 (fill) + 90 (match) = 270
      - about 300 with the code port free, up to about 600 while a decode
-       walks
+       walks. In ``make test_core`` the commit into a second slot during a
+       decode of the default code waited 195 cycles for the walk
    * - encoder, one encode
      - 90 (scan) + 63 x 90 = 5,670 (multiply-accumulate) = 5,760
      - one a cycle, except the cycles in which a parity write takes the
@@ -248,21 +260,31 @@ the encoder reads nothing past its last block row.
 Latency
 ^^^^^^^
 
-The first window of a job reaches the window buffer 5 cycles after the job
-handshake, against 4 cycles before. The init of every code in the envelope
-takes longer than that, so the decode does not start later. In steady state
-the walk adds no cycle, for the reason given above.
+The first window of phase 1 reaches ``nbl_ctrl`` 6 cycles after the job
+handshake, against 5 before, because a stream loads the order of layer 0 in
+the cycle after the handshake. The first window of phase 2 can come one cycle
+later, when its first request waits for phase 1. The init of every code in
+the envelope takes longer than that, so the decode does not start later. In
+steady state the walk adds no cycle, for the reason given above, and ``make
+test_core`` measures the same 30,475 cycles per codeword as before.
 
-The encoder asks for the next entry while fewer than four of its entries are
-requested or waiting in its buffer, which covers the two cycles of the port
-and the cycle of its buffer, so it reads one entry a cycle. It scans the
-table once per job while it loads the information symbols, and records where each block row starts and the exponent of its
-diagonal entry. This replaces the pass over the row before each block row
-(one cycle an entry and one more), so an encode of the default code is about
-94 cycles shorter. The entries of the next block row are read ahead while the
-last parities of a row are written, so no block row waits for the port. The
-scan takes entries + 3 cycles. An encode whose information load is shorter
-than that waits for the scan.
+``nbl_enc`` keeps the job sequence, the information load, the placement of the
+symbols and the codeword output. ``nbl_enc_walk`` holds its side of the
+encoder port (the row scan and the stream of entries) and ``nbl_enc_mac`` the
+multiply-accumulate pipeline from an entry to the logarithm of a row sum. The
+encoder asks for the next entry while fewer than four of its entries are
+requested or waiting in its buffer, counting the entry that it takes in the
+same cycle. Three would cover the two cycles of the port and the cycle of its
+buffer, so it reads one entry a cycle. The fourth keeps the depth of the
+shared ``nbl_fifo`` off 2^n - 1, where its range assertion is constant and
+``make lint`` refuses it. It scans the table once per job while it loads the
+information symbols, and records where each block row starts and the exponent
+of its diagonal entry. This replaces the pass over the row before each block
+row (one cycle an entry and one more), so an encode of the default code takes
+8,616 cycles in ``make test_stage``, 95 fewer than before. The entries of the
+next block row are read ahead while the last parities of a row are written, so
+no block row waits for the port. The scan takes entries + 3 cycles. An encode
+whose information load is shorter than that waits for the scan.
 
 A commit now copies the shadow table into the slot, one entry a cycle, after
 its checks and before the switch, which adds entries + 2 cycles. The
@@ -306,6 +328,11 @@ than ``CFG.SLOT_ENTRIES`` entries (reason ENTRIES), and a descriptor that names
 a slot that is not built, whose ``SLOT_GEOM`` is never valid. Writes to
 ``CODE_INDEX`` and ``CODE_DATA`` past the last shadow entry are refused, and
 firmware reads the built sizes from ``CONFIG.SLOTS`` and ``SLOT_ENTRIES``.
+``nbl_host_table`` stops elaboration of a build with ``CFG.SLOTS`` outside 1 to
+4 or ``CFG.SLOT_ENTRIES`` outside 1 to 96, which the register fields could not
+report. The shadow registers and ``CODE_COMMIT`` refuse writes while
+``LOAD_STATUS`` reads BUSY, which covers the copy, so the shadow table never
+changes under it.
 
 Commits that meet other work
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -333,7 +360,9 @@ Commits that meet other work
    * - commit refused while a queued job holds the slot
      - The refusal is decided before the copy, so the storage, the geometry,
        the layer table and the bits of the slot are unchanged, and the queued
-       job decodes or encodes with the old code.
+       job decodes or encodes with the old code. A job holds its slot from
+       its validation until its completion record is written, also after an
+       AXI error, while a job that failed validation holds none.
    * - commit while an encode on another slot reads
      - As for a decode: the encoder port and the write port never meet on one
        entry.
@@ -965,11 +994,11 @@ about 1.6 ns of logic.
      - 0.728
      - 1.549
    * - ``nbl_code``
-     - 63,371
-     - 7,234
-     - 5,535
-     - 0.921
-     - 1.368
+     - 18,700
+     - 2,436
+     - 2,440
+     - 1.000
+     - 1.294
    * - ``nbl_ctrl``
      - 21,169
      - 2,748
@@ -989,11 +1018,11 @@ about 1.6 ns of logic.
      - none
      -
    * - ``nbl_host``
-     - 60,930
-     - 8,390
-     - 11,324
-     - 1.144
-     - 1.126
+     - 82,978
+     - 10,539
+     - 11,386
+     - 0.970
+     - 1.325
    * - ``nbl_dma``
      - 109,715
      - 14,770
@@ -1013,11 +1042,11 @@ about 1.6 ns of logic.
      - 0.686
      - 1.565
    * - ``nbl_enc``
-     - 4,800
-     - 630
-     - 574
-     - 0.945
-     - 1.340
+     - 6,529
+     - 857
+     - 809
+     - 0.938
+     - 1.362
    * - ``nbl_out``
      - 1,685
      - 237
@@ -1025,9 +1054,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 1,032,641
-     - 128,534
-     - 100,005
+     - 1,011,747
+     - 126,113
+     - 97,207
      -
      -
 
@@ -1088,8 +1117,71 @@ The lane with separate phase-1 and phase-2 datapaths measured 111,170 cells,
 1.699 and 1.819 ns of logic and its front ends 1.678 ns, over the 1.6 ns
 budget.
 
-The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
-``nbl_top``, so its area is part of the glue and not of the ``nbl_enc`` row.
+The rows of ``nbl_host``, ``nbl_code`` and ``nbl_enc`` were measured after the
+change of section "Code slots", the others before it. The three units
+measured as follows by ``make synth SYN_TOP=<unit>``, before the change (on
+the tree that the change started from) and after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - flop bits
+     - logic (ns)
+     - slack (ns)
+   * - ``nbl_host`` before
+     - 60,930
+     - 8,389.7
+     - 11,324
+     - 1.144
+     - 1.126
+   * - ``nbl_host`` after
+     - 82,978
+     - 10,539.2
+     - 11,386
+     - 0.970
+     - 1.325
+   * - ``nbl_code`` before
+     - 63,371
+     - 7,233.9
+     - 5,535
+     - 0.921
+     - 1.368
+   * - ``nbl_code`` after
+     - 18,700
+     - 2,436.3
+     - 2,440
+     - 1.000
+     - 1.294
+   * - ``nbl_enc`` before
+     - 4,800
+     - 630
+     - 574
+     - 0.945
+     - 1.340
+   * - ``nbl_enc`` after
+     - 6,529
+     - 856.7
+     - 809
+     - 0.938
+     - 1.362
+
+Together the three units lose 20,894 cells, 2,421 um2 and 2,798 flop bits.
+``nbl_host`` grows by 2,150 um2, because it now holds the two read ports,
+and its ``nbl_host_table`` alone measures 55,522 cells and 7,048 um2: 7,720
+flops, the hold multiplexers of the write port and the two selects.
+``nbl_code`` loses the whole-table multiplexers and most of its order flops,
+and ``nbl_enc`` gains its row scan and entry buffer (235 flop bits) and
+is now three modules (``nbl_enc_walk`` and ``nbl_enc_mac`` besides it). The
+select that ``nbl_top`` held for ``nbl_enc`` is gone as well, which is part
+of the glue and has not been measured, because the whole block was not
+synthesized again. The select of a read port has 0.469 ns of logic from the
+registered address to the entry register (+1.816 ns of slack), reported by
+OpenSTA on the netlist of ``make synth SYN_TOP=nbl_host``. Before the change
+the select of one code-slot entry a cycle for ``nbl_enc`` was placed in
+``nbl_top``, so its area was part of the glue and not of the ``nbl_enc`` row.
 The rows of ``nbl_dma`` and ``nbl_ratemat`` were measured before their burst
 issue, burst walk, geometry and beat packing moved into shared modules. The
 sum adds the rows as listed, each measured alone.
@@ -1445,8 +1537,9 @@ after 53 minutes, where the kernel stopped the router for lack of memory at
 resumed that run from its globally routed design with the same set-up, so
 its runtime adds the steps of the first run up to global routing to those of
 the second from detailed routing on. ``nbl_vnu``,
-``nbl_perm``, ``nbl_code``, ``nbl_host`` and ``nbl_dma`` are each past
-40,000 cells, and section "Reduced builds" gives their sizes.
+``nbl_perm``, ``nbl_host`` and ``nbl_dma`` are each past 40,000 cells, and
+section "Reduced builds" gives their sizes. ``nbl_code`` measures 19,104
+cells and has not been laid out.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the
@@ -1502,17 +1595,17 @@ to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
      - 78,224
      - 77,484
    * - ``nbl_code``
-     - none below 40,000 cells
-     - 63,406 (``PNR_LANES=2 PNR_NM=8 PNR_GF_PMAX=5``)
-     - 7,191.5
-     - 63,342
-     - 61,043
+     - none, full size
+     - 19,104
+     - 2,467.3
+     - 19,104 (63,342 before the change of section "Code slots")
+     - 61,043 before that change
    * - ``nbl_host``
-     - none below 40,000 cells
-     - 56,342 (``PNR_LANES=2 PNR_NM=8 PNR_GF_PMAX=5 PNR_PARAMS="JOBS 1"``)
-     - 7,808.6
-     - 61,122
-     - 59,858
+     - SLOTS 2 and SLOT_ENTRIES 48 in ``PNR_CFG``, see below
+     - 33,960
+     - 4,327.2
+     - 83,092 (61,122 before that change)
+     - 59,858 before that change
 
 The field size, not NM, sets the size of a lane of ``nbl_vnu``. At
 GF_PMAX 6 the lane measured 50,605 cells with NM 12 and 48,624 with NM 8,
@@ -1544,8 +1637,26 @@ set. ``nbl_host`` held the four slots and the shadow table in 9,600 flops and
 handed every table whole to its neighbours, and its ``nbl_host_slots`` alone
 measured 49,689 cells. ``nbl_code`` kept two edge orders per slot (3,840
 flops) and took all four slot tables at its ports (7,948 port bits in all).
+The smallest builds measured 63,406 cells for ``nbl_code`` (LANES 2, NM 8,
+GF_PMAX 5) and 56,342 for ``nbl_host`` (the same with one job).
+
 The slot tables are now one storage read through two ports, and
-``CFG.SLOTS`` and ``CFG.SLOT_ENTRIES`` size both units.
+``CFG.SLOTS`` and ``CFG.SLOT_ENTRIES`` size both units. ``nbl_code`` measures
+19,104 cells at full size and needs no reduced build. With two slots of 48
+entries it measures 12,696 cells and 1,654.2 um2. ``nbl_host`` keeps 83,092
+cells at full size, most of them in the storage and its two selects, and
+comes below 40,000 cells with two slots of 48 entries (33,960 cells), the
+build that ``make lint`` and ``make test_host`` run. That build cannot hold
+the default code of 90 entries. With one slot of 96 entries it measures
+40,848 cells, and 36,040 cells (4,603.2 um2) with one job as well
+(``PNR_PARAMS="JOBS 1"``), a build that no test runs.
+
+``dv/mk/pnr.mk`` has no variables for the slots yet, so these runs set
+``PNR_CFG`` on the command line and give the build a folder of its own, for
+example::
+
+   make pnr_synth PNR_TOP=nbl_host PNR_FOLDER=nbl_host_slots_2_48 \
+     PNR_CFG="'{LANES:8,NM:16,GF_PMAX:6,AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:2,SLOT_ENTRIES:48}"
 
 Gate-level simulation
 ---------------------

@@ -18,7 +18,10 @@ and ``nbl_perm``, made after the whole-block synthesis. Their fix column says
 what the RTL does where that was read. Rows 36, 38 and 40 were later answered
 against the RTL with assertions, and rows 36 and 38 also with the top-level
 test ``bubble_field_change``. No test was written for the other rows one by
-one. The README lists which tests fail today.
+one. Rows 43 to 47 come from a review of the same kind of section "Code
+slots" of the design chapter (one storage for the slot tables read through
+two ports), made on the chapter before the RTL was changed. The README lists
+which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -437,3 +440,28 @@ one. The README lists which tests fail today.
      - low
      - Partly answered in rows 33 to 41. The others are not yet defined in the chapter.
      - None.
+   * - 43
+     - Each read port of the slot storage selects one of 384 entries of 20 bits from a registered 9-bit address, so one address bit drives thousands of select inputs, and the chapter gave no timing for the select.
+     - medium
+     - No change to the plan. The address register feeds only the select, and the entry is registered at its output, so the stage holds the select and the buffering of the address alone. On the netlist of ``make synth SYN_TOP=nbl_host`` OpenSTA reports 0.469 ns of logic and +1.816 ns of slack from the address to the entry register, with five buffer levels on the address (design chapter, section Synthesis results). No whole-block synthesis, which would add the wires between the units, has been run.
+     - ``make synth SYN_TOP=nbl_host`` (outside CI).
+   * - 44
+     - A code of 5 block rows, 24 columns and Z = 63 with 96 entries needs 40 check-state words and 768 edge words, more than the RAMs hold (32 and 720).
+     - medium
+     - No change: the commit refuses it with CHECK_ROWS (5 x 64 = 320 check rows, above 256) before it reaches EDGES (96 x 64 = 6,144, above 5,760). A build with fewer entries per slot refuses it with ENTRIES first.
+     - The code-loading cases of ``make test_host``, which include this code in every build.
+   * - 45
+     - The copy reads the shadow table after the checks. A shadow write in between would put a table into the slot that the checks never saw.
+     - medium
+     - No change: every shadow register and ``CODE_COMMIT`` refuse writes while ``LOAD_STATUS`` reads BUSY, which lasts from the commit to the end of the derivation and so covers the copy. The design chapter now says so.
+     - ``test_commit_rules`` of ``make test_host`` (``CODE_GEOM`` and ``CODE_COMMIT`` refused while busy) and the assertion of ``nbl_host_slots`` that no shadow register is written during a commit.
+   * - 46
+     - Statements of the chapter outside section "Code slots" still described the old design: the entry select for ``nbl_enc`` in ``nbl_top``, the 9,600 flops of ``nbl_host`` and the synthesis rows.
+     - low
+     - The chapter marks the old figures as measured before the change and gives the new ones next to them (sections Synthesis results and Reduced builds).
+     - ``make synth`` and ``make pnr_synth`` of ``nbl_host`` and ``nbl_code`` (outside CI).
+   * - 47
+     - The chapter left undefined which jobs hold a slot against a commit, the order of the reasons when a slot is not built, the table layout that the readers rely on, what a flush does to the credits and buffers of the walk, the depth of the encoder's buffer, whether an entry that no commit wrote can be read, and what a build outside the envelope does.
+     - low
+     - Section "Code slots" now states each: a job holds its slot from validation to its completion record, also after an AXI error; reason SLOT is checked first; only checked tables are written, so rows are sorted and none is empty; a flush or a new job clears the request stage, the valid lines and the buffers, and with them the credits; the encoder keeps four entries in flight or buffered; a reader asks only below the entry count of a valid slot; ``nbl_host_table`` stops elaboration outside 1 to 4 slots and 1 to 96 entries.
+     - The assertions of ``nbl_host`` (reads inside a valid code), ``nbl_code_walk`` and ``nbl_enc_walk`` (credits, every response taken, entries of the requested row), the SLOT cases of ``make test_host`` 8-16-6-2-48 and the lint of that build.

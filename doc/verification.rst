@@ -442,6 +442,41 @@ write beats with WSTRB clear, which no test is required to reach.
      - ``bubble_field_change``, ``mixed_fields``, ``init_slow_output`` and
        most tests that change the field
 
+Unit tests of the code slots
+----------------------------
+
+``make test_host`` builds ``nbl_host`` at 8-16-6 and 2-8-5 with four slots of
+96 entries, and at 8-16-6 with two slots of 48 entries (``HOST_CONFIGS``
+gives a build as LANES-NM-GF_PMAX or LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES).
+Its expected values come from what the testbench's firmware tasks wrote and
+from the interface chapter, never from the design. Two readers stand in for
+``nbl_code`` and ``nbl_enc``. While the tests run they read random entries of
+every slot that holds a code, on either port or on both in the same cycle,
+and check each entry two cycles later against the table that was loaded.
+They leave alone only the slot that a commit is writing. After every commit
+that succeeds, both ports read the whole slot in the same cycles. A run
+prints its reads (3,845 to 3,995 a port and 1,951 to 2,027 in the same cycle
+in the three builds at seed 1) and fails below 1,000 a port or 500 in the
+same cycle. The reset test asserts reset with reads in flight, and every
+request must be answered or ended by the reset.
+
+The build with two slots also checks what a smaller build refuses: a commit
+into slot 2 or 3 (reason SLOT), a table of 49 entries (reason ENTRIES, also
+for the codes that the other builds refuse with EDGES or CHECK_ROWS),
+``CODE_INDEX`` at 48, the registers ``CONFIG.SLOTS`` and ``SLOT_ENTRIES``, and
+``SLOT_GEOM`` of the slots that are not built. Descriptors that name slot 2
+complete with BAD_CODE in every build. ``make lint`` lints the same build
+(8-16-6-2-48) through the wrapper of the top.
+
+``make test_core`` and ``make test_stage`` answer the code port and the
+encoder port from a table of the testbench, with the registered address and
+the registered entry of ``nbl_host``. The core testbench commits the second
+slot while the first job decodes, so the derivation waits for the walk, and
+checks that it did when the decode outlasts the commit. It rebuilds both
+orders of every layer from the bits that ``nbl_code`` derived and compares
+them, and the layer table, with the orders of the model. It also prints the
+entries that each job read through the code port.
+
 Code coverage
 -------------
 
@@ -747,12 +782,6 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
      - assertion in ``nbl_code``, derivation started with entries in flight
      - 41
      - 35
-   * - M08
-     - core
-     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
-     - assertion in ``nbl_code``, order of a layer incomplete
-     - 34
-     - 31
    * - M09
      - host
      - ``test_host`` 2-8-5
@@ -774,7 +803,7 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
    * - M12
      - core
      - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
-     - watchdog, no end of commit within 10,000 cycles
+     - assertion in ``nbl_code``, entry of another row given to a request
      - 42
      - 33
    * - M14
@@ -783,12 +812,6 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
      - check of read data
      - 63
      - 53
-   * - M15
-     - core
-     - waived
-     - equivalent by reasoning
-     - -
-     - -
    * - M16
      - core
      - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
@@ -810,7 +833,7 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
    * - M20
      - core
      - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
-     - assertion in ``nbl_ctrl``, write before the verdict on the iteration before
+     - assertion in ``nbl_ctrl``, phase 1 issued past max_iter
      - 37
      - 37
    * - M21
@@ -879,13 +902,32 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
      - assertion in ``nbl_vnu_first``, index is not a candidate
      - 32
      - not run
+   * - M39
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - watchdog, no done within 400,000 cycles
+     - 119
+     - not run
+   * - M40
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - assertion in ``nbl_ctrl_lock``, write to unmarked variables
+     - 101
+     - not run
 
 
 The two time columns are the wall seconds of each row in two runs of ``make
 mutants`` on a shared 8-core machine, each started with the cache that ``make
 test_core`` leaves. M36 and M38 replaced M19 and M32 after those runs, because
 the lines of M19 and M32 left the lane, and their first column is a run of
-the two rows alone. With ``MUTANT_JOBS=4`` the step took 352 seconds (1,184
+the two rows alone. M08 and M15 left the table when the edge orders of
+``nbl_code`` became one bit per entry, and M39 and M40 were drawn in their
+place (seed 9, one control and one data row of the core). The rows of the
+code-slot units (M00, M02 to M07, M09 to M12, M20, M22, M24, M29, M39 and
+M40) were run again after that change, two at a time on a shared machine,
+and each was killed by the test of its row and the check listed. The times
+of the table are from the earlier runs, except for M39 and M40, whose first
+column is that run of two at a time. With ``MUTANT_JOBS=4`` the step took 352 seconds (1,184
 seconds of CPU). Under ``taskset -c 6,7 make mutants MUTANT_JOBS=2
 VERILATOR_JOBS=1``, which gives the job counts of a 2-core machine, it took
 636 seconds (1,153 seconds of CPU). All 28 rows were killed in both runs. The
