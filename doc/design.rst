@@ -38,8 +38,8 @@ Units
      - function
    * - ``nbl_host``
      - AXI4-Lite registers, submission ring fetch, descriptor validation, the
-       in-order job table, code slots with the shadow table, completions,
-       error status and interrupt
+       in-order job table, code slots with the shadow table and their two read
+       ports, completions, error status and interrupt
    * - ``nbl_dma``
      - AXI4 master with read and write clients, unaligned buffers, at most 8
        reads outstanding, bursts that never cross 4 KB, per-request errors
@@ -50,11 +50,12 @@ Units
      - staged bit LLRs to full channel vectors for the APP init
    * - ``nbl_enc``
      - systematic encoder with forward substitution, reading its code slot one
-       entry a cycle
+       entry a cycle through the encoder port of ``nbl_host``
    * - ``nbl_out``
      - output of decoded information symbols and the symbols-changed count
    * - ``nbl_code``
-     - walk of the active code, edge orders, addresses
+     - walk of the active code through the code port of ``nbl_host``, edge
+       orders, addresses
    * - ``nbl_ctrl``
      - slot schedule, interlocks, iterations, syndrome and termination
    * - ``nbl_ctrl_issue``
@@ -130,6 +131,252 @@ address was accepted still gets all its data beats (with WSTRB = 0 after the
 error), and it releases the staging RAM at once. It then passes execute as a
 bubble and retires in order with its status. An error on the output write of
 job k never blocks the init of job k+1.
+
+Code slots
+----------
+
+Storage and ports
+^^^^^^^^^^^^^^^^^
+
+The active codes of all slots are kept in one storage, ``nbl_host_table``
+inside ``nbl_host``. It holds ``CFG.SLOTS`` tables of ``CFG.SLOT_ENTRIES``
+entries, and each entry keeps its block row, block column, exponent and shift
+in 3 + 5 + GF_PMAX + 6 bits. The default build holds 4 x 96 entries of 20
+bits, 7,680 bits. The storage is a flop array without reset behind its own
+module, because it has one write port and two read ports, and an ASAP7
+register file has one read port, so two ports would need two copies of every
+table. An entry is read only after the commit that wrote it, so nothing
+depends on its contents after reset. The shadow table stays a separate array
+of ``CFG.SLOT_ENTRIES`` entries with reset, because you can read it back and
+reset clears it.
+
+The commit writes the storage through the write port, one entry a cycle, and
+only a table that passed every check of the commit. The readers rely on
+that: entries are grouped by block row in increasing order, every block row
+holds at least its diagonal entry, and the entry count is at most
+``CFG.SLOT_ENTRIES``. A reader asks only for an entry below the entry count of
+a valid slot, which ``nbl_host`` asserts, so an entry left over from a longer
+code of an earlier commit is never read. Each read port returns one entry a
+cycle from a registered address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - read port
+   * - t
+     - the reader presents ``req_valid`` with a slot and an entry index
+   * - end of t
+     - the port registers the slot and the index
+   * - t + 1
+     - the port selects the entry (384 to 1 at the default build) and
+       registers it at the end of the cycle
+   * - t + 2
+     - ``rsp_valid`` and ``rsp_entry`` are at the port output
+
+A port takes a request in every cycle and never stalls, so it has no ready.
+The exponent leaves the port zero-extended to the 6 bits of
+``nbl_pkg::entry_t``, the format of ``CODE_DATA``. The selection is the only
+logic between the address and the data register. With the buffers that the
+fan-out of the registered address needs, it measures 0.469 ns of logic
+(section "Synthesis results"), well inside the stage budget of 1.6 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - reader
+     - reads
+   * - code port
+     - ``nbl_code``
+     - the derivation of the edge orders after a commit, and the walk of
+       phase 1 (stream 1) and phase 2 (stream 2) during a decode
+   * - encoder port
+     - ``nbl_enc``
+     - the row scan at the start of an encode, then one entry for every check
+       row and edge of each block row
+
+No unit receives a whole table, and ``nbl_top`` selects nothing. An encode and
+a decode read through different ports, so they read in the same cycle without
+meeting, even when they read the same entry.
+
+Arbitration of the code port
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``nbl_code`` has three readers of the code port and grants one request a
+cycle, by fixed priority: stream 1, then stream 2, then the derivation. A
+request that is not granted waits with its address unchanged. The response
+two cycles after a grant belongs to the reader that was granted, and every
+reader keeps a two-stage valid line of its own grants to pick it up, so a
+response is never taken by another reader. A flush or a new job clears the
+request stage, the valid lines and the window buffers of both streams, which
+returns all their credits, so the responses of a walk that was abandoned are
+dropped. The encoder clears its own in the same way when a job starts or
+ends.
+
+A stream asks for an entry only while it holds fewer than two windows that
+are requested and not yet taken by ``nbl_ctrl`` (two credits, counting the
+window that ``nbl_ctrl`` takes in the same cycle). Stream 1 therefore wins at
+most two cycles in a row, stream 2 waits at most two cycles and the
+derivation at most four. The derivation never delays a window.
+
+In steady state ``nbl_ctrl`` takes a phase-1 window in cycle 0 of the slot
+and a phase-2 window in cycle 2. Each stream asks for the replacement in the
+cycle in which it gives a window away, so the two streams ask in different
+cycles and are granted at once, and the derivation of a commit gets cycles 1
+and 3. A window asked for in cycle t is in the stream's window buffer in
+cycle t + 3. The buffer then still holds the window that ``nbl_ctrl``
+decides on next (in cycle 3 for phase 1, cycle 1 for phase 2), and the
+replacement is needed for the decision after that, 7 cycles after the
+request, so the walk never makes ``nbl_ctrl`` wait, even when a request
+waits two cycles.
+
+Busy cycles
+^^^^^^^^^^^
+
+The walk reads one entry per window, not one per cycle, because every
+window is one circulant of one group. For the default code (GF(64), Z = 63,
+4 x 24, 90 circulants, rows of 21 to 24 entries, 8 groups per layer) each
+stream reads 8 x 90 = 720 entries an iteration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reader
+     - entries read, default code
+     - cycles
+   * - stream 1 and stream 2, 10 iterations
+     - 2 x 7,200 = 14,400
+     - 2 of the 4 cycles of each slot while a decode of about 30,000 cycles
+       runs, so the code port is busy for about half of a decode. ``make
+       test_core`` counts 14,400 reads in the 30,681 cycles of a job of the
+       default code
+   * - derivation after a commit
+     - 90 (count) + 90 (fill) + 90 (match) = 270
+     - about 300 with the code port free, up to about 600 while a decode
+       walks. In ``make test_core`` the commit into a second slot during a
+       decode of the default code waited 195 cycles for the walk
+   * - encoder, one encode
+     - 90 (scan) + 63 x 90 = 5,670 (multiply-accumulate) = 5,760
+     - one a cycle, except the cycles in which a parity write takes the
+       staging RAM
+
+After an early stop at most two windows of each stream have been read and
+are dropped. The walk ends with the last window of iteration max_iter, and
+the encoder reads nothing past its last block row.
+
+Latency
+^^^^^^^
+
+The first window of phase 1 reaches ``nbl_ctrl`` 6 cycles after the job
+handshake, against 5 before, because a stream loads the order of layer 0 in
+the cycle after the handshake. The first window of phase 2 can come one cycle
+later, when its first request waits for phase 1. The init of every code in
+the envelope takes longer than that, so the decode does not start later. In
+steady state the walk adds no cycle, for the reason given above, and ``make
+test_core`` measures the same 30,475 cycles per codeword as before.
+
+``nbl_enc`` keeps the job sequence, the information load, the placement of the
+symbols and the codeword output. ``nbl_enc_walk`` holds its side of the
+encoder port (the row scan and the stream of entries) and ``nbl_enc_mac`` the
+multiply-accumulate pipeline from an entry to the logarithm of a row sum. The
+encoder asks for the next entry while fewer than four of its entries are
+requested or waiting in its buffer, counting the entry that it takes in the
+same cycle. Three would cover the two cycles of the port and the cycle of its
+buffer, so it reads one entry a cycle. The fourth keeps the depth of the
+shared ``nbl_fifo`` off 2^n - 1, where its range assertion is constant and
+``make lint`` refuses it. It scans the table once per job while it loads the
+information symbols, and records where each block row starts and the exponent
+of its diagonal entry. This replaces the pass over the row before each block
+row (one cycle an entry and one more), so an encode of the default code takes
+8,616 cycles in ``make test_stage``, 95 fewer than before. The entries of the
+next block row are read ahead while the last parities of a row are written, so
+no block row waits for the port. The scan takes entries + 3 cycles. An encode
+whose information load is shorter than that waits for the scan.
+
+A commit now copies the shadow table into the slot, one entry a cycle, after
+its checks and before the switch, which adds entries + 2 cycles. The
+derivation reads the storage through the code port at the lowest priority, so
+it takes up to twice as long while a decode walks. ``LOAD_STATUS`` reads BUSY
+for that time and fetching waits at the sampled index as before.
+
+Edge orders
+^^^^^^^^^^^
+
+The orders of section "Walk" put each entry of a layer either in a first part
+or in a last part, and keep table order within each part. ``nbl_code``
+therefore keeps one bit per entry and stream instead of a position per entry:
+``fed`` (stream 1 puts the entry last) and ``feeds`` (stream 2 puts it
+first). With the layer table (first entry and degree of each block row) this
+is 2 x 4 x 96 + 4 x 8 x 13 = 1,184 flops at the default build, against
+3,840 + 416 for two orders of 5-bit positions. When a stream enters a layer
+it loads a vector of 2 x 32 bits, the entries of the layer that go first
+followed by those that go last, taken from the slot's bits at the layer's
+first entry. The next edge is the lowest set bit at or above the stream's
+search position, so the stream walks exactly the orders of section "Walk" and
+stays bit-exact with the model. The derivation becomes shorter, because the
+two passes per layer that wrote the orders are gone: it counts the rows,
+then fills and matches each layer, and clears and sets the bits on the way.
+
+Builds with fewer slots
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The package constants ``nbl_pkg::SLOTS``, ``SLOT_W``, ``CIRC_MAX`` and
+``CIRC_W`` remain the envelope of the interface. They size the slot field of
+descriptors and of ``CODE_COMMIT`` and ``LOAD_STATUS``, the register fields of
+``CODE_ENTRIES`` and ``CODE_INDEX``, the four ``SLOT_GEOM`` registers, and the
+per-slot geometry, in-use and ready vectors between the units, whose entries
+for slots that are not built are constant 0. ``CFG.SLOTS`` and
+``CFG.SLOT_ENTRIES`` size what holds a code: the storage, the shadow table,
+the layer tables and order bits of ``nbl_code``, and the ranges of the two
+read ports, which no reader ever exceeds (each port asserts it). Whatever a
+build cannot hold is refused with BAD_CODE as the interface chapter states:
+a commit into a slot at or above ``CFG.SLOTS`` (reason SLOT), a table of more
+than ``CFG.SLOT_ENTRIES`` entries (reason ENTRIES), and a descriptor that names
+a slot that is not built, whose ``SLOT_GEOM`` is never valid. Writes to
+``CODE_INDEX`` and ``CODE_DATA`` past the last shadow entry are refused, and
+firmware reads the built sizes from ``CONFIG.SLOTS`` and ``SLOT_ENTRIES``.
+``nbl_host_table`` stops elaboration of a build with ``CFG.SLOTS`` outside 1 to
+4 or ``CFG.SLOT_ENTRIES`` outside 1 to 96, which the register fields could not
+report. The shadow registers and ``CODE_COMMIT`` refuse writes while
+``LOAD_STATUS`` reads BUSY, which covers the copy, so the shadow table never
+changes under it.
+
+Commits that meet other work
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what happens
+   * - commit into slot s while a decode on slot s' walks
+     - The copy writes slot s through the write port while the walk reads
+       slot s' through the code port, and the two never touch one entry.
+       The derivation then reads slot s at the lowest priority and writes
+       only the layer table and bits of slot s. The windows of the decode are
+       not delayed, and the commit takes longer.
+   * - commit into the slot of a decode that walks
+     - Cannot be reached: a job that walks is in the job table, so the commit
+       is refused with SLOT_IN_USE before anything is written. ``nbl_host``
+       asserts that the write port never writes a slot that a job in the table
+       names, and ``nbl_code`` that no commit and no derivation names the slot
+       of the job that walks.
+   * - encode and decode reading in the same cycle
+     - Each reads its own port and gets its entry two cycles later, also when
+       both read the same slot and entry.
+   * - commit refused while a queued job holds the slot
+     - The refusal is decided before the copy, so the storage, the geometry,
+       the layer table and the bits of the slot are unchanged, and the queued
+       job decodes or encodes with the old code. A job holds its slot from
+       its validation until its completion record is written, also after an
+       AXI error, while a job that failed validation holds none.
+   * - commit while an encode on another slot reads
+     - As for a decode: the encoder port and the write port never meet on one
+       entry.
+   * - reset during a commit
+     - Every slot is invalid after reset, and the storage is written again by
+       the next commit before any read.
 
 Decode core
 -----------
@@ -541,10 +788,14 @@ Walk
 ^^^^
 
 ``nbl_code`` walks the active code slot: layers in table order, then groups,
-then the edges of the row. For each window it produces the two runs, the
-edge-RAM and check-state addresses, the exponent and the edge position for
-both streams. The trellis does not depend on the order of edges, so phase 1
-and phase 2 use different orders, derived once per code when it is committed.
+then the edges of the row. For each window it reads the entry of the edge
+through the code port of ``nbl_host`` (section "Code slots") and produces the
+two runs, the edge-RAM and check-state addresses, the exponent and the edge
+position for both streams. The trellis does not depend on the order of edges,
+so phase 1 and phase 2 use different orders, derived once per code when it is
+committed and held as one bit per entry and stream (section "Edge orders").
+The exponent ports of the windows keep 6 bits at GF_PMAX 5, because the
+window ports of ``nbl_ctrl`` are 6 bits wide.
 
 Column c of layer L *feeds* the next layer L' (layer 0 after the last) when
 the symbols that the last group of L writes for c intersect the symbols that
@@ -944,11 +1195,11 @@ about 1.6 ns of logic.
      - 0.728
      - 1.549
    * - ``nbl_code``
-     - 63,371
-     - 7,234
-     - 5,535
-     - 0.921
-     - 1.368
+     - 18,700
+     - 2,436
+     - 2,440
+     - 1.000
+     - 1.294
    * - ``nbl_ctrl``
      - 21,169
      - 2,748
@@ -968,11 +1219,11 @@ about 1.6 ns of logic.
      - none
      -
    * - ``nbl_host``
-     - 60,930
-     - 8,390
-     - 11,324
-     - 1.144
-     - 1.126
+     - 82,978
+     - 10,539
+     - 11,386
+     - 0.970
+     - 1.325
    * - ``nbl_dma``
      - 48,182
      - 6,323
@@ -992,11 +1243,11 @@ about 1.6 ns of logic.
      - 0.686
      - 1.565
    * - ``nbl_enc``
-     - 4,800
-     - 630
-     - 574
-     - 0.945
-     - 1.340
+     - 6,529
+     - 857
+     - 809
+     - 0.938
+     - 1.362
    * - ``nbl_out``
      - 1,685
      - 237
@@ -1004,9 +1255,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 971,108
-     - 120,087
-     - 88,891
+     - 950,214
+     - 117,668
+     - 86,093
      -
      -
 
@@ -1067,11 +1318,74 @@ The lane with separate phase-1 and phase-2 datapaths measured 111,170 cells,
 1.699 and 1.819 ns of logic and its front ends 1.678 ns, over the 1.6 ns
 budget.
 
-The select of one code-slot entry a cycle for ``nbl_enc`` is placed in
-``nbl_top``, so its area is part of the glue and not of the ``nbl_enc`` row.
+The rows of ``nbl_host``, ``nbl_code`` and ``nbl_enc`` were measured after the
+change of section "Code slots", the row of ``nbl_dma`` after that of section
+"DMA buffers", and the others before both. The three units
+measured as follows by ``make synth SYN_TOP=<unit>``, before the change (on
+the tree that the change started from) and after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - flop bits
+     - logic (ns)
+     - slack (ns)
+   * - ``nbl_host`` before
+     - 60,930
+     - 8,389.7
+     - 11,324
+     - 1.144
+     - 1.126
+   * - ``nbl_host`` after
+     - 82,978
+     - 10,539.2
+     - 11,386
+     - 0.970
+     - 1.325
+   * - ``nbl_code`` before
+     - 63,371
+     - 7,233.9
+     - 5,535
+     - 0.921
+     - 1.368
+   * - ``nbl_code`` after
+     - 18,700
+     - 2,436.3
+     - 2,440
+     - 1.000
+     - 1.294
+   * - ``nbl_enc`` before
+     - 4,800
+     - 630
+     - 574
+     - 0.945
+     - 1.340
+   * - ``nbl_enc`` after
+     - 6,529
+     - 856.7
+     - 809
+     - 0.938
+     - 1.362
+
+Together the three units lose 20,894 cells, 2,421 um2 and 2,798 flop bits.
+``nbl_host`` grows by 2,150 um2, because it now holds the two read ports,
+and its ``nbl_host_table`` alone measures 55,522 cells and 7,048 um2: 7,720
+flops, the hold multiplexers of the write port and the two selects.
+``nbl_code`` loses the whole-table multiplexers and most of its order flops,
+and ``nbl_enc`` gains its row scan and entry buffer (235 flop bits) and
+is now three modules (``nbl_enc_walk`` and ``nbl_enc_mac`` besides it). The
+select that ``nbl_top`` held for ``nbl_enc`` is gone as well, which is part
+of the glue and has not been measured, because the whole block was not
+synthesized again. The select of a read port has 0.469 ns of logic from the
+registered address to the entry register (+1.816 ns of slack), reported by
+OpenSTA on the netlist of ``make synth SYN_TOP=nbl_host``. Before the change
+the select of one code-slot entry a cycle for ``nbl_enc`` was placed in
+``nbl_top``, so its area was part of the glue and not of the ``nbl_enc`` row.
 The row of ``nbl_ratemat`` was measured before its geometry and beat packing
-moved into shared modules, and the row of ``nbl_dma`` is the build of
-section "DMA buffers". The
+moved into shared modules. The
 sum adds the rows as listed, each measured alone.
 
 Whole block
@@ -1425,8 +1739,9 @@ after 53 minutes, where the kernel stopped the router for lack of memory at
 resumed that run from its globally routed design with the same set-up, so
 its runtime adds the steps of the first run up to global routing to those of
 the second from detailed routing on. ``nbl_vnu``,
-``nbl_perm``, ``nbl_code``, ``nbl_host`` and ``nbl_dma`` are each past
-40,000 cells, and section "Reduced builds" gives their sizes.
+``nbl_perm``, ``nbl_host`` and ``nbl_dma`` are each past 40,000 cells, and
+section "Reduced builds" gives their sizes. ``nbl_code`` measures 19,104
+cells and has not been laid out.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the
@@ -1482,17 +1797,17 @@ to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
      - 47,981
      - 77,484 (before the sizing of section "DMA buffers")
    * - ``nbl_code``
-     - none below 40,000 cells
-     - 63,406 (``PNR_LANES=2 PNR_NM=8 PNR_GF_PMAX=5``)
-     - 7,191.5
-     - 63,342
-     - 61,043
+     - none, full size
+     - 19,104
+     - 2,467.3
+     - 19,104 (63,342 before the change of section "Code slots")
+     - 61,043 before that change
    * - ``nbl_host``
-     - none below 40,000 cells
-     - 56,342 (``PNR_LANES=2 PNR_NM=8 PNR_GF_PMAX=5 PNR_PARAMS="JOBS 1"``)
-     - 7,808.6
-     - 61,122
-     - 59,858
+     - SLOTS 2 and SLOT_ENTRIES 48 in ``PNR_CFG``, see below
+     - 33,960
+     - 4,327.2
+     - 83,092 (61,122 before that change)
+     - 59,858 before that change
 
 The field size, not NM, sets the size of a lane of ``nbl_vnu``. At
 GF_PMAX 6 the lane measured 50,605 cells with NM 12 and 48,624 with NM 8,
@@ -1517,21 +1832,33 @@ read engine reaches 6 reads, not 8. It keeps ``MAX_RD_OUT`` and
 are those of the block. ``make test_dma`` runs this build as its ``layout``
 bench.
 
-No parameter brings ``nbl_host`` or ``nbl_code`` below 40,000 cells. Both are
-sized by the code envelope of ``nbl_pkg`` (four slots of 96 entries), which
-the configuration struct does not set. ``nbl_host`` holds the four slots and
-the shadow table in 9,600 flops, and its ``nbl_host_slots`` alone measured
-49,689 cells, so laying out its submodules one at a time does not help
-either. ``nbl_code`` keeps two edge orders per slot (3,840 flops) and takes
-all four slot tables at its ports (7,948 port bits in all), so its size
-hardly changes with the build. Two changes to the RTL would shrink both
-units, and neither has been made or measured:
+Before the change of section "Code slots", no parameter brought ``nbl_host``
+or ``nbl_code`` below 40,000 cells. Both were sized by the code envelope of
+``nbl_pkg`` (four slots of 96 entries), which the configuration struct did not
+set. ``nbl_host`` held the four slots and the shadow table in 9,600 flops and
+handed every table whole to its neighbours, and its ``nbl_host_slots`` alone
+measured 49,689 cells. ``nbl_code`` kept two edge orders per slot (3,840
+flops) and took all four slot tables at its ports (7,948 port bits in all).
+The smallest builds measured 63,406 cells for ``nbl_code`` (LANES 2, NM 8,
+GF_PMAX 5) and 56,342 for ``nbl_host`` (the same with one job).
 
-- the number of slots and the entries per slot as fields of the
-  configuration struct, so that a layout build can hold two slots;
-- the slot tables in RAM macros, read one entry a cycle by ``nbl_code`` and
-  ``nbl_enc``, which also removes the 7,680 table bits from the ports of
-  ``nbl_code`` and the table select from ``nbl_top``.
+The slot tables are now one storage read through two ports, and
+``CFG.SLOTS`` and ``CFG.SLOT_ENTRIES`` size both units. ``nbl_code`` measures
+19,104 cells at full size and needs no reduced build. With two slots of 48
+entries it measures 12,696 cells and 1,654.2 um2. ``nbl_host`` keeps 83,092
+cells at full size, most of them in the storage and its two selects, and
+comes below 40,000 cells with two slots of 48 entries (33,960 cells), the
+build that ``make lint`` and ``make test_host`` run. That build cannot hold
+the default code of 90 entries. With one slot of 96 entries it measures
+40,848 cells, and 36,040 cells (4,603.2 um2) with one job as well
+(``PNR_PARAMS="JOBS 1"``), a build that no test runs.
+
+``dv/mk/pnr.mk`` has no variables for the slots yet, so these runs set
+``PNR_CFG`` on the command line and give the build a folder of its own, for
+example::
+
+   make pnr_synth PNR_TOP=nbl_host PNR_FOLDER=nbl_host_slots_2_48 \
+     PNR_CFG="'{LANES:8,NM:16,GF_PMAX:6,AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:2,SLOT_ENTRIES:48}"
 
 Gate-level simulation
 ---------------------
