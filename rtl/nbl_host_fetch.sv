@@ -60,30 +60,30 @@ module nbl_host_fetch (
     FETCH_INSERT
   } fetch_state_e;
 
-  fetch_state_e              state;
+  fetch_state_e                   state;
 
   // Reserved descriptor bits and the entry count are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_t                     desc;
-  geom_t                     geom;
+  desc_t                          desc;
+  geom_t                          geom;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                      beat_index;
-  logic                      data_seen;
-  logic                      done_seen;
-  logic                      done_error;
-  logic                      start;
-  logic                      head_wrap;
-  logic         [RING_W-1:0] head_next;
+  logic                           beat_index;
+  logic                           data_seen;
+  logic                           done_seen;
+  logic                           done_error;
+  logic                           start;
+  logic                           head_wrap;
+  logic         [     RING_W-1:0] head_next;
 
   logic         [COL_COUNT_W-1:0] info_cols;
-  logic         [   K_W-1:0] info_syms;
-  logic         [SPAN_W-1:0] punct_syms;
-  logic                      op_known;
-  logic                      is_decode;
-  logic                      bad;
-  logic                      bad_geometry;
-  logic                      bad_rate;
+  logic         [        K_W-1:0] info_syms;
+  logic         [     SPAN_W-1:0] punct_syms;
+  logic                           op_known;
+  logic                           is_decode;
+  logic                           bad;
+  logic                           bad_geometry;
+  logic                           bad_rate;
 
   assign rd_data_ready = 1'b1;
   assign rd_cancel = 1'b0;

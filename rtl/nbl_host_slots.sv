@@ -141,7 +141,7 @@ module nbl_host_slots #(
 
   // Geometry checks
   logic        [     GROUP_W-1:0] z_rounded;
-  logic        [      COL_COUNT_W-1:0] info_cols;
+  logic        [ COL_COUNT_W-1:0] info_cols;
   logic        [       EXP_W-1:0] field_top;
   logic        [    LENGTH_W-1:0] code_length;
   logic        [     CHECK_W-1:0] check_rows;
@@ -158,7 +158,7 @@ module nbl_host_slots #(
   logic        [    COLS_MAX-1:0] row_columns;
   logic        [    ROWS_MAX-1:0] diagonal_seen;
   logic        [    ROWS_MAX-1:0] diagonal_missing;
-  logic        [      COL_COUNT_W-1:0] parity_index;
+  logic        [ COL_COUNT_W-1:0] parity_index;
   logic                           in_parity;
   reason_e                        entry_reason;
   logic        [       ROW_W-1:0] missing_row;
@@ -427,7 +427,8 @@ module nbl_host_slots #(
 
   // Format read-back words
   function automatic logic [REG_W-1:0] geom_word(logic [FIELD_W-1:0] p, logic [Z_W-1:0] z,
-                                                 logic [ROW_COUNT_W-1:0] rows, logic [COL_COUNT_W-1:0] cols);
+                                                 logic [ROW_COUNT_W-1:0] rows,
+                                                 logic [COL_COUNT_W-1:0] cols);
     logic [REG_W-1:0] word;
     word = '0;
     word[GEOM_P_LSB+:FIELD_W] = p;

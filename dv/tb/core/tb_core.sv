@@ -125,7 +125,7 @@ module tb_core;
       table_addr_valid <= table_req_valid;
       table_rsp_valid  <= table_addr_valid;
       if (table_req_valid) begin
-        table_addr_slot  <= table_req_slot;
+        table_addr_slot <= table_req_slot;
         table_addr_index <= table_req_index;
         table_reads <= table_reads + 1;
       end
@@ -789,8 +789,8 @@ module tb_core;
       end
 
       // Measure cycles per codeword at 10 iterations without early termination
-      $display("[%s] job %0d read %0d code-port entries in %0d cycles from its start", case_name, j,
-               table_reads - reads_at_job, cycle - t_job);
+      $display("[%s] job %0d read %0d code-port entries in %0d cycles from its start", case_name,
+               j, table_reads - reads_at_job, cycle - t_job);
       $display(
           "[%s] job %0d phase-1 slots lost: %0d to pending variables, %0d to check states, %0d to CNU credit, %0d without a window; phase-2 slots waiting: %0d",
           case_name, j, stall_app, stall_state, stall_cnu, stall_empty, p2_idle);

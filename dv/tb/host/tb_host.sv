@@ -679,7 +679,7 @@ module tb_host #(
       if (slot_readable[s] && slot_words[s].size() != 0) choices.push_back(s);
     end
     if (choices.size() == 0) return 0;
-    read.slot  = choices[$urandom_range(0, choices.size() - 1)];
+    read.slot  = choices[$urandom_range(0, choices.size()-1)];
     read.index = $urandom_range(0, slot_words[read.slot].size() - 1);
     return 1;
   endfunction
@@ -689,8 +689,16 @@ module tb_host #(
     want = slot_words[read.slot][read.index];
     if (entry_word(value) != want) begin
       read_errors++;
-      check(0, $sformatf("%s port read of slot %0d entry %0d gives 0x%08x, loaded 0x%08x", port,
-                         read.slot, read.index, entry_word(value), want));
+      check(0, $sformatf(
+            "%s port read of slot %0d entry %0d gives 0x%08x, loaded 0x%08x",
+            port,
+            read.slot,
+            read.index,
+            entry_word(
+                value
+            ),
+            want
+            ));
     end
   endfunction
 
@@ -1136,8 +1144,10 @@ module tb_host #(
     cases.push_back('{1, 5, 63, 5, 24, good, LOAD_BAD, (96 > SLOT_ENTRIES) ? 6 : 7, 0, 96});
 
     // Refuse a commit into a slot that is not built
-    if (BUILT_SLOTS < SLOTS) cases.push_back('{2'(BUILT_SLOTS), 4, 8, 1, 4, good, LOAD_BAD, 14, 0, -1});
-    if (BUILT_SLOTS < SLOTS) cases.push_back('{2'(SLOTS - 1), 4, 8, 1, 4, good, LOAD_BAD, 14, 0, -1});
+    if (BUILT_SLOTS < SLOTS)
+      cases.push_back('{2'(BUILT_SLOTS), 4, 8, 1, 4, good, LOAD_BAD, 14, 0, -1});
+    if (BUILT_SLOTS < SLOTS)
+      cases.push_back('{2'(SLOTS - 1), 4, 8, 1, 4, good, LOAD_BAD, 14, 0, -1});
     bad = good;
     bad[2] = entry(0, 1, 0, 8);
     cases.push_back('{1, 4, 8, 1, 4, bad, LOAD_BAD, 9, 2, -1});
@@ -1279,7 +1289,7 @@ module tb_host #(
 
     // A commit into a slot that no queued job uses succeeds and later jobs see it. The
     // table readers keep reading the other slots meanwhile.
-    free_slot = BUILT_SLOTS - 1;
+    free_slot  = BUILT_SLOTS - 1;
     hold_stage = 1;
     submit(8'd0, 0, 16'h0410);
     submit(8'd0, 0, 16'h0411);
@@ -1377,8 +1387,9 @@ module tb_host #(
     drain();
 
     // Load a code again and read it back on both ports
-    load_code(0, 4, 8, 1, 4, '{entry(0, 0, 3, 1), entry(0, 2, 7, 5), entry(0, 1, 0, 2),
-                               entry(0, 3, 9, 0)}, LOAD_OK);
+    load_code(0, 4, 8, 1, 4,
+              '{entry(0, 0, 3, 1), entry(0, 2, 7, 5), entry(0, 1, 0, 2), entry(0, 3, 9, 0)},
+              LOAD_OK);
   endtask
 
   initial begin
@@ -1398,8 +1409,8 @@ module tb_host #(
     test_reset_again();
     reads_on = 0;
     repeat (20) @(posedge clk);
-    $display("tb_host: %0d code port reads, %0d encoder port reads, %0d in the same cycle", code_reads,
-             enc_reads, paired_reads);
+    $display("tb_host: %0d code port reads, %0d encoder port reads, %0d in the same cycle",
+             code_reads, enc_reads, paired_reads);
     check(code_reads > 1000 && enc_reads > 1000 && paired_reads > 500,
           "both table ports read, often in the same cycle");
     check(code_issued.size() == 0 && enc_issued.size() == 0, "every table read answered");

@@ -463,8 +463,11 @@ module tb_stage #(
   always @(posedge clk) begin
     if (rst_n && enc_table_req_valid && !(slot_geom[enc_table_req_slot].valid &&
         enc_table_req_index < slot_geom[enc_table_req_slot].entries)) begin
-      check(0, $sformatf("encoder reads slot %0d entry %0d inside its code", enc_table_req_slot,
-                         enc_table_req_index));
+      check(0, $sformatf(
+            "encoder reads slot %0d entry %0d inside its code",
+            enc_table_req_slot,
+            enc_table_req_index
+            ));
     end
   end
 
