@@ -87,9 +87,10 @@ def make_frame(code, job, rng, nm=fixed.NM_DEFAULT, scale=channel.DEMAP_SCALE, v
     return frame
 
 
-def write_case(directory, code, frames, nm=fixed.NM_DEFAULT, trace=2, description=""):
+def write_case(directory, code, frames, nm=fixed.NM_DEFAULT, trace=2, description="", transmitted=False):
     """Write the hex files of one case; the first `trace` decodes also get
-    app0.hex and iter_dec.hex."""
+    app0.hex and iter_dec.hex, and with `transmitted` every decode gets its
+    transmitted information in tx_info.hex."""
     os.makedirs(directory, exist_ok=True)
     header = HEADER
 
@@ -125,6 +126,8 @@ def write_case(directory, code, frames, nm=fixed.NM_DEFAULT, trace=2, descriptio
                                     ((result.changed & 0xFFFF) << 16)])
         out("out.hex", 2).write(result.output)
         out("chdec.hex", 2).write(result.channel_decisions)
+        if transmitted:
+            out("tx_info.hex", 2).write(frame.info)
         if frame.harq_out is not None:
             out("harq_out.hex", 2).write(frame.harq_out)
         if traced < trace:
@@ -139,9 +142,10 @@ def write_case(directory, code, frames, nm=fixed.NM_DEFAULT, trace=2, descriptio
         handle.close()
 
     # Keep files in a fixed set even when a case holds only one kind of job
-    for name, digits in (("staged.hex", 2), ("llr.hex", 2), ("info.hex", 2)):
+    names = ("staged.hex", "llr.hex", "info.hex") + (("tx_info.hex",) if transmitted else ())
+    for name in names:
         if name not in files:
-            HexFile(os.path.join(directory, name), header, digits).close()
+            HexFile(os.path.join(directory, name), header, 2).close()
 
 
 def summarize(frames):
@@ -292,7 +296,8 @@ def _replay_frame(task):
 
 def write_frames(code_name, ebn0, count, seed, directory, et=1, max_iter=10, punct_cols=0,
                  short_syms=0, nm=fixed.NM_DEFAULT, trace=False, log=print, processes=8):
-    """Replay frames for make sim; frame i is drawn from the seed [seed, i]."""
+    """Replay frames for make sim, with the transmitted information of each;
+    frame i is drawn from the seed [seed, i]."""
     code = codes.by_name(code_name)
     job = Job(ebn0=ebn0, et=et, max_iter=max_iter, punct_cols=punct_cols, short_syms=short_syms)
     tasks = [(code_name, job, seed, index, nm) for index in range(count)]
@@ -302,5 +307,8 @@ def write_frames(code_name, ebn0, count, seed, directory, et=1, max_iter=10, pun
             frames.append(frame)
             if len(frames) % 20 == 0 or len(frames) == count:
                 log(f"  frame {len(frames)}/{count}: {summarize(frames)}")
-    write_case(directory, code, frames, nm, count if trace else 0)
+    undetected = sum(1 for f in frames
+                     if f.result.status == fixed.STATUS_OK and not np.array_equal(f.result.output, f.info))
+    log(f"  {undetected} frames OK with a word other than the one sent")
+    write_case(directory, code, frames, nm, count if trace else 0, transmitted=True)
     return frames

@@ -357,6 +357,39 @@ def test_committed_case_matches_model(case):
         assert [next(outs) for _ in range(code.k - short)] == list(result.output)
 
 
+# Replay frames
+
+def test_frames_carry_the_information_sent(tmp_path):
+    code = codes.by_name("g16_z8_r1")
+    count = 4
+    frames = cases.write_frames(code.name, 8.0, count, 9, str(tmp_path), log=lambda text: None, processes=1)
+    sent = _read(os.path.join(tmp_path, "tx_info.hex"))
+    llr = _read(os.path.join(tmp_path, "llr.hex"))
+    outs = _read(os.path.join(tmp_path, "out.hex"))
+    expects = _read(os.path.join(tmp_path, "expect.hex"))
+    assert len(sent) == count * code.k
+    for index, frame in enumerate(frames):
+        info = sent[index * code.k : (index + 1) * code.k]
+        assert info == list(frame.info)
+
+        # Check the information against the signs of the channel LLRs, bit 0 sent as +1
+        _, word = encoder.encode(code, np.array(info))
+        raw = np.array(llr[index * code.n * code.p : (index + 1) * code.n * code.p], np.int64)
+        signed = ((raw + 32) & 0x3F) - 32
+        bits = channel.bits_of(code, word).reshape(-1)
+        assert np.mean((signed < 0) == (bits == 1)) > 0.9
+
+        # At 8 dB every frame decodes to the word sent
+        assert expects[index] & 3 == fixed.STATUS_OK
+        assert outs[index * code.k : (index + 1) * code.k] == info
+
+
+def test_committed_cases_carry_no_information_sent():
+    folders = [name for name in os.listdir(CASES) if os.path.isdir(os.path.join(CASES, name))]
+    assert folders
+    assert not [name for name in folders if os.path.exists(os.path.join(CASES, name, "tx_info.hex"))]
+
+
 # Schedule
 
 def test_ordering_rule_places_feeding_columns():
