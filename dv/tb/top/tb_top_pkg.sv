@@ -75,6 +75,9 @@ package tb_top_pkg;
     longint unsigned done_cycle;
     int unsigned got_status;
     bit exact;
+    bit has_sent;
+    bit rtl_sent_word;
+    bit model_sent_word;
   } expect_t;
 
   // Read a hex file with comment lines, one value per line
@@ -134,11 +137,13 @@ package tb_top_pkg;
     int unsigned job_info_at[$];
     int unsigned job_staged_at[$];
     int job_harq_out_at[$];
+    int job_sent_at[$];
     byte unsigned llr_pool[$];
     byte unsigned out_pool[$];
     byte unsigned info_pool[$];
     byte unsigned staged_pool[$];
     byte unsigned harq_out_pool[$];
+    byte unsigned sent_pool[$];
 
     expect_t expected[$];
     expect_t finished[$];
@@ -175,11 +180,13 @@ package tb_top_pkg;
       int unsigned info_at;
       int unsigned staged_at;
       int harq_out_at;
+      int sent_at;
       int unsigned llr_base;
       int unsigned out_base;
       int unsigned info_base;
       int unsigned staged_base;
       int unsigned harq_out_base;
+      int unsigned sent_base;
       entry.dir = dir;
       if (read_hex({dir, "/geom.hex"}, words) != 1) begin
         report.check(1'b0, $sformatf("case %s: geom.hex missing", dir));
@@ -221,6 +228,7 @@ package tb_top_pkg;
       info_base = info_pool.size();
       staged_base = staged_pool.size();
       harq_out_base = harq_out_pool.size();
+      sent_base = sent_pool.size();
       void'(read_hex({dir, "/llr.hex"}, words));
       append_bytes(llr_pool, words);
       void'(read_hex({dir, "/out.hex"}, words));
@@ -231,6 +239,10 @@ package tb_top_pkg;
       append_bytes(staged_pool, words);
       void'(read_hex({dir, "/harq_out.hex"}, words));
       append_bytes(harq_out_pool, words);
+
+      // Transmitted information, which only replay frames carry
+      void'(read_hex({dir, "/tx_info.hex"}, words));
+      append_bytes(sent_pool, words);
       entry.first_job = job_word.size();
       entry.jobs = jobs.size();
       llr_at = llr_base;
@@ -238,6 +250,7 @@ package tb_top_pkg;
       info_at = info_base;
       staged_at = staged_base;
       harq_out_at = harq_out_pool.size() > harq_out_base ? int'(harq_out_base) : -1;
+      sent_at = sent_pool.size() > sent_base ? int'(sent_base) : -1;
 
       // Lay out each job's records
       foreach (jobs[j]) begin
@@ -254,10 +267,12 @@ package tb_top_pkg;
         job_info_at.push_back(info_at);
         job_staged_at.push_back(staged_at);
         job_harq_out_at.push_back(jobs[j][0] == 1'b0 ? harq_out_at : -1);
+        job_sent_at.push_back(jobs[j][0] == 1'b0 ? sent_at : -1);
         if (jobs[j][0] == 1'b0) begin
           llr_at += sent * entry.p;
           staged_at += entry.n * entry.p;
           if (harq_out_at >= 0) harq_out_at += entry.n * entry.p;
+          if (sent_at >= 0) sent_at += kept;
           out_at += kept;
         end else begin
           info_at += kept;
@@ -265,7 +280,8 @@ package tb_top_pkg;
         end
       end
       if (llr_at != llr_pool.size() || out_at != out_pool.size() || info_at != info_pool.size() ||
-          staged_at != staged_pool.size() || (harq_out_at >= 0 && harq_out_at != harq_out_pool.size())) begin
+          staged_at != staged_pool.size() || (harq_out_at >= 0 && harq_out_at != harq_out_pool.size()) ||
+          (sent_at >= 0 && sent_at != sent_pool.size())) begin
         report.check(1'b0, $sformatf("case %s: data files do not match the job list", dir));
         return -1;
       end
@@ -341,6 +357,9 @@ package tb_top_pkg;
       entry.out_addr = alloc(entry.out_bytes);
       entry.submit_cycle = 0;
       entry.done_cycle = 0;
+      entry.has_sent = entry.op == DECODE && job_sent_at[job] >= 0;
+      entry.rtl_sent_word = 1'b0;
+      entry.model_sent_word = 1'b0;
       return entry;
     endfunction
 
@@ -382,6 +401,13 @@ package tb_top_pkg;
       end
       if (errors == 0) return "";
       return $sformatf("%0d of %0d bytes differ, first %s", errors, count, first);
+    endfunction
+
+    function bit same_bytes(ref byte unsigned pool[$], input int unsigned at,
+                            ref byte unsigned other[$], input int unsigned other_at,
+                            input int unsigned count);
+      for (int unsigned i = 0; i < count; i++) if (pool[at+i] != other[other_at+i]) return 1'b0;
+      return 1'b1;
     endfunction
 
     function string check_guards(logic [31:0] addr, int unsigned bytes);
@@ -532,6 +558,13 @@ package tb_top_pkg;
                     entry.done_cycle
                     ));
       end
+      // Compare the block's and the model's words with the information sent
+      if (entry.has_sent && status <= MAX_ITER)
+        entry.rtl_sent_word = compare_bytes(entry.out_addr, sent_pool, job_sent_at[entry.job],
+                                            entry.out_bytes, 1'b0) == "";
+      if (entry.has_sent && entry.status <= MAX_ITER)
+        entry.model_sent_word = same_bytes(out_pool, job_out_at[entry.job], sent_pool,
+                                           job_sent_at[entry.job], entry.out_bytes);
       entry.got_status = status;
       entry.exact = problems == "";
       finished.push_back(entry);
