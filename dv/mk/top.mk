@@ -40,15 +40,22 @@ TOPTB_KNOWN ?=
 # run, mixed_fields, takes about 250 s on one core.
 TOPTB_TIMEOUT ?= 3600
 
-# Replay settings of make sim
+# Replay settings of make sim. The design's evaluation takes nearly all of a replay's time on one core, so the
+# frames are split into runs of SIM_RUN_FRAMES, each its own simulation with seed SEED plus its index, and
+# SIM_JOBS runs go at once. The split sets the bus timing of each frame but not its decode, so give
+# SIM_RUN_FRAMES to repeat a replay exactly on a machine with another core count.
 TEST ?= awgn_decode
 CODE ?= g64_r56
 EBN0 ?= 3.5
 FRAMES ?= 200
 SEED ?= 7
 SIM_DIR := $(BUILD)/sim/$(CODE)_$(EBN0)_$(FRAMES)_$(SEED)
+SIM_JOBS ?= $(NPROC)
+SIM_RUN_FRAMES ?= $(shell echo $$(( ($(FRAMES) + $(SIM_JOBS) - 1) / $(SIM_JOBS) )))
+SIM_RUN_COUNT := $(shell echo $$(( ($(FRAMES) + $(SIM_RUN_FRAMES) - 1) / $(SIM_RUN_FRAMES) )))
+SIM_RUNS := $(addprefix sim_run_,$(shell seq 0 $$(( $(SIM_RUN_COUNT) - 1 )) 2>/dev/null))
 
-.PHONY: test_bfm test_top test_top_wip top_build top_cases sim coverage $(TOPTB_RUNS)
+.PHONY: test_bfm test_top test_top_wip top_build top_cases sim coverage $(TOPTB_RUNS) $(SIM_RUNS)
 
 # Bus models against each other
 TOPTB_BFM_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(VERILATOR_JOBS) -Wno-fatal -Wno-lint \
@@ -145,18 +152,33 @@ coverage:
 sim:
 	@test "$(TEST)" = awgn_decode \
 	  || { echo "sim: FAILED, TEST=$(TEST) does not replay frames, only awgn_decode does"; exit 1; }
-	@$(MAKE) --no-print-directory $(SIM_DIR)/frames.done
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(SIM_DIR)/frames.done; \
+	echo "sim: frames ready after $$(( $$(date +%s) - start )) s"
 	@echo "sim: build of tb_top, several minutes on first use"
 	@$(MAKE) --no-print-directory $(TOPTB_BUILD)/obj_sim/tb_top
-	@echo "sim: $(TEST) replays $(SIM_DIR), log in $(SIM_DIR)/$(TEST).log"
-	@set -o pipefail; $(TOPTB_BUILD)/obj_sim/tb_top +TEST=$(TEST) +SEED=$(SEED) +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) \
-	  +WORK=$(TOPTB_BUILD)/cases +FRAMES=$(FRAMES) +WATCHDOG=$$(( $(FRAMES) * 200000 + 2000000 )) \
-	  +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(SIM_DIR)/coverage.dat \
-	  2>&1 | tee $(SIM_DIR)/$(TEST).log \
-	  || { echo "sim: FAILED, see $(SIM_DIR)/$(TEST).log"; exit 1; }
+	@rm -f $(SIM_DIR)/$(TEST).log $(SIM_DIR)/$(TEST)_run*.log $(SIM_DIR)/$(TEST)_run*.status
+	@echo "sim: $(TEST) replays $(SIM_DIR) in $(SIM_RUN_COUNT) runs of up to $(SIM_RUN_FRAMES) frames, $(SIM_JOBS) at once"
+	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(SIM_JOBS) $(SIM_RUNS); \
+	echo "sim: runs took $$(( $$(date +%s) - start )) s"
+	@set -o pipefail; $(PYTHON) dv/tb/top/sim_summary.py --dir $(SIM_DIR) --test $(TEST) --runs $(SIM_RUN_COUNT) \
+	  | tee $(SIM_DIR)/$(TEST).log || { echo "sim: FAILED, see the logs $(SIM_DIR)/$(TEST)_run*.log"; exit 1; }
 	@grep -q "^sim: [0-9]* frames run" $(SIM_DIR)/$(TEST).log \
-	  || { echo "sim: FAILED, the run printed no frame summary"; exit 1; }
+	  || { echo "sim: FAILED, the runs printed no frame summary"; exit 1; }
 	@echo "sim: passed"
+
+# One run of a replay: frames FIRST to FIRST + SIM_RUN_FRAMES - 1, with its log and exit status
+$(SIM_RUNS): sim_run_%:
+	@first=$$(( $* * $(SIM_RUN_FRAMES) )); last=$$(( first + $(SIM_RUN_FRAMES) < $(FRAMES) ? \
+	  first + $(SIM_RUN_FRAMES) - 1 : $(FRAMES) - 1 )); log=$(SIM_DIR)/$(TEST)_run$*; start=$$(date +%s); \
+	echo "sim: run $* started, frames $$first to $$last, seed $$(( $(SEED) + $* )), log in $$log.log"; \
+	timeout $(TOPTB_TIMEOUT) $(TOPTB_BUILD)/obj_sim/tb_top +TEST=$(TEST) +SEED=$$(( $(SEED) + $* )) \
+	  +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) +WORK=$(TOPTB_BUILD)/cases +FIRST=$$first +FRAMES=$(SIM_RUN_FRAMES) \
+	  +WATCHDOG=$$(( $(SIM_RUN_FRAMES) * 200000 + 2000000 )) +verilator+seed+$$(( $(SEED) + $* )) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(SIM_DIR)/coverage_run$*.dat > $$log.log 2>&1; \
+	echo $$? > $$log.status; \
+	grep -E "FAIL|watchdog|Assertion|%Error|^sim:" $$log.log | head -20 | sed "s/^/[run $*] /"; \
+	echo "sim: run $* finished in $$(( $$(date +%s) - start )) s: $$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log.log \
+	  | tail -n 1 || true)"
 
 # Frames of one setting, written again only when the model changes
 $(BUILD)/sim/%/frames.done: $(wildcard dv/model/nblmodel/*.py)

@@ -5,6 +5,7 @@ string cases_dir = "dv/tests/cases";
 string work_dir = "build/top/cases";
 string replay_dir = "";
 int unsigned frames_limit = 0;
+int unsigned frames_first = 0;
 int unsigned predicted_cycles = 0;
 bit stalls = 1'b1;
 
@@ -13,6 +14,7 @@ task automatic read_options();
   void'($value$plusargs("WORK=%s", work_dir));
   void'($value$plusargs("CASE=%s", replay_dir));
   void'($value$plusargs("FRAMES=%d", frames_limit));
+  void'($value$plusargs("FIRST=%d", frames_first));
   void'($value$plusargs("PREDICTED=%d", predicted_cycles));
   if ($test$plusargs("NO_STALLS")) stalls = 1'b0;
   mem.set_stalls(stalls);
@@ -62,7 +64,7 @@ task automatic wait_register(input logic [11:0] addr, input logic [31:0] mask,
 endtask
 
 // Interrupt line against INT_STATUS and INT_ENABLE
-task automatic check_interrupt(input int c);
+task automatic check_interrupt(input int c, input int unsigned index = 0);
   expect_t entry;
   logic [31:0] value;
   longint unsigned high_before;
@@ -70,7 +72,7 @@ task automatic check_interrupt(input int c);
   note("interrupt with INT_ENABLE clear, then set");
   reg_write(REG_INT_ENABLE, 0);
   high_before = irq_high_cycles;
-  entry = sb.prepare_job(sb.job_of(c, 0), 2);
+  entry = sb.prepare_job(sb.job_of(c, index), 2);
   launch(entry);
   waited = 0;
   while (mem.store.read_byte(
@@ -93,21 +95,32 @@ task automatic check_interrupt(input int c);
   nbl_drain();
 endtask
 
-// Replay model frames on the default code or on the case given with CASE
+// Replay model frames on the default code, or frames FIRST on of the case given with CASE
 task automatic test_awgn_decode();
   int c;
   int unsigned jobs[$];
   int unsigned slots[$];
+  int unsigned last;
   string names[$];
   nbl_init();
   if (replay_dir != "") begin
     c = sb.load_case(replay_dir);
     if (!case_fits(c)) return;
+    if (frames_first >= sb.cases[c].jobs) begin
+      check(1'b0, $sformatf(
+            "FIRST=%0d, but %s holds %0d frames", frames_first, replay_dir, sb.cases[c].jobs));
+      return;
+    end
     load_case_code(c, 2);
-    check_interrupt(c);
-    case_jobs(c, frames_limit, jobs, slots, 2);
-    jobs.delete(0);
-    slots.delete(0);
+
+    // Decode the first frame in the interrupt check and queue the others
+    last = sb.cases[c].jobs;
+    if (frames_limit != 0 && frames_first + frames_limit < last) last = frames_first + frames_limit;
+    check_interrupt(c, frames_first);
+    for (int unsigned j = frames_first + 1; j < last; j++) begin
+      jobs.push_back(sb.job_of(c, j));
+      slots.push_back(2);
+    end
   end else begin
     // Take one frame per point unless FRAMES asks for more; the interrupt check decodes the first
     names = '{"awgn_g64_r56_3p0", "awgn_g64_r56_3p5", "awgn_g64_r56_4p0"};
@@ -1106,13 +1119,17 @@ task automatic test_regs();
   end_checks();
 endtask
 
-// Summarize a replay of make sim: frames, bit-exact frames and frame error rates
+// Summarize a replay of make sim: frames, bit-exact frames, frame error rates and undetected errors.
+// A frame is an error when it does not end OK or its word differs from the information sent.
 task automatic replay_summary();
   int c;
   int unsigned frames;
   int unsigned exact;
+  int unsigned sent_known;
   int unsigned rtl_errors;
   int unsigned model_errors;
+  int unsigned rtl_undetected;
+  int unsigned model_undetected;
   int unsigned wanted;
   c = -1;
   foreach (sb.cases[i]) if (sb.cases[i].dir == replay_dir) c = i;
@@ -1122,23 +1139,38 @@ task automatic replay_summary();
   end
   frames = 0;
   exact = 0;
+  sent_known = 0;
   rtl_errors = 0;
   model_errors = 0;
+  rtl_undetected = 0;
+  model_undetected = 0;
   foreach (sb.finished[i]) begin
-    if (sb.finished[i].job < 0 || sb.finished[i].op != DECODE) continue;
-    if (sb.job_case[sb.finished[i].job] != c) continue;
+    expect_t entry;
+    entry = sb.finished[i];
+    if (entry.job < 0 || entry.op != DECODE) continue;
+    if (sb.job_case[entry.job] != c) continue;
     frames++;
-    if (sb.finished[i].exact) exact++;
-    if (sb.finished[i].got_status != OK) rtl_errors++;
-    if (sb.finished[i].status != OK) model_errors++;
+    if (entry.exact) exact++;
+    if (entry.has_sent) sent_known++;
+
+    // Count an OK with a wrong word as an error and as undetected
+    if (entry.got_status != OK || (entry.has_sent && !entry.rtl_sent_word)) rtl_errors++;
+    if (entry.got_status == OK && entry.has_sent && !entry.rtl_sent_word) rtl_undetected++;
+    if (entry.status != OK || (entry.has_sent && !entry.model_sent_word)) model_errors++;
+    if (entry.status == OK && entry.has_sent && !entry.model_sent_word) model_undetected++;
   end
-  wanted = sb.cases[c].jobs;
+  wanted = sb.cases[c].jobs - frames_first;
   if (frames_limit != 0 && frames_limit < wanted) wanted = frames_limit;
   check(frames == wanted, $sformatf("%0d of the %0d frames completed", frames, wanted));
+  check(sent_known == frames, $sformatf(
+        "%0d of the %0d frames carry their information in tx_info.hex", sent_known, frames));
   $display("sim: %0d frames run, %0d bit-exact with the model", frames, exact);
-  $display("sim: FER %0.4f RTL (%0d of %0d), %0.4f model (%0d of %0d), counting every frame not OK",
+  $display("sim: FER %0.4f RTL (%0d of %0d), %0.4f model (%0d of %0d), counting every frame %s",
            frames == 0 ? 0.0 : real'(rtl_errors) / real'(frames), rtl_errors, frames,
-           frames == 0 ? 0.0 : real'(model_errors) / real'(frames), model_errors, frames);
+           frames == 0 ? 0.0 : real'(model_errors) / real'(frames), model_errors, frames,
+           "not OK or not the word sent");
+  $display("sim: undetected errors, OK with a word other than the one sent: %0d RTL, %0d model",
+           rtl_undetected, model_undetected);
 endtask
 
 // Submit jobs in batches behind one doorbell each, and take every record of a batch before the next
