@@ -52,7 +52,7 @@ Commands
    * - ``cases --out dv/tests/cases``
      - regenerates the committed code tables and test cases
    * - ``frames --code g64_r56 --ebn0 3.5 --frames 200 --seed 7 --out DIR``
-     - writes replay frames in the case format (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
+     - writes replay frames in the case format, with the information symbols of each frame in ``tx_info.hex`` (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
    * - ``schedule [--p1 16 --p2 20 --basis 44 --lanes 8 --orders]``
      - prints the edge orders and the predicted cycles of a code
    * - ``accuracy [--ebn0 ...] [--frames 5000] [--models float fixed] [--punct 1] [--short 40] [--max-errors N] [--processes N]``

@@ -44,6 +44,9 @@ Testbench structure
        loopback, HARQ pairs)
    * - ``dv/tb/top/top_summary.py``
      - summary of the runs: results, wall times, cycles and cover points
+   * - ``dv/tb/top/sim_summary.py``
+     - summary of the runs of a ``make sim`` replay: frames, frame errors,
+       undetected errors and cover points
    * - ``dv/tb/top/tb_bfm.sv``
      - self-test of the bus models against each other
 
@@ -95,10 +98,37 @@ the model makes with::
 
    make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
 
-which runs on the same build. The plusargs are ``TEST``, ``SEED``, ``FRAMES`` (limit on the frames per
-case), ``CASE`` (a case folder to replay), ``CASES`` (the committed cases,
-``dv/tests/cases`` by default), ``WORK`` (the streams of ``make top_cases``),
-``WATCHDOG`` (the cycle limit of a run) and ``NO_STALLS``.
+The model writes the frames into a folder of ``build/sim``, together with the
+information symbols that each frame carried (``tx_info.hex``). The replay
+runs on a build of ``tb_top`` of its own, compiled at ``-O2`` without line
+coverage. Nearly all of its time goes into evaluating the design on one core,
+so the frames are split into runs of ``SIM_RUN_FRAMES`` frames (by default
+``FRAMES`` divided by ``SIM_JOBS`` and rounded up), which run as separate
+simulations, ``SIM_JOBS`` at once (by default the core count).
+Run k replays frames k x ``SIM_RUN_FRAMES`` on with seed ``SEED`` + k and
+checks every frame as ``awgn_decode`` does. The split changes the bus timing
+of a frame but not its decode, so you give ``SIM_RUN_FRAMES`` to repeat a
+replay exactly on a machine with another core count.
+
+The replay compares the output of every frame with the model (bit-exact) and
+with the information sent. A frame counts as a frame error when it does not
+end with OK or its output differs from the information sent. An OK with a
+wrong word also counts as an undetected error. The same rules apply to the
+model's status and output. ``dv/tb/top/sim_summary.py`` adds up the runs and
+prints the three result lines::
+
+   sim: N frames run, E bit-exact with the model
+   sim: FER ... RTL (a of N), ... model (b of N), counting every frame not OK or not the word sent
+   sim: undetected errors, OK with a word other than the one sent: u RTL, v model
+
+A run that fails a check, stops without these lines or finds a frame folder
+without ``tx_info.hex`` fails ``make sim``.
+
+The plusargs are ``TEST``, ``SEED``, ``FRAMES`` (limit on the frames per
+case), ``CASE`` (a case folder to replay), ``FIRST`` (the first frame of
+``CASE`` to replay), ``CASES`` (the committed cases, ``dv/tests/cases`` by
+default), ``WORK`` (the streams of ``make top_cases``), ``WATCHDOG`` (the
+cycle limit of a run) and ``NO_STALLS``.
 
 Tests
 -----
@@ -121,7 +151,8 @@ Tests
        (more with ``FRAMES``), bit-exact status, iterations, symbols changed
        and output, the HARQ write-back of every other frame, and the
        interrupt line with ``INT_ENABLE`` clear and set. With ``CASE`` it
-       replays the frames of ``make sim``
+       replays the frames of ``make sim`` from frame ``FIRST`` on and also
+       compares each output with the information sent
      - 6
    * - ``back_to_back``
      - three jobs behind one doorbell, with a read latency of 100 to 300

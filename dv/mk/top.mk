@@ -156,12 +156,14 @@ sim:
 	echo "sim: frames ready after $$(( $$(date +%s) - start )) s"
 	@echo "sim: build of tb_top, several minutes on first use"
 	@$(MAKE) --no-print-directory $(TOPTB_BUILD)/obj_sim/tb_top
-	@rm -f $(SIM_DIR)/$(TEST).log $(SIM_DIR)/$(TEST)_run*.log $(SIM_DIR)/$(TEST)_run*.status
+	@rm -f $(SIM_DIR)/$(TEST).log $(SIM_DIR)/$(TEST)_run*.log $(SIM_DIR)/$(TEST)_run*.status \
+	  $(SIM_DIR)/coverage_run*.dat
 	@echo "sim: $(TEST) replays $(SIM_DIR) in $(SIM_RUN_COUNT) runs of up to $(SIM_RUN_FRAMES) frames, $(SIM_JOBS) at once"
 	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(SIM_JOBS) $(SIM_RUNS); \
 	echo "sim: runs took $$(( $$(date +%s) - start )) s"
 	@set -o pipefail; $(PYTHON) dv/tb/top/sim_summary.py --dir $(SIM_DIR) --test $(TEST) --runs $(SIM_RUN_COUNT) \
-	  | tee $(SIM_DIR)/$(TEST).log || { echo "sim: FAILED, see the logs $(SIM_DIR)/$(TEST)_run*.log"; exit 1; }
+	  --frames $(FRAMES) | tee $(SIM_DIR)/$(TEST).log \
+	  || { echo "sim: FAILED, see the logs $(SIM_DIR)/$(TEST)_run*.log"; exit 1; }
 	@grep -q "^sim: [0-9]* frames run" $(SIM_DIR)/$(TEST).log \
 	  || { echo "sim: FAILED, the runs printed no frame summary"; exit 1; }
 	@echo "sim: passed"

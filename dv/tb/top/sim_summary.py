@@ -49,6 +49,7 @@ def main():
     parser.add_argument("--dir", required=True, help="folder of the run logs")
     parser.add_argument("--test", required=True)
     parser.add_argument("--runs", type=int, required=True)
+    parser.add_argument("--frames", type=int, default=None, help="frames that the runs must add up to")
     args = parser.parse_args()
 
     frames = exact = rtl_errors = model_errors = rtl_undetected = model_undetected = 0
@@ -98,6 +99,9 @@ def main():
     log(f"FER {rtl_errors / frames:.4f} RTL ({rtl_errors} of {frames}), {model_errors / frames:.4f} model "
         f"({model_errors} of {frames}), counting every frame {fer_rule}")
     log(f"undetected errors, {undetected_rule}: {rtl_undetected} RTL, {model_undetected} model")
+    if args.frames is not None and frames != args.frames:
+        log(f"FAILED, the runs replayed {frames} frames, not {args.frames}")
+        return 1
     return 1 if failed_runs else 0
 
 

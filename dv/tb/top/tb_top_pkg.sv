@@ -240,7 +240,7 @@ package tb_top_pkg;
       void'(read_hex({dir, "/harq_out.hex"}, words));
       append_bytes(harq_out_pool, words);
 
-      // Transmitted information, which only replay frames carry
+      // Read the information sent, which only replay frames carry
       void'(read_hex({dir, "/tx_info.hex"}, words));
       append_bytes(sent_pool, words);
       entry.first_job = job_word.size();
@@ -558,6 +558,7 @@ package tb_top_pkg;
                     entry.done_cycle
                     ));
       end
+
       // Compare the block's and the model's words with the information sent
       if (entry.has_sent && status <= MAX_ITER)
         entry.rtl_sent_word = compare_bytes(entry.out_addr, sent_pool, job_sent_at[entry.job],

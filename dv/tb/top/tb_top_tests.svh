@@ -1159,7 +1159,7 @@ task automatic replay_summary();
     if (entry.status != OK || (entry.has_sent && !entry.model_sent_word)) model_errors++;
     if (entry.status == OK && entry.has_sent && !entry.model_sent_word) model_undetected++;
   end
-  wanted = sb.cases[c].jobs - frames_first;
+  wanted = frames_first < sb.cases[c].jobs ? sb.cases[c].jobs - frames_first : 0;
   if (frames_limit != 0 && frames_limit < wanted) wanted = frames_limit;
   check(frames == wanted, $sformatf("%0d of the %0d frames completed", frames, wanted));
   check(sent_known == frames, $sformatf(
