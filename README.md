@@ -97,7 +97,7 @@ counts from `nproc`. Other targets:
 | `make elab` | Yosys `read_slang`, no latch, loop, undriven or multiply driven net |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
 | `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it |
-| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, and the FER of the RTL and of the model |
+| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, split into runs that go at once (`SIM_JOBS`, `SIM_RUN_FRAMES`), on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, the FER of the RTL and of the model, and their undetected errors (OK with a word other than the one sent) |
 | `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner, outside CI |
 | `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX` and `PNR_PARAMS` set a reduced build), outside CI |
 | `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, with the same variables and into the folder that `make pnr` resumes from, printing the standard cells, macros and area from the flow's report, outside CI |
@@ -137,6 +137,9 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.370 dB and 4.630 dB, gap 0.260 dB (5,000 frames per point, three and four points) | within 0.3 dB | `make accuracy ACC_OPTIONS="--punct 1"` with the models and points of the model chapter |
 | Eb/N0 at FER 1e-2, 40 shortened symbols, floating point and fixed point | 3.706 dB and 3.762 dB, gap 0.056 dB (5,000 frames per point, three points each) | within 0.3 dB | `make accuracy ACC_OPTIONS="--short 40"` with the models and points of the model chapter |
+| replay of 200 frames of the default code at 3.5 dB, seed 7 | 200 bit-exact with the model, FER 0.68 for the RTL and the model (136 of 200, counting every frame not OK or not the word sent), 0 undetected errors for both | RTL bit-exact with the model on every frame | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` |
+| wall time of that replay on a clean build folder, 8 cores shared at a load average of 10 to 13 | 10 minutes (619 s: 40 s for the frames, 176 s for the build, 403 s for 8 runs of 25 frames at once, 1,397 s of CPU), against 110 minutes as one run on a loaded machine before | | the same `make sim` command, which prints each step's time |
+| wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
 | RTL line coverage over the top-level runs | 98.1% (3,253 of 3,317) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 98.0% (1,299 of 1,326) | 90% | `make coverage` |
 | mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
@@ -263,12 +266,15 @@ or a weakness found by a probe.
   LANES = 4, the Z = 21 cases), whose rows give the basis constructor less
   than its 37 busy cycles per row, so a row waits. The specification allows
   such rows to stall the lane.
-- The `make sim` replay counts a frame as an error when it does not end with
-  OK, because the frame folders hold no information symbols to compare the
-  output with. The README's replay of 200 frames of the default code at
-  3.5 dB, run on a clean clone, ended with 200 frames run, 200 bit-exact with
-  the model and FER 0.68 for both (136 of 200). It took 110 minutes on a
-  loaded machine, of which 11 for its build.
+- The `make sim` replay is faster only in wall time. Its runs use about as
+  much CPU as one run did (7 s per frame over the 200 frames), because the
+  design's evaluation takes about 85% of it (`perf record` of the replay
+  build), and it shortens only as far as free cores allow. A build with
+  Verilator's `--threads 4` ran more than ten times slower on the shared
+  machine. Verilator's `-O3`, alone or with an `-O2` runtime library and a
+  finer `--output-split`, saved about 4% of CPU in runs side by side with the
+  present build, which is within the noise of the machine, so neither is
+  used.
 - Two new top-level tests reach a review finding only in part: no code of the
   model's family has an init row of a single symbol, and a layer-hazard stall
   cannot be seen at the ports.
