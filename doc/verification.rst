@@ -105,8 +105,8 @@ coverage. Nearly all of its time goes into evaluating the design on one core,
 so the frames are split into runs of ``SIM_RUN_FRAMES`` frames (by default
 ``FRAMES`` divided by ``SIM_JOBS`` and rounded up), which run as separate
 simulations, ``SIM_JOBS`` at once (by default the core count).
-Run k replays frames k x ``SIM_RUN_FRAMES`` on with seed ``SEED`` + k and
-checks every frame as ``awgn_decode`` does. The split changes the bus timing
+Run k replays the frames from k x ``SIM_RUN_FRAMES`` on, with seed ``SEED`` +
+k, and checks every frame as ``awgn_decode`` does. The split changes the bus timing
 of a frame but not its decode, so you give ``SIM_RUN_FRAMES`` to repeat a
 replay exactly on a machine with another core count.
 
