@@ -274,7 +274,9 @@ or a weakness found by a probe.
   machine. Verilator's `-O3`, alone or with an `-O2` runtime library and a
   finer `--output-split`, saved about 4% of CPU in runs side by side with the
   present build, which is within the noise of the machine, so neither is
-  used.
+  used. Functions that hold about 7% of the CPU (the evaluation loop and a
+  few of the design's sequential blocks) share the files of the test
+  coroutines, which `dv/tb/top/tb_compile.sh` compiles at `-O0`.
 - Two new top-level tests reach a review finding only in part: no code of the
   model's family has an init row of a single symbol, and a layer-hazard stall
   cannot be seen at the ports.
