@@ -563,11 +563,13 @@ package tb_top_pkg;
 
       // Compare the block's and the model's words with the information sent
       if (entry.has_sent && status <= MAX_ITER)
-        entry.rtl_sent_word = compare_bytes(entry.out_addr, sent_pool, job_sent_at[entry.job],
-                                            entry.out_bytes, 1'b0) == "";
+        entry.rtl_sent_word = compare_bytes(
+            entry.out_addr, sent_pool, job_sent_at[entry.job], entry.out_bytes, 1'b0
+        ) == "";
       if (entry.has_sent && entry.status <= MAX_ITER)
-        entry.model_sent_word = same_bytes(out_pool, job_out_at[entry.job], sent_pool,
-                                           job_sent_at[entry.job], entry.out_bytes);
+        entry.model_sent_word = same_bytes(
+            out_pool, job_out_at[entry.job], sent_pool, job_sent_at[entry.job], entry.out_bytes
+        );
       entry.got_status = status;
       entry.exact = problems == "";
       finished.push_back(entry);
