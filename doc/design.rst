@@ -954,9 +954,10 @@ and 2 wait in the output queue, and at one beat in 16 cycles they last
 16 x (B - b + 2) cycles. The stream keeps up with the walk while the round
 trip from issue to the last beat in the buffer is shorter than that, which
 is 128 cycles for B = 8 and b = 2. The staging of the default code moves 567
-beats per stream and must end within one decode, about 29,600 cycles after
-the staging RAM is released, so it stays in time up to a round trip of
-29,600 x 8 / 567 = 417 cycles. The descriptor fetch reads one 32-byte
+beats per stream. It starts when the init of the previous job releases the
+staging RAM and must end before that job's decode of about 28,830 cycles
+(28,800 and the drain) ends, so it stays in time up to a round trip of
+28,830 x 8 / 567 = 406 cycles. The descriptor fetch reads one 32-byte
 descriptor per job, well ahead of the job table, and needs one burst.
 
 A write burst leaves the buffer on W, which never waits for its response,
@@ -968,8 +969,10 @@ latency counts against the open-write limit ``MAX_WR_OUT`` of 8 bursts
 instead. Eight bursts of 2 beats cover a
 response latency of 256 cycles for the HARQ write-back or the codeword at
 one beat in 16 cycles, and 128 cycles for the output at one beat in 8. A
-completion record is one beat and gets one burst of 2 beats, the smallest
-burst that ``nbl_dma_burst`` builds.
+completion record is one beat and goes out as a burst of one beat, because
+``nbl_dma_burst`` cuts every request into bursts of 1 to ``MAX_BURST`` beats
+that end at a boundary of ``MAX_BURST`` beats or at the end of the request.
+For the same reason no burst crosses 4 KB.
 
 Every client of the block therefore uses bursts of 2 beats (``MAX_BURST`` =
 2), within the 8 beats that the interface allows. The limit of 8 reads
@@ -1135,7 +1138,7 @@ codeword leaves 3,200 cycles for the APP init (756 cycles at LANES/4 = 2
 symbols per cycle), the stalls at 40 layer boundaries and the final drain.
 A combining decode with HARQ write-back moves 1,783 beats over AXI (section
 "DMA buffers"), and the staging of the next job ends inside one decode while
-the read round trip stays within 417 cycles.
+the read round trip stays within 406 cycles.
 
 Reset
 -----
