@@ -1404,9 +1404,15 @@ Each lane module is then mapped once. On a shared machine the run took
 reports the worst path that ends in each unit, all lanes together.
 
 The whole block meets 400 MHz at the slow corner. Every register-to-register
-path has at least 0.687 ns of slack, and the longest stage carries 1.595 ns
-of logic (``nbl_perm``). The table gives each unit inside the block, every
-lane counted, with the worst path that ends in it.
+path has at least 0.672 ns of slack. The longest stage carries 1.611 ns of
+logic, in ``nbl_perm``, on a path from a read pointer of ``nbl_ctrl_verdict``
+to a multiplier of the write side, which is 0.011 ns over the budget of about
+1.6 ns. The table gives each unit inside the block, every lane counted, with
+the worst path that ends in it. It was measured by ``make synth`` on the RTL
+with the code-slot storage of section "Code slots" and the DMA buffers of
+section "DMA buffers", before the abort rule of section "Job pipeline" gave
+the DMA clients their early error. The run took 21 minutes for Yosys and
+28 minutes in all.
 
 .. list-table::
    :header-rows: 1
@@ -1418,89 +1424,122 @@ lane counted, with the worst path that ends in it.
      - logic (ns)
      - slack (ns)
    * - ``nbl_vnu``, 8 lanes
-     - 368,128
-     - 45,281
+     - 368,488
+     - 45,470
      - 27,720
-     - 1.548
-     - 0.737
+     - 1.500
+     - 0.772
    * - ``nbl_cnu``, 8 lanes
-     - 223,264
-     - 29,105
+     - 225,336
+     - 29,250
      - 28,200
-     - 0.946
-     - 1.355
+     - 0.924
+     - 1.383
    * - ``nbl_perm``
-     - 83,597
-     - 9,489
+     - 83,413
+     - 9,433
      - 5,363
-     - 1.595
-     - 0.687
-   * - ``nbl_dma``
-     - 77,484
-     - 10,282
-     - 12,085
-     - 0.902
-     - 1.397
-   * - ``nbl_code``
-     - 61,043
-     - 6,953
-     - 5,535
-     - 1.342
-     - 0.948
+     - 1.611
+     - 0.672
    * - ``nbl_host``
-     - 59,858
-     - 8,357
-     - 11,315
-     - 1.024
-     - 1.265
+     - 83,011
+     - 10,516
+     - 11,377
+     - 1.016
+     - 1.273
+   * - ``nbl_dma``
+     - 46,795
+     - 6,198
+     - 6,638
+     - 0.773
+     - 1.522
    * - ``nbl_ctrl``
-     - 21,684
-     - 2,761
+     - 21,496
+     - 2,751
      - 2,579
-     - 0.943
-     - 1.346
+     - 0.972
+     - 1.322
+   * - ``nbl_code``
+     - 19,286
+     - 2,473
+     - 2,439
+     - 1.355
+     - 0.933
    * - ``nbl_symllr``
      - 8,502
      - 1,253
      - 1,238
-     - 1.018
-     - 1.293
+     - 0.990
+     - 1.326
    * - ``nbl_enc``
-     - 4,686
-     - 612
-     - 558
-     - 0.932
-     - 1.329
+     - 6,104
+     - 805
+     - 793
+     - 0.846
+     - 1.316
    * - ``nbl_ratemat``
      - 3,417
      - 439
      - 428
-     - 0.923
-     - 1.351
+     - 0.999
+     - 1.237
    * - ``nbl_out``
-     - 1,543
-     - 221
+     - 1,599
+     - 229
      - 266
-     - 0.800
-     - 1.461
+     - 0.845
+     - 1.416
    * - ``nbl_app``
      - 373
      - 45
      - 8
-     - 0.680
-     - 1.594
+     - 0.714
+     - 1.555
    * - glue of ``nbl_core`` and ``nbl_top``
-     - 46,251
-     - 5,509
+     - 31,507
+     - 4,206
      - 4,868
-     - 1.082
-     - 1.081
+     - 1.085
+     - 1.078
    * - ``nbl_top``
-     - 959,830
-     - 120,307
-     - 100,163
-     - 1.595
-     - 0.687
+     - 899,327
+     - 113,066
+     - 91,917
+     - 1.611
+     - 0.672
+
+The code-slot storage and the DMA buffers changed the block as follows. The
+first column is the run of ``make synth`` before both changes, with the same
+flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit in ``nbl_top``
+     - before: cells, area (um2), flop bits
+     - after: cells, area (um2), flop bits
+   * - ``nbl_host``
+     - 59,858, 8,357, 11,315
+     - 83,011, 10,516, 11,377
+   * - ``nbl_code``
+     - 61,043, 6,953, 5,535
+     - 19,286, 2,473, 2,439
+   * - ``nbl_dma``
+     - 77,484, 10,282, 12,085
+     - 46,795, 6,198, 6,638
+   * - ``nbl_enc``
+     - 4,686, 612, 558
+     - 6,104, 805, 793
+   * - glue of ``nbl_core`` and ``nbl_top``
+     - 46,251, 5,509, 4,868
+     - 31,507, 4,206, 4,868
+   * - ``nbl_top``
+     - 959,830, 120,307, 100,163
+     - 899,327, 113,066, 91,917
+
+The glue lost the select of one entry for ``nbl_enc`` (1,303 um2). The whole
+block is 7,241 um2 (6.0 %) and 8,246 flop bits smaller, and its worst setup
+slack went from +0.687 to +0.672 ns.
 
 The block has 12 RAM macros besides these cells. A unit inside the block
 measures less than the same unit synthesized alone, most of all a lane
