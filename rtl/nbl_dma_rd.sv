@@ -201,6 +201,13 @@ module nbl_dma_rd #(
   assert property (running |=> r_ready)
   else $error("nbl_dma_rd: RREADY low for a client");
 
+  // Abort: the client of an error response shows the error in the second cycle after it
+  for (genvar c = 0; c < N_RD; c++) begin : g_abort
+    assert property (r_fire && axi_rsp.r.resp[RESP_ERROR] && (axi_rsp.r.id == ID_W'(c))
+        |-> ##2 rd_done_err[c])
+    else $error("nbl_dma_rd: error response of client %0d not shown in 2 cycles", c);
+  end
+
   logic [N_RD-1:0] held;
   logic [N_RD-1:0] beat_owner;
 

@@ -45,7 +45,6 @@ module nbl_dma_rd_client #(
   logic running;
   logic active;
   logic stop;
-  logic err;
   logic [OFFSET_W-1:0] offset;
   logic [BEAT_BYTES-1:0] tail_keep;
   logic [BEATS_W-1:0] in_beats;
@@ -118,21 +117,18 @@ module nbl_dma_rd_client #(
       running <= 1'b0;
       active <= 1'b0;
       stop <= 1'b0;
-      err <= 1'b0;
       offset <= '0;
       tail_keep <= '0;
       in_beats <= '0;
       out_last <= '0;
       out_open <= 1'b0;
       done_valid <= 1'b0;
-      done_err <= 1'b0;
     end else begin
       running <= 1'b1;
       done_valid <= 1'b0;
       if (accept) begin
         active <= 1'b1;
         stop <= 1'b0;
-        err <= 1'b0;
         offset <= req_addr[OFFSET_W-1:0];
         tail_keep <= tail_keep_new;
         in_beats <= in_span[SPAN_W-1:OFFSET_W];
@@ -141,13 +137,11 @@ module nbl_dma_rd_client #(
       end else begin
         if (active && (cancel || (beat_valid && beat_err))) begin
           stop <= 1'b1;
-          err  <= 1'b1;
         end
         if (emit && emit_last) out_open <= 1'b0;
         if (pop_last) begin
           active <= 1'b0;
           done_valid <= 1'b1;
-          done_err <= err || cancel;
         end
       end
     end
@@ -172,7 +166,13 @@ module nbl_dma_rd_client #(
       .left(issue_left)
   );
 
-  assign issue_valid = active && !stop && (issue_left != '0) && (CREDIT_W'(issue_beats) <= credit);
+  // Show the error to the consumer at once and hold it until the next request, so that a consumer
+  // of several streams can stop them all long before this request ends
+  assign done_err = stop;
+
+  // Issue no burst after an error or a cancel
+  assign issue_valid = active && !stop && !cancel && (issue_left != '0) &&
+      (CREDIT_W'(issue_beats) <= credit);
 
   // Reserve buffer space for every beat of a burst before it is issued. Read data is then never
   // refused, so a client that stalls cannot hold up the R channel for the others.
@@ -232,7 +232,7 @@ module nbl_dma_rd_client #(
     end
   end
 
-  assign emit_data = err ? '0 : (aligned & keep_mask);
+  assign emit_data = stop ? '0 : (aligned & keep_mask);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,6 +324,14 @@ module nbl_dma_rd_client #(
   // No full buffer holds back another client: a burst is granted only against reserved space
   assert property (issue_grant |-> issue_valid && CREDIT_W'(issue_beats) <= credit)
   else $error("nbl_dma_rd_client: burst granted without its buffer space");
+
+  // Abort: the error shows in the next cycle and holds, and no burst is granted after it
+  assert property (active && beat_valid && beat_err |=> done_err)
+  else $error("nbl_dma_rd_client: error response not shown to the consumer");
+  assert property (done_err && !accept |=> done_err)
+  else $error("nbl_dma_rd_client: error dropped before the next request");
+  assert property (issue_grant |-> !done_err && !cancel)
+  else $error("nbl_dma_rd_client: burst granted after an error or cancel");
 `endif
 
 endmodule

@@ -266,8 +266,10 @@ module nbl_dma_wr #(
   default disable iff (!rst_n);
 
   logic [BURST_W-1:0] bus_len_queue[$];
+  logic [CLIENT_W-1:0] bus_client_queue[$];
   logic [BURST_W-1:0] bus_w_beats;
   logic [BURST_W-1:0] bus_w_len;
+  logic [CLIENT_W-1:0] bus_w_client;
   logic bus_len_known;
   logic [OUT_W:0] bus_open;
   logic aw_fire;
@@ -281,20 +283,26 @@ module nbl_dma_wr #(
   always_comb begin
     bus_len_known = (bus_len_queue.size() != 0);
     bus_w_len = bus_len_known ? bus_len_queue[0] : '0;
+    bus_w_client = bus_len_known ? bus_client_queue[0] : '0;
   end
 
   // Track burst lengths in issue order and data beats on the bus
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_len_queue.delete();
+      bus_client_queue.delete();
       bus_w_beats <= '0;
       bus_open <= '0;
     end else begin
-      if (aw_push) bus_len_queue.push_back(aw_beats - 1'b1);
+      if (aw_push) begin
+        bus_len_queue.push_back(aw_beats - 1'b1);
+        bus_client_queue.push_back(aw_client);
+      end
       if (w_fire) begin
         if (axi_req.w.last) begin
           bus_w_beats <= '0;
           void'(bus_len_queue.pop_front());
+          void'(bus_client_queue.pop_front());
         end else begin
           bus_w_beats <= bus_w_beats + 1'b1;
         end
@@ -324,6 +332,52 @@ module nbl_dma_wr #(
   // No full buffer holds back another client: the burst at the head of the W order has its beats
   assert property (seq_valid |-> send_valid[seq_client])
   else $error("nbl_dma_wr: W waits for the beats of client %0d", seq_client);
+
+  logic [N_WR-1:0] stopped;
+  logic [N_WR-1:0] error_taken;
+  logic [N_WR-1:0] after_error;
+  logic [N_WR-1:0][W_COUNT_W:0] strobed_late;
+
+  // Mark the clients that are stopped and those whose error response was taken
+  assign stopped = wr_done_err | wr_cancel;
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_WR; c++) begin
+      error_taken[c] = b_fire && axi_rsp.b.resp[RESP_ERROR] && (axi_rsp.b.id == ID_W'(c));
+    end
+  end
+
+  // Count the beats with strobes that each client moves on W after its error or cancel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_error  <= '0;
+      strobed_late <= '0;
+    end else begin
+      for (int unsigned c = 0; c < N_WR; c++) begin
+        if (wr_req_valid[c] && wr_req_ready[c]) begin
+          after_error[c]  <= 1'b0;
+          strobed_late[c] <= '0;
+        end else begin
+          if (error_taken[c]) after_error[c] <= 1'b1;
+          if (w_fire && (bus_w_client == CLIENT_W'(c)) && (axi_req.w.strb != '0) &&
+              (after_error[c] || stopped[c])) begin
+            strobed_late[c] <= strobed_late[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Abort: a stopped client sends no beat with a strobe, so after its error response or cancel at
+  // most the W_DEPTH beats already queued still enable bytes
+  assert property (w_send && stopped[seq_client] |-> w_entry.w.strb == '0)
+  else $error("nbl_dma_wr: beat of stopped client %0d enables bytes", seq_client);
+  for (genvar c = 0; c < N_WR; c++) begin : g_abort
+    assert property (int'(strobed_late[c]) <= W_DEPTH)
+    else $error("nbl_dma_wr: client %0d enabled %0d beats after its error", c, strobed_late[c]);
+    assert property (error_taken[c] |-> ##2 wr_done_err[c])
+    else $error("nbl_dma_wr: error response of client %0d not shown in 2 cycles", c);
+  end
 
   logic [N_WR-1:0] waiting;
   logic [N_WR-1:0] send_owner;

@@ -46,7 +46,6 @@ module nbl_dma_wr_client #(
   logic running;
   logic active;
   logic stop;
-  logic err;
   logic [OFFSET_W-1:0] offset;
   logic [BEATS_W-1:0] client_beats;
   logic [BEATS_W-1:0] consumed;
@@ -116,7 +115,6 @@ module nbl_dma_wr_client #(
       running <= 1'b0;
       active <= 1'b0;
       stop <= 1'b0;
-      err <= 1'b0;
       offset <= '0;
       client_beats <= '0;
       flush_pending <= 1'b0;
@@ -124,14 +122,12 @@ module nbl_dma_wr_client #(
       strb_first <= '0;
       strb_last <= '0;
       done_valid <= 1'b0;
-      done_err <= 1'b0;
     end else begin
       running <= 1'b1;
       done_valid <= 1'b0;
       if (accept) begin
         active <= 1'b1;
         stop <= 1'b0;
-        err <= 1'b0;
         offset <= req_addr[OFFSET_W-1:0];
         client_beats <= client_span[SPAN_W-1:OFFSET_W];
         flush_pending <= (mem_span[SPAN_W-1:OFFSET_W] != client_span[SPAN_W-1:OFFSET_W]);
@@ -141,13 +137,11 @@ module nbl_dma_wr_client #(
       end else begin
         if (active && (cancel || (resp_valid && resp_err))) begin
           stop <= 1'b1;
-          err  <= 1'b1;
         end
         if (flush) flush_pending <= 1'b0;
         if (finished) begin
           active <= 1'b0;
           done_valid <= 1'b1;
-          done_err <= err || cancel;
         end
       end
     end
@@ -218,9 +212,14 @@ module nbl_dma_wr_client #(
       .left(issue_left)
   );
 
+  // Show the error to the producer at once and hold it until the next request
+  assign done_err = stop;
+
   // Claim a burst only once all of its beats are buffered. The W channel then never waits for a
-  // client, and a burst whose address was issued always completes, also after an error.
-  assign issue_valid = active && !stop && (issue_left != '0) && (CREDIT_W'(issue_beats) <= unclaimed);
+  // client, and a burst whose address was issued always completes, also after an error. No burst is
+  // claimed after an error or a cancel.
+  assign issue_valid = active && !stop && !cancel && (issue_left != '0) &&
+      (CREDIT_W'(issue_beats) <= unclaimed);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,7 +236,7 @@ module nbl_dma_wr_client #(
     end
   end
 
-  // Send claimed beats, with no byte enabled after a stop
+  // Send claimed beats, with no byte enabled from the cycle of a cancel or after an error
   assign send_valid = (claimed != '0);
   assign send_data  = buf_out_data;
 
@@ -245,7 +244,7 @@ module nbl_dma_wr_client #(
     send_strb = '1;
     if (send_index == '0) send_strb = send_strb & strb_first;
     if (send_index == mem_last) send_strb = send_strb & strb_last;
-    if (stop) send_strb = '0;
+    if (stop || cancel) send_strb = '0;
   end
 
   // Drop unclaimed beats after a stop
@@ -292,6 +291,17 @@ module nbl_dma_wr_client #(
   // No full buffer holds back another client: a burst is claimed only with all its beats buffered
   assert property (issue_grant |-> issue_valid && CREDIT_W'(issue_beats) <= unclaimed)
   else $error("nbl_dma_wr_client: burst claimed before its beats");
+
+  // Abort: the error shows in the next cycle and holds, no burst is claimed after it, and every
+  // beat sent after it has no byte enabled
+  assert property (active && resp_valid && resp_err |=> done_err)
+  else $error("nbl_dma_wr_client: error response not shown to the producer");
+  assert property (done_err && !accept |=> done_err)
+  else $error("nbl_dma_wr_client: error dropped before the next request");
+  assert property (issue_grant |-> !done_err && !cancel)
+  else $error("nbl_dma_wr_client: burst claimed after an error or cancel");
+  assert property (send_pop && (done_err || cancel) |-> send_strb == '0)
+  else $error("nbl_dma_wr_client: byte enabled after an error or cancel");
 `endif
 
 endmodule

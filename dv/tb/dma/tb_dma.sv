@@ -998,6 +998,39 @@ module tb_dma #(
     end
   end
 
+  // Show the first error response of each request to its unit in the second cycle after it
+  longint unsigned rd_err_due[N_RD];
+  longint unsigned wr_err_due[N_WR];
+  int unsigned errors_shown = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < N_RD; c++) rd_err_due[c] = 0;
+      for (int unsigned c = 0; c < N_WR; c++) wr_err_due[c] = 0;
+    end else begin
+      for (int unsigned c = 0; c < N_RD; c++) begin
+        if (rd_err_due[c] != 0 && cycle == rd_err_due[c]) begin
+          if (!rd_done_err[c]) fail($sformatf("read client %0d: error not shown in 2 cycles", c));
+          else errors_shown++;
+          rd_err_due[c] = 0;
+        end
+      end
+      for (int unsigned c = 0; c < N_WR; c++) begin
+        if (wr_err_due[c] != 0 && cycle == wr_err_due[c]) begin
+          if (!wr_done_err[c]) fail($sformatf("write client %0d: error not shown in 2 cycles", c));
+          else errors_shown++;
+          wr_err_due[c] = 0;
+        end
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.resp[1] && int'(axi_rsp.r.id) < N_RD &&
+          rd_err_due[int'(axi_rsp.r.id)] == 0)
+        rd_err_due[int'(axi_rsp.r.id)] = cycle + 2;
+      if (axi_rsp.b_valid && axi_req.b_ready && axi_rsp.b.resp[1] && int'(axi_rsp.b.id) < N_WR &&
+          wr_err_due[int'(axi_rsp.b.id)] == 0)
+        wr_err_due[int'(axi_rsp.b.id)] = cycle + 2;
+    end
+  end
+
   // Nothing reaches a client that has no request
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1187,6 +1220,8 @@ module tb_dma #(
     $display(
         "tb_dma: %0d read errors, %0d write errors, %0d cancels, %0d resets, %0d 4 KB crossings",
         rd_errors_seen, wr_errors_seen, cancels_seen, resets_done, crossings);
+    $display("tb_dma: %0d errors shown to their unit 2 cycles after the response", errors_shown);
+    if (error_pct != 0 && errors_shown == 0) fail("no error response was shown to its unit");
     print_cover();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma: failures");
