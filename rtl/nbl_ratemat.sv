@@ -189,7 +189,9 @@ module nbl_ratemat #(
   logic llr_open;
   logic harq_open;
   logic wb_open;
+  logic stream_error;
   logic failed;
+  logic abort;
 
   // Byte walk
   logic walking;
@@ -320,6 +322,12 @@ module nbl_ratemat #(
   assign wb_req_addr = job_harq_addr;
   assign wb_req_bytes = mother_bytes;
 
+  // Take the error of an accepted stream in the cycle that the DMA shows it, long before the
+  // stream ends, and stop the whole job on it
+  assign stream_error = (llr_open && !llr_pending && llr_done_err) ||
+      (harq_open && !harq_pending && harq_done_err) || (wb_open && !wb_pending && wb_done_err);
+  assign abort = failed || stream_error;
+
   // Track open streams and errors
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,17 +345,14 @@ module nbl_ratemat #(
       if (llr_done_valid) llr_open <= 1'b0;
       if (harq_done_valid) harq_open <= 1'b0;
       if (wb_done_valid) wb_open <= 1'b0;
-      if ((llr_done_valid && llr_done_err) || (harq_done_valid && harq_done_err)
-          || (wb_done_valid && wb_done_err)) begin
-        failed <= 1'b1;
-      end
+      if (stream_error) failed <= 1'b1;
     end
   end
 
-  // Cancel the other streams after an error
-  assign llr_cancel = failed && llr_open && !llr_pending;
-  assign harq_cancel = failed && harq_open && !harq_pending;
-  assign wb_cancel = failed && wb_open && !wb_pending;
+  // Cancel the other streams in the cycle of the error
+  assign llr_cancel = abort && llr_open && !llr_pending;
+  assign harq_cancel = abort && harq_open && !harq_pending;
+  assign wb_cancel = abort && wb_open && !wb_pending;
 
   // Classify the symbol under the walk
   assign symbol_short = (symbol >= short_start) && (symbol < k_syms);
@@ -357,7 +362,7 @@ module nbl_ratemat #(
   assign need_wb = (job_harq_addr != '0);
 
   // Step one bit LLR when every stream has room
-  assign advance = walking && !failed && (!need_llr || llr_data_valid)
+  assign advance = walking && !abort && (!need_llr || llr_data_valid)
       && (!need_harq || harq_data_valid) && (!need_wb || !wb_full || wb_data_ready);
   assign llr_pop = advance && need_llr;
   assign harq_pop = advance && need_harq;
@@ -369,8 +374,8 @@ module nbl_ratemat #(
   // (the final LLR of the mother codeword is always transmitted), drain after an error
   assign llr_release = llr_pop && ((llr_byte == BEAT_BYTE_W'(BEAT_BYTES - 1)) || last_byte);
   assign harq_release = harq_pop && ((harq_byte == BEAT_BYTE_W'(BEAT_BYTES - 1)) || last_byte);
-  assign llr_data_ready = failed ? llr_open : llr_release;
-  assign harq_data_ready = failed ? harq_open : harq_release;
+  assign llr_data_ready = abort ? llr_open : llr_release;
+  assign harq_data_ready = abort ? harq_open : harq_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,7 +433,7 @@ module nbl_ratemat #(
   assign fill_we = advance && word_done;
 
   // Assemble write-back beats
-  assign wb_data_valid = failed ? (wb_open && !wb_pending && (wb_sent != wb_beats)) : wb_full;
+  assign wb_data_valid = abort ? (wb_open && !wb_pending && (wb_sent != wb_beats)) : wb_full;
   assign wb_data = wb_beat;
   assign wb_fire = wb_data_valid && wb_data_ready;
 
@@ -478,7 +483,7 @@ module nbl_ratemat #(
           else if (enc_claim) own <= OWN_ENC;
         end
         OWN_FILL: begin
-          if (failed) own <= OWN_FREE;
+          if (abort) own <= OWN_FREE;
           else if (finish_ok) own <= OWN_HELD;
         end
         OWN_HELD: if (sym_release) own <= OWN_FREE;
@@ -559,10 +564,10 @@ module nbl_ratemat #(
       wb_req_bytes
   ))
   else $error("nbl_ratemat: write-back request dropped");
-  assert property (@(posedge clk) disable iff (!rst_n) wb_data_valid && !wb_data_ready && !failed
-      |=> wb_data_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) wb_data_valid && !wb_data_ready && !abort
+      |=> abort || (wb_data_valid && $stable(
       wb_data
-  ))
+  )))
   else $error("nbl_ratemat: write-back beat dropped");
 
   // Beats taken in place must hold still until released
@@ -621,6 +626,18 @@ module nbl_ratemat #(
       |-> n_syms <= SYM_W'(nbl_pkg::N_MAX)
       && job_p <= FIELD_W'(P))
   else $error("nbl_ratemat: job outside the envelope");
+
+  // Abort: from the first error the walk stops, the other accepted streams are cancelled in the
+  // same cycle, and the staging RAM is free in the next
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !advance && !fill_we)
+  else $error("nbl_ratemat: walk goes on after an error");
+  assert property (@(posedge clk) disable iff (!rst_n) abort
+      |-> (llr_cancel || !llr_open || llr_pending) && (harq_cancel || !harq_open || harq_pending)
+      && (wb_cancel || !wb_open || wb_pending))
+  else $error("nbl_ratemat: stream left running after an error");
+  assert property (@(posedge clk) disable iff (!rst_n) abort && (own == OWN_FILL)
+      |=> own == OWN_FREE)
+  else $error("nbl_ratemat: staging RAM held after an error");
 `endif
 
 endmodule

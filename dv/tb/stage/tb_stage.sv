@@ -45,10 +45,12 @@ module tb_stage #(
   localparam int ERR_CW = 6;
   localparam int ERR_RESET = 7;
 
+  localparam time CLOCK_PERIOD = 10;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  always #5 clk = ~clk;
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
 
   // Ratemat
   logic rm_stage_valid;
@@ -968,24 +970,54 @@ module tb_stage #(
     endcase
   endtask
 
-  // After a read error the other streams of the job are cancelled unless they had ended
-  function automatic void check_cancels(int unsigned j);
-    time failed_at;
-    if (err_kind != ERR_LLR && err_kind != ERR_HARQ_RD) return;
+  // After an error the other streams of the job are cancelled in the cycle that the error shows,
+  // or in the cycle after their request is taken, unless they had ended
+  function automatic bit cancelled_in_time(bit seen, time cancel_at, time accepted, time done_at,
+                                           time shown);
+    time limit;
+    limit = ((accepted > shown) ? accepted : shown) + CLOCK_PERIOD;
+    if (done_at > accepted && done_at <= shown + CLOCK_PERIOD / 2) return 1'b1;
+    return seen && cancel_at <= limit;
+  endfunction
 
-    // Allow the two cycles that the stage takes to see the error and raise its cancels
-    failed_at = u_dma.rd_done_time[(err_kind==ERR_LLR)?0 : 1] + 20;
-    if (jobs[j].harq_addr != '0) begin
-      check(u_dma.wr_cancel_seen[0] || u_dma.wr_done_time[0] <= failed_at, $sformatf(
-            "job %0d: write-back cancelled after the read error", j));
+  function automatic void check_cancels(int unsigned j);
+    time shown;
+    bit  ok;
+    case (err_kind)
+      ERR_LLR: shown = u_dma.rd_err_time[0];
+      ERR_HARQ_RD: shown = u_dma.rd_err_time[1];
+      ERR_HARQ_WR: shown = u_dma.wr_err_time[0];
+      default: return;
+    endcase
+    if (jobs[j].harq_addr != '0 && err_kind != ERR_HARQ_WR) begin
+      ok = cancelled_in_time(
+          u_dma.wr_cancel_seen[0],
+          u_dma.wr_cancel_time[0],
+          u_dma.wr_accept_time[0],
+          u_dma.wr_done_time[0],
+          shown
+      );
+      check(ok, $sformatf("job %0d: write-back cancelled in the cycle of the error", j));
     end
-    if (err_kind == ERR_LLR && jobs[j].combine) begin
-      check(u_dma.rd_cancel_seen[1] || u_dma.rd_done_time[1] <= failed_at, $sformatf(
-            "job %0d: HARQ read cancelled after the LLR error", j));
+    if (jobs[j].combine && err_kind != ERR_HARQ_RD) begin
+      ok = cancelled_in_time(
+          u_dma.rd_cancel_seen[1],
+          u_dma.rd_cancel_time[1],
+          u_dma.rd_accept_time[1],
+          u_dma.rd_done_time[1],
+          shown
+      );
+      check(ok, $sformatf("job %0d: HARQ read cancelled in the cycle of the error", j));
     end
-    if (err_kind == ERR_HARQ_RD) begin
-      check(u_dma.rd_cancel_seen[0] || u_dma.rd_done_time[0] <= failed_at, $sformatf(
-            "job %0d: LLR read cancelled after the HARQ error", j));
+    if (err_kind != ERR_LLR && tx_syms[j] != 0) begin
+      ok = cancelled_in_time(
+          u_dma.rd_cancel_seen[0],
+          u_dma.rd_cancel_time[0],
+          u_dma.rd_accept_time[0],
+          u_dma.rd_done_time[0],
+          shown
+      );
+      check(ok, $sformatf("job %0d: LLR read cancelled in the cycle of the error", j));
     end
   endfunction
 

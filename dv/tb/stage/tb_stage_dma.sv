@@ -51,6 +51,17 @@ module tb_stage_dma #(
   time wr_done_time[N_WR];
   bit wr_cancel_seen[N_WR];
 
+  // Error level of each request as the DMA shows it, from the cycle after its error or cancel
+  // until the next request, with the times of the first error and the first cancel
+  bit rd_err_level[N_RD];
+  bit wr_err_level[N_WR];
+  time rd_err_time[N_RD];
+  time wr_err_time[N_WR];
+  time rd_cancel_time[N_RD];
+  time wr_cancel_time[N_WR];
+  time rd_accept_time[N_RD];
+  time wr_accept_time[N_WR];
+
   initial begin
     for (int c = 0; c < N_RD; c++) rd_err_beat[c] = -1;
     for (int c = 0; c < N_WR; c++) wr_err_req[c] = -1;
@@ -95,6 +106,17 @@ module tb_stage_dma #(
     assign rd_done_valid[c] = done_valid;
     assign rd_done_err[c] = done_err;
 
+    // Show the error level one cycle after it is raised, at a falling edge
+    always @(posedge clk) done_err <= rst_n && rd_err_level[c];
+
+    // Raise the error level of the request, on an error beat or a cancel
+    function automatic void raise_error(bit by_cancel);
+      if (!rd_err_level[c]) rd_err_time[c] = $time;
+      if (by_cancel && !rd_cancel_seen[c]) rd_cancel_time[c] = $time;
+      if (by_cancel) rd_cancel_seen[c] = 1'b1;
+      rd_err_level[c] = 1'b1;
+    endfunction
+
     initial begin
       forever begin
         logic [31:0] addr;
@@ -109,13 +131,17 @@ module tb_stage_dma #(
         data_valid <= 1'b0;
         if (!rst_n) begin
           req_ready <= 1'b0;
+          rd_err_level[c] = 1'b0;
           continue;
         end
         req_ready <= !stall();
         @(negedge clk);
         if (!(rst_n && rd_req_valid[c] && rd_req_ready[c])) continue;
-        addr  = rd_req_addr[c];
+        addr = rd_req_addr[c];
         bytes = 32'(rd_req_bytes[c]);
+        rd_err_level[c] = 1'b0;
+        rd_cancel_seen[c] = 1'b0;
+        rd_accept_time[c] = $time;
         @(posedge clk);
         req_ready <= 1'b0;
         if (bytes == 0) begin
@@ -129,7 +155,6 @@ module tb_stage_dma #(
         err = 1'b0;
         err_beat = rd_err_beat[c];
         rd_err_beat[c] = -1;
-        rd_cancel_seen[c] = 1'b0;
 
         // Deliver the beats, zeros after an error. Each variable gets one assignment per
         // edge: Verilator 5.052 can commit two nonblocking assignments of one time step
@@ -142,7 +167,7 @@ module tb_stage_dma #(
               @(negedge clk);
               if (rd_cancel[c]) begin
                 err = 1'b1;
-                rd_cancel_seen[c] = 1'b1;
+                raise_error(1'b1);
               end
               @(posedge clk);
             end while (stall() && rst_n);
@@ -159,7 +184,9 @@ module tb_stage_dma #(
             @(negedge clk);
             if (rd_cancel[c]) begin
               err = 1'b1;
-              rd_cancel_seen[c] = 1'b1;
+              raise_error(1'b1);
+            end else if (err) begin
+              raise_error(1'b0);
             end
           end while (rst_n && !rd_data_ready[c]);
           @(posedge clk);
@@ -175,15 +202,13 @@ module tb_stage_dma #(
           @(negedge clk);
           if (rd_cancel[c]) begin
             err = 1'b1;
-            rd_cancel_seen[c] = 1'b1;
+            raise_error(1'b1);
           end
           @(posedge clk);
         end
-        rd_cancel_seen[c] = rd_cancel_seen[c] || rd_cancel[c];
-        rd_done_time[c]   = $time;
-        rd_done_error[c]  = err;
+        rd_done_time[c]  = $time;
+        rd_done_error[c] = err;
         done_valid <= 1'b1;
-        done_err   <= err;
       end
     end
   end
@@ -200,12 +225,22 @@ module tb_stage_dma #(
     assign wr_done_valid[c] = done_valid;
     assign wr_done_err[c]   = done_err;
 
+    always @(posedge clk) done_err <= rst_n && wr_err_level[c];
+
+    function automatic void raise_error(bit by_cancel);
+      if (!wr_err_level[c]) wr_err_time[c] = $time;
+      if (by_cancel && !wr_cancel_seen[c]) wr_cancel_time[c] = $time;
+      if (by_cancel) wr_cancel_seen[c] = 1'b1;
+      wr_err_level[c] = 1'b1;
+    endfunction
+
     initial begin
       forever begin
         logic [31:0] addr;
         int unsigned bytes;
         int unsigned beats;
         int unsigned beat;
+        int err_at;
         logic err;
 
         // Accept a request
@@ -214,13 +249,17 @@ module tb_stage_dma #(
         data_ready <= 1'b0;
         if (!rst_n) begin
           req_ready <= 1'b0;
+          wr_err_level[c] = 1'b0;
           continue;
         end
         req_ready <= !stall();
         @(negedge clk);
         if (!(rst_n && wr_req_valid[c] && wr_req_ready[c])) continue;
-        addr  = wr_req_addr[c];
+        addr = wr_req_addr[c];
         bytes = 32'(wr_req_bytes[c]);
+        wr_err_level[c] = 1'b0;
+        wr_cancel_seen[c] = 1'b0;
+        wr_accept_time[c] = $time;
         @(posedge clk);
         req_ready <= 1'b0;
         if (bytes == 0) begin
@@ -229,10 +268,12 @@ module tb_stage_dma #(
         end
         last_wr_addr[c] = addr;
         last_wr_bytes[c] = bytes;
-        err = (wr_err_req[c] == int'(wr_requests[c]));
-        wr_requests[c]++;
-        wr_cancel_seen[c] = 1'b0;
         beats = (bytes + 15) / 16;
+        err = 1'b0;
+
+        // Answer the armed request with an error once one of its beats is taken
+        err_at = (wr_err_req[c] == int'(wr_requests[c])) ? int'($urandom_range(beats - 1)) : -1;
+        wr_requests[c]++;
 
         // Take every beat, storing only before an error
         beat = 0;
@@ -241,9 +282,13 @@ module tb_stage_dma #(
           @(negedge clk);
           if (wr_cancel[c]) begin
             err = 1'b1;
-            wr_cancel_seen[c] = 1'b1;
+            raise_error(1'b1);
           end
           if (wr_data_valid[c] && wr_data_ready[c]) begin
+            if (err_at >= 0 && beat >= unsigned'(err_at)) begin
+              err = 1'b1;
+              raise_error(1'b0);
+            end
             if (!err) begin
               for (int unsigned b = 0; b < 16; b++) begin
                 if (16 * beat + b < bytes) mem[addr+16*beat+b] = wr_data[c][8*b+:8];
@@ -263,13 +308,12 @@ module tb_stage_dma #(
           @(negedge clk);
           if (wr_cancel[c]) begin
             err = 1'b1;
-            wr_cancel_seen[c] = 1'b1;
+            raise_error(1'b1);
           end
           @(posedge clk);
         end
         wr_done_time[c] = $time;
         done_valid <= 1'b1;
-        done_err   <= err;
       end
     end
   end
