@@ -124,12 +124,16 @@ The output writes of job k can still be in flight over AXI when the decode of
 job k+1 ends. The finished decode then waits in the job table until job k has
 left retirement, so either order of finishing is handled.
 
-A job that fails takes one abort path wherever it is. It issues no new
+A job that fails takes one abort path wherever it is. The DMA client of the
+failed transfer stops two cycles after the error response and shows the error
+to its unit, and the rate matcher, the one unit with several streams open,
+stops the others in that cycle (section "DMA buffers"). The job issues no new
 transfers, its outstanding read data is absorbed, every write burst whose
 address was accepted still gets all its data beats (with WSTRB = 0 after the
-error), and it releases the staging RAM at once. It then passes execute as a
-bubble and retires in order with its status. An error on the output write of
-job k never blocks the init of job k+1.
+error, except for the beats already queued for W), and it releases the
+staging RAM at once. It then passes execute as a bubble and retires in order
+with its status. An error on the output write of job k never blocks the init
+of job k+1.
 
 Decode core
 -----------
@@ -733,13 +737,14 @@ the block are constants of ``nbl_pkg`` (``DMA_BURST_BEATS``,
 ``nbl_dma`` and which are also the defaults of ``nbl_dma``, so ``make synth
 SYN_TOP=nbl_dma`` measures the DMA as the block builds it.
 
-In ``make test_top`` the test ``harq``, whose decodes combine, reaches 8
-reads outstanding at the AXI4 port with a read latency of 2 to 40 cycles,
-and no other test goes past 5, the most that one stream and the descriptor
-fetch allow. In ``back_to_back``, with a
-read latency of 100 to 300 cycles and no combining, the LLRs of each next
-job were read within 17,776 cycles, and the last of them arrived 11,962
-cycles before the job ahead began its output.
+In ``make test_top`` the tests ``harq`` and ``read_limit``, whose decodes
+combine, reach 8 reads outstanding at the AXI4 port, ``harq`` with a read
+latency of 2 to 40 cycles and ``read_limit`` with 200 to 400 cycles, where it
+reaches the limit 120 times. No other test goes past 5, the most that one
+stream and the descriptor fetch allow. In ``back_to_back``, with a read
+latency of 100 to 300 cycles and no combining, the LLRs of each next job were
+read within 17,776 cycles, and the last of them arrived 11,962 cycles before
+the job ahead began its output.
 
 .. list-table::
    :header-rows: 1
@@ -815,20 +820,37 @@ bursts each and 5 in all. Each read client also has its two-beat output
 queue and a realignment register, and each write client a realignment
 register, which the table does not count.
 
-An error response ends only the request that it belongs to. Take an LLR
-beat that returns SLVERR while the HARQ buffer is full, because the rate
-matcher waits for LLR data. The beat still enters the LLR buffer, whose
-space was reserved. The LLR client issues no further bursts, takes the data
-of its open bursts and delivers zero beats for the rest of its request, so
-the walk goes on with the HARQ data until the LLR request ends with its
-error. The rate matcher then cancels the HARQ read and the write-back and
-drains their data without using it. No beat of one stream waits for the
-other, and the descriptor fetch and the write clients are not involved. An
-error on a write response stops the write client in the same way: its
-claimed bursts go out with WSTRB clear, its unclaimed beats are dropped, and
-it takes the rest of its client's data without storing it. A client whose
-buffer is full when another client fails is therefore neither stopped nor
-blocked, and it continues as soon as its own consumer or producer moves.
+An error response ends only the job that it belongs to. A client stops at its
+first error response, or at a cancel from its unit. It then issues no further
+burst, and a write client sends the rest of its claimed bursts with WSTRB
+clear and drops its unclaimed beats. The client still takes the beats of its
+open read bursts into their reserved space, and it finishes the request
+towards its unit without the bus: a read client delivers zero beats for the
+rest of the request and a write client takes the rest of its unit's beats
+without storing them. ``done_err`` shows the stop from the second cycle after
+the error response, long before the request ends, and holds until the next
+request.
+
+Take an LLR beat that returns SLVERR in cycle 0 while the HARQ buffer is
+full, because the rate matcher waits for LLR data. The beat still enters the
+LLR buffer, whose space was reserved. The LLR client stops in cycle 2, and in
+the same cycle the rate matcher sees its ``done_err``, stops its walk, frees
+the staging RAM and cancels the HARQ read and the write-back. The last bursts
+of the job are therefore granted in cycle 1. The rate matcher drains the zero
+beats of both read streams at one beat a cycle and offers the write-back
+client the rest of its beats, which are not stored, and it reports the job
+once every stream has ended. That takes a cycle for every remaining beat of
+the longest stream (567 per stream for the default code), plus the wait for
+the bursts still open. An error on a write-back response ends the job in the
+same way, with the rate matcher cancelling the LLR and HARQ reads. Because
+the strobes are cleared from cycle 2 on, only the two beats already in the W
+queue can still enable bytes. No beat of one stream waits for the other, and
+the descriptor fetch and the other write clients are not involved. A client
+whose buffer is full when another client fails is therefore neither stopped
+nor blocked, and it continues as soon as its own consumer or producer moves.
+The encoder reads its information symbols before it requests the codeword
+write, so its two streams are never open together, and ``nbl_out`` has one
+stream.
 
 A reset in mid-burst clears every buffer, reservation, open-burst count and
 queue of the DMA at once. The DMA is reset with the block, so its AXI peers

@@ -815,7 +815,24 @@ Errors
        ``ERR_STATUS.COMPLETION`` writes the same record again at the same
        index, so the job still completes exactly once
 
-A failed job keeps its place in the job order. While a bit of
+A failed job stops its transfers within a few cycles of its first error
+response. Take the cycle in which the master takes that response (an R beat
+or a B response with SLVERR or DECERR) as cycle 0:
+
+- The block issues no new AR or AW for the failed job after cycle 1. Its
+  address queues hold at most 2 beats per channel, so at most 2 AR and 2 AW
+  of the failed job are taken after cycle 1, and with ARREADY and AWREADY
+  high they are taken by cycle 3.
+- Every write burst of the failed job whose AW was issued gets all its W
+  beats. Of the beats taken after cycle 0, at most 2 have a strobe bit set
+  (the beat on the W channel and the one queued behind it), and all others
+  carry WSTRB = 0.
+- RREADY stays high, so the R beats of the open read bursts of the failed
+  job are still taken, and their data is discarded.
+
+The completion record of the failed job is written after the responses of
+all its write bursts, as for every job. A failed job keeps its place in the
+job order. While a bit of
 ``ERR_STATUS`` is set, ``STATUS.HALTED`` reads 1. Clearing one error bit
 leaves fetching stopped while the other is set.
 

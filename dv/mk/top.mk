@@ -35,9 +35,7 @@ TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 
 # Tests that fail on the design for a listed reason: they run and are reported, and their failure does not fail
 # test_top. Empty once they pass.
-# axi_err_wstrb: after an error the failed job still issues reads, or HARQ bursts with strobes set
-# read_limit: the DMA of this tree reaches at most 5 reads outstanding (6 with other seeds)
-TOPTB_KNOWN ?= axi_err_wstrb read_limit
+TOPTB_KNOWN ?=
 
 # Wall-clock guard for a simulation that stops advancing time, where the cycle watchdog cannot fire. The longest
 # run, mixed_fields, takes about 250 s on one core.
