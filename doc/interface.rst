@@ -832,9 +832,8 @@ or a B response with SLVERR or DECERR) as cycle 0:
 
 The completion record of the failed job is written after the responses of
 all its write bursts, as for every job. A failed job keeps its place in the
-job order. While a bit of
-``ERR_STATUS`` is set, ``STATUS.HALTED`` reads 1. Clearing one error bit
-leaves fetching stopped while the other is set.
+job order. While a bit of ``ERR_STATUS`` is set, ``STATUS.HALTED`` reads 1.
+Clearing one error bit leaves fetching stopped while the other is set.
 
 Interrupt
 ---------
