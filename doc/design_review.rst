@@ -18,10 +18,12 @@ and ``nbl_perm``, made after the whole-block synthesis. Their fix column says
 what the RTL does where that was read. Rows 36, 38 and 40 were later answered
 against the RTL with assertions, and rows 36 and 38 also with the top-level
 test ``bubble_field_change``. No test was written for the other rows one by
-one. Rows 43 to 47 come from a review of the same kind of section "Code
-slots" of the design chapter (one storage for the slot tables read through
-two ports), made on the chapter before the RTL was changed. The README lists
-which tests fail today.
+one. Rows 43 to 51 come from a review of the same kind of sections "Code
+slots" (one storage for the slot tables read through two ports) and "DMA
+buffers" (client buffers sized to their traffic, bursts of 2 beats) of the
+design chapter, made on the chapter before the RTL was changed. Row 48 was
+also shown on the RTL by the top-level test ``axi_err_wstrb`` before its fix.
+The README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -466,3 +468,23 @@ which tests fail today.
      - low
      - Section "Code slots" now states each: a job holds its slot from validation to its completion record, also after an AXI error; reason SLOT is checked first; only checked tables are written, so rows are sorted and none is empty; a flush or a new job clears the request stage, the valid lines and the buffers, and with them the credits; the encoder keeps four entries in flight or buffered; a reader asks only below the entry count of a valid slot; ``nbl_host_table`` stops elaboration outside 1 to 4 slots and 1 to 96 entries.
      - The assertions of ``nbl_host`` (reads inside a valid code), ``nbl_code_walk`` and ``nbl_enc_walk`` (credits, every response taken, entries of the requested row), the SLOT cases of ``make test_host`` 8-16-6-2-48 and the lint of that build.
+   * - 48
+     - A combining decode with HARQ write-back takes SLVERR on an LLR read while the HARQ buffer is full. The LLR client goes on delivering beats until its whole request ends, the rate matcher walks on for thousands of cycles, the HARQ read issues new bursts and the write-back writes the HARQ buffer in host memory with strobes set after the error. A write-back error leaves the LLR and HARQ reads issuing in the same way.
+     - high
+     - A DMA client shows its error to its unit as a level two cycles after the response and issues no further burst. ``nbl_ratemat`` stops its walk, cancels its other streams in the same cycle and releases the staging RAM in the next. A cancelled write client sends the beats of its claimed bursts with WSTRB = 0. The interface chapter (section Errors) states the bounds at the ports: no new AR or AW of the failed job after cycle 1 of the error response, and at most 2 W beats with a strobe set after it.
+     - Top-level test ``axi_err_wstrb`` (failed 3 of 40 checks before the fix, passes at the seed of ``make test_top``), with its cover point ``zero_strobe_beats``, the assertions of ``nbl_dma_rd``, ``nbl_dma_wr``, both clients and ``nbl_ratemat``, and the stage test, which checks the cancels in the cycle the error shows.
+   * - 49
+     - The chapter said a completion record gets one burst of 2 beats, the smallest that ``nbl_dma_burst`` builds, while a write client claims a burst only with all its beats. A one-beat record could then never be claimed, and 2-beat bursts from an odd beat could cross 4 KB.
+     - medium
+     - No change to the RTL. ``nbl_dma_burst`` cuts every request into bursts of 1 to ``MAX_BURST`` beats that end at a boundary of ``MAX_BURST`` beats or at the end of the request, so a record is a burst of one beat and no burst crosses 4 KB. The chapter now says so.
+     - The edge cases of ``make test_dma`` (length and alignment on every client, 4 KB crossings), the assertions of ``nbl_dma_burst``, and every top-level test, each of which waits for its completion records.
+   * - 50
+     - The chapter counted the staging window of the next job as 29,600 cycles, which includes the 756-cycle init of the job before it. The window is that job's decode, about 28,830 cycles, so the longest read round trip that keeps staging in time is about 406 cycles, not 417.
+     - low
+     - The chapter gives the corrected window and round trip.
+     - None by test. The top-level test ``back_to_back`` (read latency 100 to 300 cycles) stages each next job well inside the decode.
+   * - 51
+     - The DMA text leaves undefined whether W follows AW order and may lead its AW, the IDs of the clients, whether BREADY is always high, whether a completion waits for every write response of its job, the status when a read and a write of one job both fail, the order of a HARQ read after an earlier write-back to the same buffer, and the cycle from which the reset count starts.
+     - low
+     - Partly answered. The interface chapter gives one AXI ID per client, the completion record after the responses of all write bursts of the job, a job that starts staging only after every HARQ write of the previous job has its response, and the release of reset on the second rising edge after ``rst_n`` rises. The W order, the lead of W over AW, BREADY and the status of a double failure are not yet stated.
+     - None.

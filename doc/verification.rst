@@ -230,7 +230,9 @@ Tests
        error must have WSTRB clear. After the error at most two beats of the
        failed job may set a strobe (the beat on the W channel and one behind
        it), and the failed job issues no AR or AW more than 16 cycles after
-       it. Both are allowances that the specification does not give. Every
+       it. The interface chapter (section Errors) now gives 2 strobed beats
+       and cycle 3 as the bounds, so the test holds the block to the first
+       exactly and to the second with room. Every
        burst gets all its beats, and the memory, compared with a snapshot
        taken before the doorbell, is unchanged outside the output and HARQ
        buffers of the two jobs and their two completion records. No byte
