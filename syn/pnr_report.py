@@ -11,22 +11,61 @@ STEP_TIME = re.compile(
     r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. CPU time: .* Peak memory: (\d+)KB\.$"
 )
 
+# Logs of every step of the flow from synthesis to the final report
+STEPS = (
+    "1_1_yosys_canonicalize",
+    "1_2_yosys",
+    "1_synth",
+    "2_1_floorplan",
+    "2_2_floorplan_macro",
+    "2_3_floorplan_tapcell",
+    "2_4_floorplan_pdn",
+    "3_1_place_gp_skip_io",
+    "3_2_place_iop",
+    "3_3_place_gp",
+    "3_4_place_resized",
+    "3_5_place_dp",
+    "4_1_cts",
+    "5_1_grt",
+    "5_2_route",
+    "5_3_fillcell",
+    "6_1_fill",
+    "6_1_merge",
+    "6_report",
+)
+
 
 def fail(message):
     print(f"pnr: {message}")
     sys.exit(1)
 
 
-def metric(path, key):
+def metric(path, key, kind=float):
     if not path.exists():
         fail(f"{path} missing")
-    metrics = json.loads(path.read_text())
+    try:
+        metrics = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        fail(f"unparsed {path}: {error}")
     if key not in metrics:
         fail(f"{key} missing from {path}")
-    return metrics[key]
+    try:
+        value = float(metrics[key])
+    except (TypeError, ValueError):
+        fail(f"unparsed {key} in {path}: {metrics[key]}")
+    if kind is int and not value.is_integer():
+        fail(f"{key} in {path} is no count: {metrics[key]}")
+    return kind(value)
 
 
 CHECKS = ("setup", "setup_tns", "hold", "hold_tns")
+
+
+def number(text, path, line):
+    try:
+        return float(text)
+    except ValueError:
+        fail(f"unparsed line in {path}: {line}")
 
 
 # Read the worst and total negative slack of every corner and the unrouted nets
@@ -40,8 +79,8 @@ def read_corners(path, corners):
         if len(fields) == 4 and fields[0] == "corner" and fields[2] in CHECKS:
             if fields[3] == "none":
                 fail(f"no {fields[2]} path at corner {fields[1]} in {path}")
-            slack[fields[1], fields[2]] = float(fields[3])
-        elif len(fields) == 2 and fields[0] == "unrouted":
+            slack[fields[1], fields[2]] = number(fields[3], path, line)
+        elif len(fields) == 2 and fields[0] == "unrouted" and fields[1].isdigit():
             unrouted = int(fields[1])
         else:
             fail(f"unparsed line in {path}: {line}")
@@ -54,14 +93,22 @@ def read_corners(path, corners):
     return slack, unrouted
 
 
-# Sum the wall time and take the peak memory over the steps
+# Sum the wall time and take the peak memory over the steps, every step present
 def read_steps(logs):
     seconds = 0.0
     peak = 0
     steps = 0
+    for step in STEPS:
+        if not (logs / f"{step}.log").exists():
+            fail(f"{logs / step}.log missing")
     for log in sorted(logs.glob("[0-9]_*.log")):
-        times = [STEP_TIME.match(line) for line in log.read_text().splitlines()]
-        times = [match for match in times if match]
+        times = []
+        for line in log.read_text().splitlines():
+            if line.startswith("Elapsed time:"):
+                match = STEP_TIME.match(line)
+                if not match:
+                    fail(f"unparsed line in {log}: {line}")
+                times.append(match)
         if not times:
             fail(f"no elapsed time in {log}")
         for match in times:
@@ -153,13 +200,13 @@ def main():
 
     # Size
     final = args.logs / "6_report.json"
-    cells = int(metric(final, "finish__design__instance__count__stdcell"))
-    macros = int(metric(final, "finish__design__instance__count__macros"))
-    area = float(metric(final, "finish__design__instance__area"))
-    utilization = float(metric(final, "finish__design__instance__utilization"))
+    cells = metric(final, "finish__design__instance__count__stdcell", int)
+    macros = metric(final, "finish__design__instance__count__macros", int)
+    area = metric(final, "finish__design__instance__area")
+    utilization = metric(final, "finish__design__instance__utilization")
 
     # Routing
-    drc = int(metric(args.logs / "5_2_route.json", "detailedroute__route__drc_errors"))
+    drc = metric(args.logs / "5_2_route.json", "detailedroute__route__drc_errors", int)
     slack, unrouted = read_corners(args.reports / "6_corners.rpt", corners)
     seconds, peak, steps = read_steps(args.logs)
 
