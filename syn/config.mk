@@ -28,6 +28,7 @@ export HOLD_SLACK_MARGIN = 20
 # macro pins between the packed macros, so this unit gets a larger core.
 ifeq ($(DESIGN_NAME),nbl_app)
 export CORE_UTILIZATION = 25
+export MACRO_PLACEMENT_TCL = $(SYN_ROOT)/syn/app_macros.tcl
 endif
 
 # RAM macros for layout, where the wrappers of syn/asap7 replace the behavioural ones
