@@ -25,7 +25,9 @@ export HOLD_SLACK_MARGIN = 20
 
 # nbl_app is 48 register-file macros and few cells. At 40 % the macros filled 65 % of the core with
 # their halos, and detailed placement found no site for 98 cells, tie cells and buffers at the
-# macro pins between the packed macros, so this unit gets a larger core.
+# macro pins between the packed macros, so this unit gets a larger core. There the automatic placer spread the
+# macros along the core boundary and their clock tree skewed by 360 ps, which became hold at every macro input, so
+# syn/app_macros.tcl places them as an array in the middle.
 ifeq ($(DESIGN_NAME),nbl_app)
 export CORE_UTILIZATION = 25
 export MACRO_PLACEMENT_TCL = $(SYN_ROOT)/syn/app_macros.tcl
