@@ -33,6 +33,12 @@ export CORE_UTILIZATION = 25
 export MACRO_PLACEMENT_TCL = $(SYN_ROOT)/syn/app_macros.tcl
 endif
 
+# nbl_perm has about 3,180 ports at its layout build. At 40 % they would take 80 % of the pin slots of the core,
+# against 23 % for nbl_ctrl, so this unit gets a larger core, where they take about 69 %.
+ifeq ($(DESIGN_NAME),nbl_perm)
+export CORE_UTILIZATION = 30
+endif
+
 # RAM macros for layout, where the wrappers of syn/asap7 replace the behavioural ones
 ifeq ($(NBL_FLOW),pnr)
 NBL_MACROS = fakeram7_64x28 fakeram7_256x32 fakeregfile_64x64 fakeregfile_128x64
