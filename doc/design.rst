@@ -1013,13 +1013,15 @@ configuration of ``make synth`` (``syn/config.mk``) and the same constraints
 hold uncertainty, and 500 ps of maximum and 50 ps of minimum delay on every
 input and output except the clock and reset. Hold keeps a smaller margin
 because it is checked on one clock edge, where jitter does not count. The
-port delays count from the clock at a register of the unit, because the
-registers beyond the ports hang on the same clock tree. Counted from the
+port delays count from the clock pin of the first register of the unit (a
+macro in ``nbl_app``), because the registers beyond the ports hang on the
+same clock tree. Counted from the
 clock root, with 100 ps of hold uncertainty, the first run of ``nbl_ctrl``
 asked for up to 285 ps of hold delay on 2,576 endpoints after clock tree
 synthesis and stopped at the flow's buffer limit. The design is timed at two
 corners, WC (the slow NLDM libraries, 0.63 V, 100 C) and BC (the fast ones),
-and hold is repaired at both. Each run takes three threads (``PNR_THREADS``).
+and hold is repaired at both. A run takes three threads unless
+``PNR_THREADS`` gives another number.
 The flow resumes from the results it finds in ``build/pnr/<unit>``, so you
 remove that folder before you repeat a run after a change to the set-up. A
 reduced build gets a folder of its own, named after the unit and its build
@@ -1050,24 +1052,28 @@ rule by which a run passes. ``syn/pnr_report.py`` prints, from the flow's
 reports, the standard cells and macros, the area and utilization, the worst
 and total negative setup and hold slack at each corner, the DRC count, the
 unrouted nets, and the wall time and peak memory summed and taken over the
-flow's steps. The only timing exception is a false path from ``rst_n``,
-because the reset is asynchronous and is released through
-``nbl_sync_reset`` at the top.
+flow's steps. It fails when a report, a metric or the log of one of the
+flow's steps is missing, or when a line that it reads cannot be parsed. The
+only timing exception is a false path from ``rst_n``, because the reset is
+asynchronous and is released through ``nbl_sync_reset`` at the top.
 
-The table below gives every finished run. Each row is the output of
+The table below gives every finished run of the present set-up, in which
+hold is repaired to 20 ps (see below). Each row is the output of
 ``syn/pnr_report.py`` at the end of ``make pnr PNR_TOP=<unit>``, run with the
-build of the second column and ``PNR_THREADS=3`` (6 for ``nbl_cnu``). *Instances* counts the
-standard cells and, after the plus sign, the RAM macros. Runtime is the wall
-time summed over the flow's steps and peak memory is that of the largest
-step. Both were measured on a shared machine whose load average stayed
-between 8 and 19, so runtimes are long.
+build of the second column and the ``PNR_THREADS`` of the fourth, on the RTL
+of the commit of the third. That commit was not recorded for the older runs.
+*Instances* counts the standard cells and, after the plus sign, the RAM
+macros. Runtime is the wall time summed over the flow's steps and peak memory
+is that of the largest step. Both were measured on a shared machine whose
+load average stayed between 8 and 24, so runtimes are long.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - build
-     - hold repair margin (ps)
+     - RTL commit
+     - threads
      - instances
      - area (um2)
      - utilization
@@ -1081,50 +1087,39 @@ between 8 and 19, so runtimes are long.
      - result
    * - ``nbl_ctrl``
      - LANES 8, NM 16, GF_PMAX 6
-     - 0
-     - 23,670
-     - 2,894.5
-     - 42.0 %
-     - +1,006.5 / +1,221.5
+     - adb7579
+     - 4
+     - 23,767 + 0
+     - 2,912.5
+     - 42.3 %
+     - +1,002.3 / +1,218.2
      - 0 / 0
-     - +6.6 / +4.1
+     - +26.8 / +18.6
      - 0
      - 0
-     - 105.5 min
-     - 7.24 GB
+     - 76.9 min
+     - 7.55 GB
      - passed
    * - ``nbl_out``
      - LANES 8, NM 16, GF_PMAX 6
-     - 0
-     - 2,194
-     - 266.1
+     - adb7579
+     - 4
+     - 2,197 + 0
+     - 266.3
      - 45.8 %
-     - +1,303.0 / +1,355.8
+     - +1,303.7 / +1,356.1
      - 0 / 0
-     - +34.5 / +14.6
+     - +34.1 / +17.7
      - 0
      - 0
-     - 8.0 min
-     - 1.64 GB
+     - 3.9 min
+     - 1.88 GB
      - passed
-   * - ``nbl_ratemat``
-     - LANES 8, NM 16, GF_PMAX 6
-     - 0
-     - 5,889 + 9
-     - 3,774.8
-     - 41.5 %
-     - +840.4 / +1,247.3
-     - 0 / 0
-     - +37.7 / -5.4
-     - 0
-     - 0
-     - 25.5 min
-     - 3.82 GB
-     - failed, hold at BC
    * - ``nbl_enc``
      - LANES 8, NM 16, GF_PMAX 6
-     - 20
-     - 5,879
+     - not recorded
+     - 3
+     - 5,879 + 0
      - 694.4
      - 43.8 %
      - +778.1 / +1,200.3
@@ -1137,7 +1132,8 @@ between 8 and 19, so runtimes are long.
      - passed
    * - ``nbl_ratemat``
      - LANES 8, NM 16, GF_PMAX 6
-     - 20
+     - not recorded
+     - 3
      - 6,214 + 9
      - 3,798.5
      - 41.7 %
@@ -1151,7 +1147,8 @@ between 8 and 19, so runtimes are long.
      - passed
    * - ``nbl_symllr``
      - LANES 8, NM 16, GF_PMAX 6
-     - 20
+     - not recorded
+     - 3
      - 9,582 + 0
      - 1,338.3
      - 42.8 %
@@ -1165,7 +1162,8 @@ between 8 and 19, so runtimes are long.
      - passed
    * - ``nbl_cnu`` (one lane)
      - LANES 8, NM 16, GF_PMAX 6
-     - 20
+     - not recorded
+     - 6
      - 31,039 + 0
      - 4,008.1
      - 40.5 %
@@ -1177,18 +1175,35 @@ between 8 and 19, so runtimes are long.
      - 75.1 min
      - 10.49 GB
      - passed
+   * - ``nbl_app``
+     - LANES 8, NM 16, GF_PMAX 6
+     - 0adefb0
+     - 2
+     - 22,937 + 48
+     - 14,662.3
+     - 26.6 %
+     - +1,048.7 / +1,477.0
+     - 0 / 0
+     - +34.9 / +12.5
+     - 0
+     - 0
+     - 48.6 min
+     - 14.15 GB
+     - passed
 
 The first run of ``nbl_ctrl`` was stopped in the first pass of detailed
 routing, where the router showed 1,220 violations at 40 %. That count is not
 a fault of the set-up. The first pass routes every net once, and the later
 passes rip up and reroute the nets around each violation, so a count of that
-size is normal there. In the run of the table the passes of the detailed
-router ended with 6,277, 711, 394, 3, 1, 1 and 0 violations. Global routing
-had left no overflow on any layer (M2 used 39 % and M3 32 % of their tracks),
-and the 787 pins of the unit fill 23 % of the pin slots. Utilization,
-density, layer limits and pin placement were therefore left as they were.
-Detailed routing takes most of the run (81 of 106 minutes for ``nbl_ctrl``)
-and most of the memory (7.4 GB with three threads).
+size is normal there. In the second run, with three threads and no hold
+repair margin, the passes of the detailed router ended with 6,277, 711, 394,
+3, 1, 1 and 0 violations, and in the run of the table with 6,161, 702, 378,
+10, 1, 1 and 0. Global routing had left no overflow on any layer (M2 used
+39 % and M3 32 % of their tracks in the second run), and the 787 pins of the
+unit fill 23 % of the pin slots. Utilization, density, layer limits and pin
+placement were therefore left as they were. Detailed routing takes most of
+the run (81 of 106 minutes in the second run, 61 of 77 in the run of the
+table) and most of the memory (7.55 GB with four threads).
 
 The first run of ``nbl_ratemat`` failed by 5.4 ps of hold at BC, on the
 path from a register to the write data of the first macro of its staging RAM
@@ -1198,23 +1213,47 @@ made the clock of the macro later than estimated, with 49 ps of wire delay on
 its leaf net. Since then ``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to
 20 ps, so the flow repairs every hold path to 20 ps and routing can take back
 that much. This changes no constraint. The second run of ``nbl_ratemat``,
-with the margin, passed. The rows with a margin of 0 were run before the
-change, and the runs of ``nbl_ctrl`` and ``nbl_out`` have not been
-repeated with it.
+with the margin, passed. The runs made before the change, with a margin of
+0, have left the table: that of ``nbl_ratemat``, and those of ``nbl_ctrl``
+and ``nbl_out``, which passed with a hold slack of +6.6 / +4.1 ps and
++34.5 / +14.6 ps at WC / BC. Both units were laid out again with the margin
+and pass, ``nbl_ctrl`` now with +26.8 / +18.6 ps and ``nbl_out`` with
++34.1 / +17.7 ps.
 
 ``nbl_symllr`` passes at full size, with 3 threads. ``nbl_app`` (48
-register-file macros at LANES 8 and few cells) does not pass yet. At 40 %
-utilization the macros and their halos filled 65 % of the core, and
+register-file macros at LANES 8 and few cells) passes at full size too. At
+40 % utilization the macros and their halos filled 65 % of the core, and
 detailed placement found no site for 98 cells, most of them tie cells and
-buffers at the macro pins, so ``syn/config.mk`` gives this unit 25 %. With
-the larger core, clock tree synthesis stopped at the flow's buffer limit
-after 3,098 hold buffers. The write data of the macros comes straight from
-the ports, the macro clock tree spans the larger core with 376 um of
-average sink wire, and the worst hold slack was -237.7 ps at a macro's
-``wdata_in``. The input delays count from the clock pin of one register of
-the unit, so the skew between that pin and the far macros appears as hold
-at every macro input. A set-up that references the macro clocks, or a
-smaller core with the tie cells spread out, has not been tried.
+buffers at the macro pins, so ``syn/config.mk`` gives this unit 25 %. In
+the larger core the flow's macro placer spread the macros along the core
+boundary, up to 230 um apart, and the clock tree reached them with 376 um of
+average sink wire. Clock tree synthesis then stopped at the flow's buffer
+limit after 3,098 hold buffers, with -237.7 ps of hold at a macro's
+``wdata_in``. The cause was the skew of that tree, not the RTL. The write
+data of the macros comes straight from the ports, and the input delays count
+from the clock pin of one macro (the first register of the unit), so every
+macro whose clock came later than that pin needed the difference as hold
+delay. In the block, the registers that drive these ports hang on the same
+balanced tree, so that delay is not needed there. A run to clock tree
+synthesis, timed with placement parasitics before any hold repair, gave the
+macro clocks 265 to 626 ps of latency at WC and -210.8 ps of hold on 2,355
+endpoints.
+
+``syn/app_macros.tcl`` now places the macros of ``nbl_app`` as an array in
+the middle of the core: the two macro rows of a bank column one above the
+other, half the banks side by side in each half of the array, and pairs of
+macro columns mirrored so that their pins face a 12 um channel for the tie
+cells and buffers. The array is 192 x 146 um in a core of 235 x 235 um. The
+same run to clock tree synthesis then gave the macro clocks 382 to 450 ps of
+latency and a worst hold of +8.6 ps at WC and -10.6 ps at BC on 191
+endpoints, and the flow's hold repair inserted 790 buffers after clock tree
+synthesis and 290 after global routing. The constraints, the reference of
+the port delays and the RTL are unchanged. The run of the table passed with
+a hold slack of +34.9 / +12.5 ps at WC / BC. Its detailed routing took
+14.15 GB with two threads, more than any other unit. Its first attempt at
+detailed routing, beside the run of ``nbl_ctrl``, was stopped by the kernel
+for lack of memory at 10 GB, and the run of the table resumed from its
+globally routed design, so its runtime leaves out those 9 minutes.
 
 ``nbl_cnu`` (one lane) passes at full size. Its first run, with 6 threads,
 reached the second pass of detailed routing (1,149 violations at 60 %)
@@ -1268,9 +1307,9 @@ to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
      - 52,266
      - 46,016
    * - ``nbl_perm``
-     - ``PNR_LANES=4 PNR_NM=12 PNR_PARAMS="SIDE_W 46"``
-     - 36,365
-     - 4,061.8
+     - ``PNR_LANES=4 PNR_GF_PMAX=5 PNR_PARAMS="SIDE_W 30"``
+     - 30,679
+     - 3,645.8
      - 88,326
      - 83,597
    * - ``nbl_dma``
@@ -1297,13 +1336,17 @@ GF_PMAX 6 the lane measured 50,605 cells with NM 12 and 48,624 with NM 8,
 so it is laid out at GF_PMAX 5, a build that ``make test_vnu`` runs.
 
 ``nbl_perm`` grows with LANES and with the width of a vector. At LANES 4 it
-measured 42,474 cells with NM 16 and GF_PMAX 6, 36,365 with NM 12 and 30,775
-with GF_PMAX 5. The build chosen keeps GF(64), the field of the default
-code. ``make test_vnu`` runs LANES 4, NM 12 and GF_PMAX 6, but ``make
-test_core``, which covers ``nbl_perm``, runs LANES 4 only with NM 16 and
-GF_PMAX 5. Note that this build still has 3,435 port bits (7,809 at full
-size), against the 787 pins of ``nbl_ctrl``, which filled 23 % of its pin
-slots, so its pins may need a larger core.
+measured 42,474 cells with NM 16 and GF_PMAX 6 and 36,365 with NM 12 and
+GF_PMAX 6, but no test runs ``nbl_perm`` at LANES 4 and NM 12. Of the builds
+that ``make test_core`` or ``make test_app`` run, the two at LANES 4 are below
+40,000 cells: NM 16 with GF_PMAX 5 measured 30,679 cells and NM 8 with GF_PMAX
+6 28,012 (``make pnr_synth``). The build chosen is the larger, LANES 4, NM 16
+and GF_PMAX 5, which both tests run. It keeps the full vector of 16 symbols
+and lays out GF(32) multipliers in place of GF(64) ones. ``SIDE_W`` is the
+``2 + 2 * (SYM_W + LANE_W + 1)`` that ``nbl_core`` gives, 30 at LANES 4. This
+build still has about 3,150 port bits (7,809 at full size), against the 787
+pins of ``nbl_ctrl``, which filled 23 % of its pin slots, so its pins may need
+a larger core.
 
 Most of ``nbl_dma`` is its client buffers, each beat 128 flops and their read
 multiplexer. With the streams at 8 beats and the output and codeword buffers

@@ -982,8 +982,8 @@ Gate-level simulation) describes the set-up and gives the results.
        completion records of the reference model
 
 ``syn/pnr_report.py`` decides the layout check from the flow's reports. It
-fails when a report, a corner, a slack or the unrouted-net count is missing
-or when a line cannot be parsed. A run that the flow itself stops (an
+fails when a report, the log of a flow step, a metric, a corner, a slack or
+the unrouted-net count is missing or when a line cannot be parsed. A run that the flow itself stops (an
 unrouted net, a failed step) fails as well. ``make gatesim`` runs the two
 gate-level checks in turn on the netlist of ``make synth`` and fails when
 the netlist, the RAM list, a cell model or a simulator is missing. The data

@@ -42,9 +42,8 @@ reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
 per point, within 0.260 dB with one punctured block column and within
 0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
 pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc`,
-`nbl_ratemat`, `nbl_symllr` and `nbl_cnu` pass it at full size, `nbl_app`
-fails it on hold at its macros, and the other units have not been laid
-out. Reduced builds below 40,000 cells are chosen for `nbl_vnu`,
+`nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` pass it at full size,
+and the other units have not been laid out. Reduced builds below 40,000 cells are chosen for `nbl_vnu`,
 `nbl_perm` and `nbl_dma` but not yet laid out, and `nbl_code` and
 `nbl_host` have none. `make gatesim` simulates the netlist of the whole
 block. Its reset check and its decode and encode pass.
@@ -128,9 +127,9 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.759 ns (`nbl_dma`) | 0 or more | `make synth SYN_TOP=<unit>` |
 | whole block `nbl_top` at 400 MHz, slow corner | 959,830 cells, 120,307 um2, 100,163 flop bits and 12 RAM macros, worst setup slack +0.687 ns, longest stage 1.595 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.504 ns (`nbl_dma`), 1.474 ns in `nbl_vnu` | about 1.6 ns | `make synth SYN_TOP=<unit>` |
-| layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr` and `nbl_cnu` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +4.1 ps in `nbl_ctrl` at BC), failed by `nbl_app` (hold at its macros), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +12.5 ps in `nbl_app` at BC), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known; one decode and one encode of `g16_z8_r1`: both jobs match the model, in the same 1,929 cycles as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
-| reduced builds for layout, past 40,000 cells at full size | chosen, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5, `nbl_perm` 36,365 at LANES 4 and NM 12, `nbl_dma` 39,203 with 2-beat client buffers; no build of `nbl_code` or `nbl_host` below 40,000 (smallest 63,342 at full size and 56,342 with one job) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
+| reduced builds for layout, past 40,000 cells at full size | chosen, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5, `nbl_perm` 30,679 at LANES 4 and GF_PMAX 5, `nbl_dma` 39,203 with 2-beat client buffers; no build of `nbl_code` or `nbl_host` below 40,000 (smallest 63,342 at full size and 56,342 with one job) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 128,534 um2, 1,032,641 cells, 100,005 flop bits (before the shared lane: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
 | DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
@@ -221,20 +220,15 @@ or a weakness found by a probe.
 - The synthesis figures of `nbl_dma` and `nbl_ratemat` synthesized alone
   were taken before their shared modules were factored out. Their figures
   inside the whole block are current.
-- `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr` and
-  `nbl_cnu` (one lane) pass `make pnr PNR_TOP=<unit>` at full size. The
-  first run of `nbl_ratemat` failed by 5.4 ps of hold at BC and passed once
-  the flow repaired hold to 20 ps. `nbl_ctrl` and `nbl_out` ran before that
-  margin and have not been repeated with it.
-- `nbl_app` fails layout. Clock tree synthesis stops at the flow's buffer
-  limit with -237.7 ps of hold at the write data of its macros, which come
-  straight from the ports while the input delays count from the clock of
-  one register (see the design chapter, section Layout).
-- The reduced builds of `nbl_vnu` (GF_PMAX 5), `nbl_perm` (LANES 4, NM 12)
-  and `nbl_dma` (every client buffer at 2 beats) are chosen by `make
-  pnr_synth` but not yet laid out. `nbl_perm` at LANES 4 and NM 12 is not a
-  build of `make test_core`, and the 2-beat buffers of every DMA client are
-  not a build of `make test_dma`.
+- `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`,
+  `nbl_cnu` (one lane) and `nbl_app` pass `make pnr PNR_TOP=<unit>` at full
+  size, all with hold repaired to 20 ps. `nbl_app` passes with its macros
+  placed as an array by `syn/app_macros.tcl`. Its detailed routing takes
+  14.15 GB of memory with two threads.
+- The reduced builds of `nbl_vnu` (GF_PMAX 5), `nbl_perm` (LANES 4,
+  GF_PMAX 5) and `nbl_dma` (every client buffer at 2 beats) are chosen by
+  `make pnr_synth` but not yet laid out. The 2-beat buffers of every DMA
+  client are not a build of `make test_dma`.
 - No parameter brings `nbl_code` or `nbl_host` below 40,000 cells, so
   neither can be laid out without a change to the RTL. Both are sized by
   the four code slots of 96 entries, which are constants of `nbl_pkg`.
