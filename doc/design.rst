@@ -1145,7 +1145,9 @@ of a write client.
      - 1.251
 
 The area falls by 4,125 um2 (39 %) and the flops by 5,445 bits, of which
-5,376 are the 42 buffer beats. The figures of ``nbl_dma`` in section "Whole
+5,376 are the 42 buffer beats. The early error of section "Job pipeline", added after
+these runs, measured 48,028 cells, 6,341.9 um2 and 6,669 flop bits, with
++1.024 ns of slack and 1.241 ns in the longest stage. The figures of ``nbl_dma`` in section "Whole
 block" were measured before this change. At full size the DMA is still past
 40,000 cells in ``make pnr_synth`` (47,981), so section "Reduced builds"
 names a smaller build for layout.
@@ -1250,11 +1252,11 @@ about 1.6 ns of logic.
      - 0.970
      - 1.325
    * - ``nbl_dma``
-     - 48,182
-     - 6,323
-     - 6,676
-     - 1.251
-     - 1.048
+     - 48,028
+     - 6,342
+     - 6,669
+     - 1.241
+     - 1.024
    * - ``nbl_ratemat``
      - 3,439
      - 437
@@ -1280,9 +1282,9 @@ about 1.6 ns of logic.
      - 0.775
      - 1.487
    * - sum, 8 lanes, without the glue of ``nbl_core`` and ``nbl_top``
-     - 950,214
-     - 117,668
-     - 86,093
+     - 950,060
+     - 117,687
+     - 86,086
      -
      -
 
@@ -1345,7 +1347,8 @@ budget.
 
 The rows of ``nbl_host``, ``nbl_code`` and ``nbl_enc`` were measured after the
 change of section "Code slots", the row of ``nbl_dma`` after that of section
-"DMA buffers", and the others before both. The three units
+"DMA buffers" and the early error of section "Job pipeline", and the others
+before these changes. The three units
 measured as follows by ``make synth SYN_TOP=<unit>``, before the change (on
 the tree that the change started from) and after it.
 

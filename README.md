@@ -31,22 +31,26 @@ descriptor through DMA, staging, decode, output and completion, with random
 bus latency, backpressure, errors and reset, and runs in CI.
 
 Each lane has one variable-node datapath that serves phase 1 and phase 2 of
-its slot and also truncates the channel vectors of the APP init. Its
-recovery, front-end minimum, digit counters and compaction network are shared
-between the two cycles of a vector, so a lane measures 6,441 um2 against the
-goal of 7,000. The whole block synthesizes to 120,307 um2 of standard cells
-and meets 400 MHz at the slow corner with at least 0.687 ns of slack, and no
-stage has more than 1.6 ns of logic. The model implements HARQ combining, and the HARQ expectations of
-the staging and top-level tests come from it. The fixed point as specified
+its slot and also truncates the channel vectors of the APP init, so a lane
+measures 6,441 um2 against the goal of 7,000. The code slots are one storage
+in `nbl_host`, read one entry a cycle through a port for `nbl_code` and one
+for `nbl_enc`, and the number of slots and entries per slot are fields of the
+configuration struct. The DMA client buffers hold 26 beats in bursts of 2,
+sized to the traffic of each client, and a combining decode reaches 8 reads
+outstanding. A failed job issues no new address on AXI after the cycle that
+follows its error response. The whole block synthesizes to @BLK_AREA@ um2 of standard
+cells and meets 400 MHz at the slow corner with at least @BLK_SLACK@ ns of
+slack. The model implements HARQ combining, and the HARQ expectations of the
+staging and top-level tests come from it. The fixed point as specified
 reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
 per point, within 0.260 dB with one punctured block column and within
 0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
 pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc`,
 `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` pass it at full size,
-and the other units have not been laid out. Reduced builds below 40,000 cells are chosen for `nbl_vnu`,
-`nbl_perm` and `nbl_dma` but not yet laid out, and `nbl_code` and
-`nbl_host` have none. `make gatesim` simulates the netlist of the whole
-block. Its reset check and its decode and encode pass.
+and `nbl_vnu`, `nbl_perm`, `nbl_dma`, `nbl_code` and `nbl_host` have builds
+below 40,000 cells that tests run but have not been laid out. `make gatesim`
+passed on a netlist of the whole block synthesized before the code-slot,
+DMA and abort changes, and has not been run on the present RTL.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -89,7 +93,7 @@ counts from `nproc`. Other targets:
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
+| `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX) and 8-16-6-2-48 (two slots of 48 entries), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
 | `make test` | every unit test, the top-level tests and the tests of the model |
 | `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
 | `make coverage` | line and branch coverage of the RTL over the top-level runs, after `make test_top` |
@@ -112,26 +116,30 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
-| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 30,420 (steady state, jobs 1 to 2 of 3) | at most 32,000 | top-level test `throughput` (`make test_top`) |
+| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 30,423 (steady state, jobs 1 to 2 of 3) | at most 32,000 | top-level test `throughput` (`make test_top`) |
 | decode only, last init row to done | 30,475 (3,047 per iteration) | | `make test_core` |
 | model prediction at the measured depths | 30,321 per codeword (29,565 decode) | | `nblmodel schedule --p1 16 --p2 19 --basis 44` |
 | phase-1 depth P1, APP read to check-node input | 16 cycles | at most 16 | `make test_core` |
 | phase-2 depth P2, re-read to APP write | 19 cycles | at most 20 | `make test_core` |
 | basis latency, last vector to check state | 44 cycles on the default code, up to 57 on codes with rows of degree 8 or less (see Known issues) | at most 44 (first 40, see the design chapter) | `make test_core` |
 | channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 cycles | at least LANES/4 per cycle | `make test_stage` |
-| encode of the default code | 8,711 cycles | | `make test_stage` |
-| DMA throughput, zero memory latency | 1 beat per cycle each direction | | `make test_dma` |
+| encode of the default code | 8,616 cycles | | `make test_stage` |
+| DMA throughput, bus without stalls | at least 0.95 beats per cycle each way for all clients together, at least 0.45 for one write client with its one-burst buffer | | `make test_dma` |
+| reads outstanding at the AXI port | 8 (the limit), reached in a combining decode at 200 to 400 cycles of read latency | at most 8, and 8 reachable | top-level test `read_limit` (`make test_top`), cover point `reads_at_limit` |
 | one `nbl_vnu` lane | 53,184 cells, 6,441 um2, 3,357 flop bits (before the shared recovery, counters and compaction: 78,587 cells, 9,220 um2, 3,555 flop bits) | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
 | `nbl_symllr` | 8,459 cells, 1,252 um2 (before: 63,180 cells, 7,992 um2) | | `make synth SYN_TOP=nbl_symllr` |
-| `nbl_enc` | 4,800 cells, 630 um2 (before: 21,772 cells, 2,027 um2; its table select moved to `nbl_top`) | | `make synth SYN_TOP=nbl_enc` |
-| worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.759 ns (`nbl_dma`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| whole block `nbl_top` at 400 MHz, slow corner | 959,830 cells, 120,307 um2, 100,163 flop bits and 12 RAM macros, worst setup slack +0.687 ns, longest stage 1.595 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
-| longest stage logic, slow corner | 1.504 ns (`nbl_dma`), 1.474 ns in `nbl_vnu` | about 1.6 ns | `make synth SYN_TOP=<unit>` |
+| `nbl_enc` | 6,529 cells, 857 um2, 809 flop bits with its row scan and entry buffer (before the code-slot port: 4,800 cells, 630 um2, with its entry select in `nbl_top`) | | `make synth SYN_TOP=nbl_enc` |
+| `nbl_host` | 82,978 cells, 10,539 um2, 11,386 flop bits with the slot storage and its two read ports (before: 60,930 cells, 8,390 um2, 11,324 flop bits) | | `make synth SYN_TOP=nbl_host` |
+| `nbl_code` | 18,700 cells, 2,436 um2, 2,440 flop bits (before: 63,371 cells, 7,234 um2, 5,535 flop bits) | | `make synth SYN_TOP=nbl_code` |
+| `nbl_dma` | 48,028 cells, 6,342 um2, 6,669 flop bits (before the buffers were sized: 78,077 cells, 10,449 um2, 12,121 flop bits) | | `make synth SYN_TOP=nbl_dma` |
+| worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
+| whole block `nbl_top` at 400 MHz, slow corner | @BLK_CELLS@ cells, @BLK_AREA@ um2, @BLK_FLOPS@ flop bits and 12 RAM macros, worst setup slack +@BLK_SLACK@ ns, longest stage @BLK_LOGIC@ ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
+| longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, @BLK_LOGIC@ ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
 | layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +12.5 ps in `nbl_app` at BC), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known; one decode and one encode of `g16_z8_r1`: both jobs match the model, in the same 1,929 cycles as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
-| reduced builds for layout, past 40,000 cells at full size | chosen, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5, `nbl_perm` 30,679 at LANES 4 and GF_PMAX 5, `nbl_dma` 39,203 with 2-beat client buffers; no build of `nbl_code` or `nbl_host` below 40,000 (smallest 63,342 at full size and 56,342 with one job) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
-| standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 128,534 um2, 1,032,641 cells, 100,005 flop bits (before the shared lane: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
-| DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
+| builds for layout below 40,000 cells | chosen, each a build that a test runs, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5 (measured before its widths followed GF_PMAX), `nbl_perm` 30,679 at LANES 4 and GF_PMAX 5, `nbl_dma` 38,760 with 2-beat read buffers, `nbl_code` 19,104 at full size, `nbl_host` 33,960 with two slots of 48 entries (83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
+| standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 117,687 um2, 950,060 cells, 86,086 flop bits (128,534 um2 before the code-slot and DMA changes, 189,061 before the shared lane) | least area | `make synth SYN_TOP=<unit>` |
+| DMA client buffers | 26 beats, 3,328 bits (68 beats and 8,704 bits before), of the 6,669 flop bits of `nbl_dma` | | design chapter (section DMA buffers), `make synth SYN_TOP=nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
 | Eb/N0 at FER 1e-2, fixed point as specified | 3.779 dB (5,000 frames at 3.75 and 3.875 dB), gap 0.043 dB | within 0.3 dB of floating point | `make accuracy ACC_MODELS=fixed ACC_EBN0="3.75 3.875"` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.370 dB and 4.630 dB, gap 0.260 dB (5,000 frames per point, three and four points) | within 0.3 dB | `make accuracy ACC_OPTIONS="--punct 1"` with the models and points of the model chapter |
@@ -180,11 +188,12 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 | channel decisions | 189 words x 8 x 6 bits | 9,072 |
 | total SRAM | | 374,592 |
 
-The target is 380,000 bits. Arrays of 4,096 bits or fewer are flops. The
-largest flop arrays are the four code slots and the shadow table (five tables
-of 96 entries), the edge orders (3,840 bits), the pending marks (1,544), the
-trellis tables and their snapshots (about 3,300 per lane) and the DMA data
-registers (11,036 bits).
+The target is 380,000 bits. Arrays of 4,096 bits or fewer are flops, and so
+is the code-slot storage (7,680 bits), which has two read ports where an
+ASAP7 register file has one. The largest flop arrays are that storage and the
+shadow table (1,920 bits), the pending marks (1,544), the trellis tables and
+their snapshots (about 3,300 per lane), the DMA client buffers (3,328) and the
+edge-order bits of `nbl_code` (768).
 
 ## Known issues
 
@@ -220,35 +229,47 @@ or a weakness found by a probe.
 - Sharing the multipliers and rotators of `nbl_perm` between reads and writes
   (5,653 um2 against 9,898) needs an odd lane latency, and the shared lane has
   12 cycles, so `nbl_perm` keeps separate read and write paths.
-- The synthesis figures of `nbl_dma` and `nbl_ratemat` synthesized alone
-  were taken before their shared modules were factored out. Their figures
-  inside the whole block are current.
+- A review of the code-slot storage and the DMA buffers on the design chapter
+  alone (rows 43 to 51 of the design review) found seven faults and several
+  undefined rules. One was a fault of the RTL as well: after an error in a
+  combining decode, the failed job went on reading and wrote its HARQ buffer
+  with strobes set. The new top-level test `axi_err_wstrb` showed it, and
+  the fix stops every stream of the job within cycles. Three rows needed no
+  change to the RTL (an existing refusal, an existing rule, bursts of one
+  beat), and the chapter now states the W order only in part (row 51).
+- The synthesis figures of `nbl_ratemat` synthesized alone were taken before
+  its shared modules were factored out. Its figures inside the whole block
+  are current.
 - `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`,
   `nbl_cnu` (one lane) and `nbl_app` pass `make pnr PNR_TOP=<unit>` at full
   size, all with hold repaired to 20 ps. `nbl_app` passes with its macros
   placed as an array by `syn/app_macros.tcl`. Its detailed routing takes
-  14.15 GB of memory with two threads.
-- The reduced builds of `nbl_vnu` (GF_PMAX 5), `nbl_perm` (LANES 4,
-  GF_PMAX 5) and `nbl_dma` (every client buffer at 2 beats) are chosen by
-  `make pnr_synth` but not yet laid out. The 2-beat buffers of every DMA
-  client are not a build of `make test_dma`.
-- No parameter brings `nbl_code` or `nbl_host` below 40,000 cells, so
-  neither can be laid out without a change to the RTL. Both are sized by
-  the four code slots of 96 entries, which are constants of `nbl_pkg`.
-  `nbl_code` measured 63,342 cells at full size and 63,406 at the smallest
-  build, and `nbl_host` 56,342 with one job at the smallest build. The
-  design chapter (section Reduced builds) names two changes that would
-  shrink them.
-- `make gatesim` passes on the netlist of the whole block, from the synthesis
-  of the RTL before the assertion-only changes of review rows 36, 38 and 40.
-  Its first reset runs failed only because Icarus Verilog 13.0 returns 1
-  from `$isunknown` of a wide AND that is all 0, and the testbench now
-  avoids that call. The decode and encode run in Verilator with flop models
-  written from the Liberty functions, because Verilator runs the platform's
-  flop models out of order (see the design chapter, section Gate-level
-  simulation).
-- Release 1.0 is not named, because the layouts are not complete. The
-  `ID` register reads revision 0.1.
+  14.15 GB of memory with two threads. These layouts were run on the RTL
+  before the code-slot, DMA, width and abort changes, which change these
+  units only in the names of widths, the split of `nbl_ctrl` into three
+  modules, the entry port of `nbl_enc` and, in `nbl_ratemat`, the abort.
+- `nbl_vnu` (GF_PMAX 5), `nbl_perm` (LANES 4, GF_PMAX 5), `nbl_dma` (2-beat
+  read buffers), `nbl_code` (full size) and `nbl_host` (two slots of 48
+  entries) have builds below 40,000 cells that tests run, but none has been
+  laid out. The `nbl_vnu` figure was measured before its symbol and exponent
+  widths followed GF_PMAX.
+- `nbl_host` grew by 2,150 um2 (to 10,539 alone) with the slot storage and
+  its two read ports, while `nbl_code` shrank by 4,798 um2 and the select in
+  `nbl_top` went. Dropping the block-row field of a stored entry would save
+  part of the storage, and has not been built.
+- `make gatesim` passed on a netlist of the whole block synthesized before
+  the code-slot, DMA, width and abort changes, and has not been run on the
+  present RTL. Its first reset runs failed only because Icarus Verilog 13.0
+  returns 1 from `$isunknown` of a wide AND that is all 0, and the testbench
+  now avoids that call. The decode and encode run in Verilator with flop
+  models written from the Liberty functions, because Verilator runs the
+  platform's flop models out of order (see the design chapter, section
+  Gate-level simulation).
+- Inside the block the longest stage has 1.611 ns of logic, in `nbl_perm`,
+  0.011 ns over the budget of about 1.6 ns, with +0.672 ns of slack.
+- Release 1.0 is not named, because five units have not been laid out and
+  the gate-level checks have not been run on the present RTL. The `ID`
+  register reads revision 0.1.
 - With one punctured block column the fixed point as specified is 0.260 dB
   from floating point at FER 1e-2 (5,000 frames per point), within the
   0.3 dB target by 0.04 dB. A model option (erased-edge basis with
@@ -274,35 +295,52 @@ or a weakness found by a probe.
 - Two new top-level tests reach a review finding only in part: no code of the
   model's family has an init row of a single symbol, and a layer-hazard stall
   cannot be seen at the ports.
-- Flops dominate the area: the units hold about 100,000 flop bits.
+- Flops dominate the area: the block holds about 92,000 flop bits.
 - Coverage is measured over the top-level runs only; the unit tests are not
   merged into it.
-- The DMA reaches 5 reads outstanding in the top-level tests, not its limit
-  of 8, which only `make test_dma` reaches. No top-level test sees a write
-  beat with WSTRB clear after an error. The two DMA cover properties are not
-  counted by `make test_dma`.
 - The DMA proof is bounded (depth 20 and 22) and sets the read limit to 3.
   The test plan explains why this covers the logic built at 8, and 8 itself
   is checked by simulation only. The host proof leaves out the code slots,
   register reads and the interrupt, and its helper invariants name internal
   signals of `nbl_host_jobs`, `nbl_host_fetch` and `nbl_host_regs`.
-- Two mutants (M15, M17) are waived as equivalent by reasoning. Neither eqy
-  nor `dv/mutants/equiv.sh` (abc pdr on the changed module alone) decided
-  them. Rows M19 and M32 were retired because their lines left the lane, and
+- One mutant (M17) is waived as equivalent by reasoning. Neither eqy nor
+  `dv/mutants/equiv.sh` (abc pdr on the changed module alone) decided it.
+  M15, waived before, and M08 left the table when the edge orders of
+  `nbl_code` became one bit per entry, and M41 and M42 were drawn in their
+  place. Rows M19 and M32 were retired because their lines left the lane, and
   of the six rows drawn in their place three did not build and one (M35) was
-  proved equivalent by `dv/mutants/equiv.sh`, so M36 and M38 replace them. Each
-  row's test is the shortest test found to kill it.
-- The 2-core time of CI (76 minutes) was measured on the design before the
-  lane's recovery, counters and compaction were shared. The 8-core time
-  (19 minutes) is of the present design.
+  proved equivalent by `dv/mutants/equiv.sh`, so M36 and M38 replace them. M39
+  was drawn when M14 was taken for a row whose line had gone, and stays as a
+  later draw after M14 was followed to its renamed line. Each row's test is
+  the shortest test found to kill it.
+- `axi_err_wstrb` reaches its case, a write beat with WSTRB clear after the
+  error, at seed 3 (the seed of `make test_top`) and seed 5. At seeds 1 and
+  11 the one burst short of beats already has its last beats queued with
+  strobes set, within the stated bound, so no clear beat follows and the test
+  fails. The abort bounds are checked by simulation assertions only, and no
+  formal property covers them.
+- After an error, a failed staging job still takes one cycle per remaining
+  beat of its longest stream before it reports, without bus traffic, and the
+  encoder walks through the zero beats of a failed information read until
+  its request ends.
+- One write client with its one-burst buffer moves at least 0.45 beats per
+  cycle on a free bus, far above the need of every client, and all clients
+  together at least 0.95.
 - A descriptor-fetch error has no tag, so the block fetches the same
   descriptor again after the error is cleared rather than completing it.
 - The core testbench reads internal signals of `nbl_ctrl` and `nbl_code` by
   hierarchical name for its stall and depth figures.
-- The code-slot entry that `nbl_enc` reads each cycle is selected in
-  `nbl_top` from the whole table, so the wide multiplexer moved out of
-  `nbl_enc` rather than away. Sharing the one-entry read of `nbl_code` would
-  remove it.
-- `duplicates` finds 286 pairs of repeated code in `rtl/` (284 before the
-  DMA, geometry and beat packing were factored out). What the targeted pairs
-  still share is mostly port lists, instance blocks and assertion shapes.
+- `duplicates` finds 390 pairs of repeated code in `rtl/`, 339 of them by
+  shape alone and 279 of those boilerplate (286 before the code-slot, DMA,
+  split and width changes). The largest share port lists and assertion
+  shapes, such as the handshakes of `nbl_enc` and `nbl_ratemat` and the
+  window fields of `nbl_ctrl` and `nbl_ctrl_issue`.
+- `make sim` splits its frames into runs by `nproc` unless `SIM_RUN_FRAMES`
+  is given, so the bus timing of a frame differs between machines. The
+  decode results do not.
+- The encoder keeps four entries in flight or buffered where three would do,
+  because the range check of `nbl_fifo` is constant at depth 3 and `make lint`
+  rejects it.
+- At GF_PMAX 5 the unit testbenches `tb_vnu` and `tb_rsel` connect 6-bit
+  signals to ports that are now 5 bits wide. Their builds suppress lint
+  warnings, and they pass.
