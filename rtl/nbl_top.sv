@@ -508,12 +508,12 @@ module nbl_top #(
   else $error("nbl_top: AXI4 master active in reset");
 
   // Number the decodes as the core accepts them, as they finish and as nbl_out takes them
-  logic [31:0] decode_accepted;
-  logic [31:0] decode_done;
-  logic [31:0] decode_retired;
-  logic [2:0] decode_field;
-  logic [2:0] app_field;
-  logic [2:0] retire_field;
+  logic [nbl_pkg::WORD_W-1:0] decode_accepted;
+  logic [nbl_pkg::WORD_W-1:0] decode_done;
+  logic [nbl_pkg::WORD_W-1:0] decode_retired;
+  logic [nbl_pkg::FIELD_W-1:0] decode_field;
+  logic [nbl_pkg::FIELD_W-1:0] app_field;
+  logic [nbl_pkg::FIELD_W-1:0] retire_field;
   logic output_running;
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
