@@ -1429,15 +1429,16 @@ Each lane module is then mapped once. On a shared machine the run took
 reports the worst path that ends in each unit, all lanes together.
 
 The whole block meets 400 MHz at the slow corner. Every register-to-register
-path has at least 0.672 ns of slack. The longest stage carries 1.611 ns of
+path has at least 0.669 ns of slack. The longest stage carries 1.617 ns of
 logic, in ``nbl_perm``, on a path from a read pointer of ``nbl_ctrl_verdict``
-to a multiplier of the write side, which is 0.011 ns over the budget of about
+to a multiplier of the write side, which is 0.017 ns over the budget of about
 1.6 ns. The table gives each unit inside the block, every lane counted, with
 the worst path that ends in it. It was measured by ``make synth`` on the RTL
-with the code-slot storage of section "Code slots" and the DMA buffers of
-section "DMA buffers", before the abort rule of section "Job pipeline" gave
-the DMA clients their early error. The run took 21 minutes for Yosys and
-28 minutes in all.
+with the code-slot storage of section "Code slots", the DMA buffers of
+section "DMA buffers" and the early error of section "Job pipeline". The run
+took 13 minutes for Yosys and 20 minutes in all. A run before the early
+error measured 899,327 cells, 113,066 um2 and 91,917 flop bits, with
++0.672 ns of slack.
 
 .. list-table::
    :header-rows: 1
@@ -1449,53 +1450,53 @@ the DMA clients their early error. The run took 21 minutes for Yosys and
      - logic (ns)
      - slack (ns)
    * - ``nbl_vnu``, 8 lanes
-     - 368,488
-     - 45,470
+     - 370,912
+     - 45,707
      - 27,720
-     - 1.500
-     - 0.772
+     - 1.587
+     - 0.704
    * - ``nbl_cnu``, 8 lanes
-     - 225,336
-     - 29,250
+     - 225,776
+     - 29,253
      - 28,200
-     - 0.924
-     - 1.383
+     - 0.955
+     - 1.351
    * - ``nbl_perm``
-     - 83,413
-     - 9,433
+     - 83,184
+     - 9,405
      - 5,363
-     - 1.611
-     - 0.672
+     - 1.617
+     - 0.669
    * - ``nbl_host``
-     - 83,011
-     - 10,516
+     - 83,086
+     - 10,536
      - 11,377
-     - 1.016
-     - 1.273
+     - 0.978
+     - 1.317
    * - ``nbl_dma``
-     - 46,795
-     - 6,198
-     - 6,638
-     - 0.773
-     - 1.522
+     - 47,110
+     - 6,209
+     - 6,632
+     - 0.892
+     - 1.395
    * - ``nbl_ctrl``
-     - 21,496
-     - 2,751
+     - 21,550
+     - 2,756
      - 2,579
-     - 0.972
-     - 1.322
+     - 0.949
+     - 1.345
    * - ``nbl_code``
-     - 19,286
-     - 2,473
+     - 18,834
+     - 2,426
      - 2,439
-     - 1.355
-     - 0.933
+     - 1.409
+     - 0.909
    * - ``nbl_symllr``
      - 8,502
      - 1,253
      - 1,238
-     - 0.990
-     - 1.326
+     - 1.025
+     - 1.292
    * - ``nbl_enc``
      - 6,104
      - 805
@@ -1503,35 +1504,35 @@ the DMA clients their early error. The run took 21 minutes for Yosys and
      - 0.846
      - 1.316
    * - ``nbl_ratemat``
-     - 3,417
-     - 439
+     - 3,421
+     - 447
      - 428
      - 0.999
      - 1.237
    * - ``nbl_out``
-     - 1,599
-     - 229
+     - 1,564
+     - 224
      - 266
-     - 0.845
-     - 1.416
+     - 0.866
+     - 1.411
    * - ``nbl_app``
      - 373
      - 45
      - 8
-     - 0.714
-     - 1.555
+     - 0.684
+     - 1.583
    * - glue of ``nbl_core`` and ``nbl_top``
-     - 31,507
-     - 4,206
-     - 4,868
-     - 1.085
-     - 1.078
+     - 31,200
+     - 4,174
+     - 4,866
+     - 1.073
+     - 1.099
    * - ``nbl_top``
-     - 899,327
-     - 113,066
-     - 91,917
-     - 1.611
-     - 0.672
+     - 901,616
+     - 113,239
+     - 91,909
+     - 1.617
+     - 0.669
 
 The code-slot storage and the DMA buffers changed the block as follows. The
 first column is the run of ``make synth`` before both changes, with the same
@@ -1545,26 +1546,26 @@ flow.
      - after: cells, area (um2), flop bits
    * - ``nbl_host``
      - 59,858, 8,357, 11,315
-     - 83,011, 10,516, 11,377
+     - 83,086, 10,536, 11,377
    * - ``nbl_code``
      - 61,043, 6,953, 5,535
-     - 19,286, 2,473, 2,439
+     - 18,834, 2,426, 2,439
    * - ``nbl_dma``
      - 77,484, 10,282, 12,085
-     - 46,795, 6,198, 6,638
+     - 47,110, 6,209, 6,632
    * - ``nbl_enc``
      - 4,686, 612, 558
      - 6,104, 805, 793
    * - glue of ``nbl_core`` and ``nbl_top``
      - 46,251, 5,509, 4,868
-     - 31,507, 4,206, 4,868
+     - 31,200, 4,174, 4,866
    * - ``nbl_top``
      - 959,830, 120,307, 100,163
-     - 899,327, 113,066, 91,917
+     - 901,616, 113,239, 91,909
 
-The glue lost the select of one entry for ``nbl_enc`` (1,303 um2). The whole
-block is 7,241 um2 (6.0 %) and 8,246 flop bits smaller, and its worst setup
-slack went from +0.687 to +0.672 ns.
+The glue lost the select of one entry for ``nbl_enc`` (1,335 um2). The whole
+block is 7,068 um2 (5.9 %) and 8,254 flop bits smaller, and its worst setup
+slack went from +0.687 to +0.669 ns.
 
 The block has 12 RAM macros besides these cells. A unit inside the block
 measures less than the same unit synthesized alone, most of all a lane

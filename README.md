@@ -38,8 +38,8 @@ for `nbl_enc`, and the number of slots and entries per slot are fields of the
 configuration struct. The DMA client buffers hold 26 beats in bursts of 2,
 sized to the traffic of each client, and a combining decode reaches 8 reads
 outstanding. A failed job issues no new address on AXI after the cycle that
-follows its error response. The whole block synthesizes to @BLK_AREA@ um2 of standard
-cells and meets 400 MHz at the slow corner with at least @BLK_SLACK@ ns of
+follows its error response. The whole block synthesizes to 113,239 um2 of standard
+cells and meets 400 MHz at the slow corner with at least 0.669 ns of
 slack. The model implements HARQ combining, and the HARQ expectations of the
 staging and top-level tests come from it. The fixed point as specified
 reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
@@ -133,8 +133,8 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `nbl_code` | 18,700 cells, 2,436 um2, 2,440 flop bits (before: 63,371 cells, 7,234 um2, 5,535 flop bits) | | `make synth SYN_TOP=nbl_code` |
 | `nbl_dma` | 48,028 cells, 6,342 um2, 6,669 flop bits (before the buffers were sized: 78,077 cells, 10,449 um2, 12,121 flop bits) | | `make synth SYN_TOP=nbl_dma` |
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| whole block `nbl_top` at 400 MHz, slow corner | @BLK_CELLS@ cells, @BLK_AREA@ um2, @BLK_FLOPS@ flop bits and 12 RAM macros, worst setup slack +@BLK_SLACK@ ns, longest stage @BLK_LOGIC@ ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
-| longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, @BLK_LOGIC@ ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
+| whole block `nbl_top` at 400 MHz, slow corner | 901,616 cells, 113,239 um2, 91,909 flop bits and 12 RAM macros, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
+| longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
 | layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +12.5 ps in `nbl_app` at BC), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known; one decode and one encode of `g16_z8_r1`: both jobs match the model, in the same 1,929 cycles as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
 | builds for layout below 40,000 cells | chosen, each a build that a test runs, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5 (measured before its widths followed GF_PMAX), `nbl_perm` 30,679 at LANES 4 and GF_PMAX 5, `nbl_dma` 38,760 with 2-beat read buffers, `nbl_code` 19,104 at full size, `nbl_host` 33,960 with two slots of 48 entries (83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
@@ -162,20 +162,20 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 
 | unit | alone | in the block | slack in the block (ns) |
 |---|---|---|---|
-| `nbl_vnu`, 8 lanes | 51,528 | 45,281 | +0.737 |
-| `nbl_cnu`, 8 lanes | 31,368 | 29,105 | +1.355 |
-| `nbl_dma` | 14,770 | 10,282 | +1.397 |
-| `nbl_perm` | 9,898 | 9,489 | +0.687 |
-| `nbl_host` | 8,390 | 8,357 | +1.265 |
-| `nbl_code` | 7,234 | 6,953 | +0.948 |
-| `nbl_ctrl` | 2,748 | 2,761 | +1.346 |
-| `nbl_symllr` | 1,252 | 1,253 | +1.293 |
-| `nbl_enc` | 630 | 612 | +1.329 |
-| `nbl_ratemat` | 437 | 439 | +1.351 |
-| `nbl_out` | 237 | 221 | +1.461 |
-| `nbl_app` | 45 | 45 | +1.594 |
-| glue of `nbl_core` and `nbl_top` | not synthesized alone | 5,509 | +1.081 |
-| total | 128,534 without the glue | 120,307 | +0.687 |
+| `nbl_vnu`, 8 lanes | 51,528 | 45,707 | +0.704 |
+| `nbl_cnu`, 8 lanes | 31,368 | 29,253 | +1.351 |
+| `nbl_host` | 10,539 | 10,536 | +1.317 |
+| `nbl_perm` | 9,898 | 9,405 | +0.669 |
+| `nbl_dma` | 6,342 | 6,209 | +1.395 |
+| `nbl_ctrl` | 2,748 | 2,756 | +1.345 |
+| `nbl_code` | 2,436 | 2,426 | +0.909 |
+| `nbl_symllr` | 1,252 | 1,253 | +1.292 |
+| `nbl_enc` | 857 | 805 | +1.316 |
+| `nbl_ratemat` | 437 | 447 | +1.237 |
+| `nbl_out` | 237 | 224 | +1.411 |
+| `nbl_app` | 45 | 45 | +1.583 |
+| glue of `nbl_core` and `nbl_top` | not synthesized alone | 4,174 | +1.099 |
+| total | 117,687 without the glue | 113,239 | +0.669 |
 
 ## Memory
 
@@ -238,8 +238,9 @@ or a weakness found by a probe.
   change to the RTL (an existing refusal, an existing rule, bursts of one
   beat), and the chapter now states the W order only in part (row 51).
 - The synthesis figures of `nbl_ratemat` synthesized alone were taken before
-  its shared modules were factored out. Its figures inside the whole block
-  are current.
+  its shared modules were factored out and before the abort change, and
+  those of `nbl_ctrl` before its split into three modules. Their figures
+  inside the whole block are current.
 - `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`,
   `nbl_cnu` (one lane) and `nbl_app` pass `make pnr PNR_TOP=<unit>` at full
   size, all with hold repaired to 20 ps. `nbl_app` passes with its macros
@@ -265,8 +266,8 @@ or a weakness found by a probe.
   models written from the Liberty functions, because Verilator runs the
   platform's flop models out of order (see the design chapter, section
   Gate-level simulation).
-- Inside the block the longest stage has 1.611 ns of logic, in `nbl_perm`,
-  0.011 ns over the budget of about 1.6 ns, with +0.672 ns of slack.
+- Inside the block the longest stage has 1.617 ns of logic, in `nbl_perm`,
+  0.017 ns over the budget of about 1.6 ns, with +0.669 ns of slack.
 - Release 1.0 is not named, because five units have not been laid out and
   the gate-level checks have not been run on the present RTL. The `ID`
   register reads revision 0.1.
