@@ -1190,6 +1190,36 @@ load average stayed between 8 and 24, so runtimes are long.
      - 48.6 min
      - 14.15 GB
      - passed
+   * - ``nbl_vnu`` (one lane)
+     - LANES 8, NM 16, GF_PMAX 5, ``SIDE_W`` 12
+     - 0adefb0
+     - 4
+     - 28,338 + 0
+     - 3,496.4
+     - 40.9 %
+     - +441.9 / +1,314.2
+     - 0 / 0
+     - +29.6 / +20.1
+     - 0
+     - 0
+     - 30.9 min
+     - 8.74 GB
+     - passed
+   * - ``nbl_perm``
+     - LANES 4, NM 16, GF_PMAX 5, ``SIDE_W`` 30
+     - 0adefb0
+     - 4
+     - 33,996 + 0
+     - 3,871.8
+     - 32.0 %
+     - +626.2 / +1,270.7
+     - 0 / 0
+     - +23.2 / +18.8
+     - 0
+     - 0
+     - 46.8 min
+     - 10.88 GB
+     - passed
 
 The first run of ``nbl_ctrl`` was stopped in the first pass of detailed
 routing, where the router showed 1,220 violations at 40 %. That count is not
@@ -1265,6 +1295,15 @@ the second from detailed routing on. ``nbl_vnu``,
 ``nbl_perm``, ``nbl_code``, ``nbl_host`` and ``nbl_dma`` are each past
 40,000 cells, and section "Reduced builds" gives their sizes.
 
+``nbl_vnu`` (one lane) and ``nbl_perm`` pass at the reduced builds of
+section "Reduced builds", each with four threads. ``syn/config.mk`` gives
+``nbl_perm`` a core at 30 % utilization, because its 3,179 ports would take
+80 % of the pin slots of a core at 40 %. At 30 % they take 69 % of 4,612
+slots. Global routing left no overflow, and the passes of the detailed router
+ended with 10,782, 1,445, 1,020, 16, 1, 1 and 0 violations. The build of
+``nbl_dma`` has not been laid out, and ``nbl_code`` and ``nbl_host`` have no
+build below 40,000 cells.
+
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the
 block is not checked. The ports are constrained by the same 500 ps and 50 ps
@@ -1287,9 +1326,12 @@ A reduced build changes parameters only, never the RTL. ``PNR_PARAMS`` also
 gives ``nbl_vnu`` and ``nbl_perm`` the ``SIDE_W`` that ``nbl_core`` gives
 them, and ``nbl_dma`` the client buffers that ``nbl_top`` gives it, so that
 the rest of each unit is built as in the block. The table gives, for each
-unit, the build nearest to full size that measured below 40,000 cells, next
-to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
-``nbl_top`` (section "Whole block"). None of these builds has been laid out.
+unit, the build nearest to full size that measured below 40,000 cells and
+that a test of ``make test`` runs, next to the unit at full size in ``make
+pnr_synth`` and inside ``make synth`` of ``nbl_top`` (section "Whole
+block"). The builds of ``nbl_vnu`` and ``nbl_perm`` pass ``make pnr``
+(section Layout). That of ``nbl_dma`` has not been laid out, and no test runs
+it yet.
 
 .. list-table::
    :header-rows: 1
@@ -1344,9 +1386,9 @@ that ``make test_core`` or ``make test_app`` run, the two at LANES 4 are below
 and GF_PMAX 5, which both tests run. It keeps the full vector of 16 symbols
 and lays out GF(32) multipliers in place of GF(64) ones. ``SIDE_W`` is the
 ``2 + 2 * (SYM_W + LANE_W + 1)`` that ``nbl_core`` gives, 30 at LANES 4. This
-build still has about 3,150 port bits (7,809 at full size), against the 787
-pins of ``nbl_ctrl``, which filled 23 % of its pin slots, so its pins may need
-a larger core.
+build still has 3,179 ports (7,753 at full size), against the 787 of
+``nbl_ctrl``, which filled 23 % of its pin slots, so it is laid out in a
+larger core (section Layout).
 
 Most of ``nbl_dma`` is its client buffers, each beat 128 flops and their read
 multiplexer. With the streams at 8 beats and the output and codeword buffers

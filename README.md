@@ -43,10 +43,10 @@ per point, within 0.260 dB with one punctured block column and within
 0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
 pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc`,
 `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` pass it at full size,
-and the other units have not been laid out. Reduced builds below 40,000 cells are chosen for `nbl_vnu`,
-`nbl_perm` and `nbl_dma` but not yet laid out, and `nbl_code` and
-`nbl_host` have none. `make gatesim` simulates the netlist of the whole
-block. Its reset check and its decode and encode pass.
+and `nbl_vnu` and `nbl_perm` at reduced builds below 40,000 cells that the
+tests run. A reduced build of `nbl_dma` is chosen but not laid out, and
+`nbl_code` and `nbl_host` have none. `make gatesim` simulates the netlist of
+the whole block. Its reset check and its decode and encode pass.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -127,9 +127,9 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.759 ns (`nbl_dma`) | 0 or more | `make synth SYN_TOP=<unit>` |
 | whole block `nbl_top` at 400 MHz, slow corner | 959,830 cells, 120,307 um2, 100,163 flop bits and 12 RAM macros, worst setup slack +0.687 ns, longest stage 1.595 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.504 ns (`nbl_dma`), 1.474 ns in `nbl_vnu` | about 1.6 ns | `make synth SYN_TOP=<unit>` |
-| layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +12.5 ps in `nbl_app` at BC), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +12.5 ps in `nbl_app` at BC), other units not laid out at full size | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known; one decode and one encode of `g16_z8_r1`: both jobs match the model, in the same 1,929 cycles as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
-| reduced builds for layout, past 40,000 cells at full size | chosen, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5, `nbl_perm` 30,679 at LANES 4 and GF_PMAX 5, `nbl_dma` 39,203 with 2-beat client buffers; no build of `nbl_code` or `nbl_host` below 40,000 (smallest 63,342 at full size and 56,342 with one job) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
+| reduced builds for layout, past 40,000 cells at full size | laid out and passed (0 DRC, 0 unrouted nets, hold +20.1 ps and +18.8 ps at BC): `nbl_vnu` at GF_PMAX 5 (27,641 cells in `make pnr_synth`), `nbl_perm` at LANES 4 and GF_PMAX 5 (30,679); chosen, not laid out: `nbl_dma` 39,203 with 2-beat client buffers; no build of `nbl_code` or `nbl_host` below 40,000 (smallest 63,342 at full size and 56,342 with one job) | layout at a reduced size past 40,000 cells | `make pnr_synth` and `make pnr` with the builds of the design chapter (section Reduced builds) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 128,534 um2, 1,032,641 cells, 100,005 flop bits (before the shared lane: 189,061 um2) | least area | `make synth SYN_TOP=<unit>` |
 | DMA data flops (client buffers, queues, realignment) | 11,036 bits | | counted from the parameters of `nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
@@ -225,10 +225,11 @@ or a weakness found by a probe.
   size, all with hold repaired to 20 ps. `nbl_app` passes with its macros
   placed as an array by `syn/app_macros.tcl`. Its detailed routing takes
   14.15 GB of memory with two threads.
-- The reduced builds of `nbl_vnu` (GF_PMAX 5), `nbl_perm` (LANES 4,
-  GF_PMAX 5) and `nbl_dma` (every client buffer at 2 beats) are chosen by
-  `make pnr_synth` but not yet laid out. The 2-beat buffers of every DMA
-  client are not a build of `make test_dma`.
+- `nbl_vnu` (GF_PMAX 5) and `nbl_perm` (LANES 4, GF_PMAX 5) pass layout
+  only at reduced builds, which `make test_vnu`, `make test_core` and `make
+  test_app` run. The reduced build of `nbl_dma` (every client buffer at 2
+  beats) is chosen by `make pnr_synth` but not laid out, and it is not a
+  build of `make test_dma`.
 - No parameter brings `nbl_code` or `nbl_host` below 40,000 cells, so
   neither can be laid out without a change to the RTL. Both are sized by
   the four code slots of 96 entries, which are constants of `nbl_pkg`.
