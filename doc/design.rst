@@ -1264,20 +1264,20 @@ data of the macros comes straight from the ports, and the input delays count
 from the clock pin of one macro (the first register of the unit), so every
 macro whose clock came later than that pin needed the difference as hold
 delay. In the block, the registers that drive these ports hang on the same
-balanced tree, so that delay is not needed there. A run to clock tree
-synthesis, timed with placement parasitics before any hold repair, gave the
-macro clocks 265 to 626 ps of latency at WC and -210.8 ps of hold on 2,355
-endpoints.
+balanced tree, so that delay is not needed there. The flow's clock tree
+command, run by hand on the placed design of that run and timed with
+placement parasitics before any hold repair, gave the macro clocks 265 to
+626 ps of latency at WC and -210.8 ps of hold on 2,355 endpoints.
 
 ``syn/app_macros.tcl`` now places the macros of ``nbl_app`` as an array in
 the middle of the core: the two macro rows of a bank column one above the
 other, half the banks side by side in each half of the array, and pairs of
 macro columns mirrored so that their pins face a 12 um channel for the tie
 cells and buffers. The array is 192 x 146 um in a core of 235 x 235 um. The
-same run to clock tree synthesis then gave the macro clocks 382 to 450 ps of
+same command on the placed array gave the macro clocks 382 to 450 ps of
 latency and a worst hold of +8.6 ps at WC and -10.6 ps at BC on 191
-endpoints, and the flow's hold repair inserted 790 buffers after clock tree
-synthesis and 290 after global routing. The constraints, the reference of
+endpoints, and in the run of the table the flow's hold repair inserted 790
+buffers after clock tree synthesis and 290 after global routing. The constraints, the reference of
 the port delays and the RTL are unchanged. The run of the table passed with
 a hold slack of +34.9 / +12.5 ps at WC / BC. Its detailed routing took
 14.15 GB with two threads, more than any other unit. Its first attempt at
