@@ -1774,6 +1774,36 @@ load average stayed between 8 and 24, so runtimes are long.
      - 48.6 min
      - 14.15 GB
      - passed
+   * - ``nbl_vnu`` (one lane)
+     - LANES 8, NM 16, GF_PMAX 5, ``SIDE_W`` 12
+     - 0adefb0
+     - 4
+     - 28,338 + 0
+     - 3,496.4
+     - 40.9 %
+     - +441.9 / +1,314.2
+     - 0 / 0
+     - +29.6 / +20.1
+     - 0
+     - 0
+     - 30.9 min
+     - 8.74 GB
+     - passed
+   * - ``nbl_perm``
+     - LANES 4, NM 16, GF_PMAX 5, ``SIDE_W`` 30
+     - 0adefb0
+     - 4
+     - 33,996 + 0
+     - 3,871.8
+     - 32.0 %
+     - +626.2 / +1,270.7
+     - 0 / 0
+     - +23.2 / +18.8
+     - 0
+     - 0
+     - 46.8 min
+     - 10.88 GB
+     - passed
 
 The first run of ``nbl_ctrl`` was stopped in the first pass of detailed
 routing, where the router showed 1,220 violations at 40 %. That count is not
@@ -1818,20 +1848,20 @@ data of the macros comes straight from the ports, and the input delays count
 from the clock pin of one macro (the first register of the unit), so every
 macro whose clock came later than that pin needed the difference as hold
 delay. In the block, the registers that drive these ports hang on the same
-balanced tree, so that delay is not needed there. A run to clock tree
-synthesis, timed with placement parasitics before any hold repair, gave the
-macro clocks 265 to 626 ps of latency at WC and -210.8 ps of hold on 2,355
-endpoints.
+balanced tree, so that delay is not needed there. The flow's clock tree
+command, run by hand on the placed design of that run and timed with
+placement parasitics before any hold repair, gave the macro clocks 265 to
+626 ps of latency at WC and -210.8 ps of hold on 2,355 endpoints.
 
 ``syn/app_macros.tcl`` now places the macros of ``nbl_app`` as an array in
 the middle of the core: the two macro rows of a bank column one above the
 other, half the banks side by side in each half of the array, and pairs of
 macro columns mirrored so that their pins face a 12 um channel for the tie
 cells and buffers. The array is 192 x 146 um in a core of 235 x 235 um. The
-same run to clock tree synthesis then gave the macro clocks 382 to 450 ps of
+same command on the placed array gave the macro clocks 382 to 450 ps of
 latency and a worst hold of +8.6 ps at WC and -10.6 ps at BC on 191
-endpoints, and the flow's hold repair inserted 790 buffers after clock tree
-synthesis and 290 after global routing. The constraints, the reference of
+endpoints, and in the run of the table the flow's hold repair inserted 790
+buffers after clock tree synthesis and 290 after global routing. The constraints, the reference of
 the port delays and the RTL are unchanged. The run of the table passed with
 a hold slack of +34.9 / +12.5 ps at WC / BC. Its detailed routing took
 14.15 GB with two threads, more than any other unit. Its first attempt at
@@ -1849,6 +1879,16 @@ the second from detailed routing on. ``nbl_vnu``,
 ``nbl_perm``, ``nbl_host`` and ``nbl_dma`` are each past 40,000 cells, and
 section "Reduced builds" gives their sizes. ``nbl_code`` measures 19,104
 cells and has not been laid out.
+
+``nbl_vnu`` (one lane) and ``nbl_perm`` pass at the reduced builds of
+section "Reduced builds", each with four threads. ``syn/config.mk`` gives
+``nbl_perm`` a core at 30 % utilization, because its 3,179 ports would take
+80 % of the pin slots of a core at 40 %. At 30 % they take 69 % of 4,612
+slots. Global routing left no overflow, and the passes of the detailed router
+ended with 10,782, 1,445, 1,020, 16, 1, 1 and 0 violations. Both were laid
+out on the RTL before the width changes, which at GF_PMAX 5 narrow their
+symbol and exponent paths. The builds of ``nbl_dma``, ``nbl_code`` and
+``nbl_host`` have not been laid out.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the
@@ -1871,10 +1911,13 @@ without ``syn/rams.tcl`` and with the RAM wrappers of ``syn/asap7``.
 A reduced build changes parameters only, never the RTL. ``PNR_PARAMS`` also
 gives ``nbl_vnu`` and ``nbl_perm`` the ``SIDE_W`` that ``nbl_core`` gives
 them, so that the rest of each unit is built as in the block. ``nbl_dma``
-takes the bursts and buffers of the block from its defaults. The table gives, for each
-unit, the build nearest to full size that measured below 40,000 cells, next
-to the unit at full size in ``make pnr_synth`` and inside ``make synth`` of
-``nbl_top`` (section "Whole block"). None of these builds has been laid out.
+takes the bursts and buffers of the block from its defaults. The table gives,
+for each unit, the build nearest to full size that measured below 40,000
+cells and that a test of ``make test`` runs, next to the unit at full size in
+``make pnr_synth`` and inside ``make synth`` of ``nbl_top`` (section "Whole
+block"). The builds of ``nbl_vnu`` and ``nbl_perm`` pass ``make pnr``
+(section Layout). Those of ``nbl_dma``, ``nbl_code`` and ``nbl_host`` have
+not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1929,9 +1972,9 @@ that ``make test_core`` or ``make test_app`` run, the two at LANES 4 are below
 and GF_PMAX 5, which both tests run. It keeps the full vector of 16 symbols
 and lays out GF(32) multipliers in place of GF(64) ones. ``SIDE_W`` is the
 ``2 + 2 * (SYM_W + LANE_W + 1)`` that ``nbl_core`` gives, 30 at LANES 4. This
-build still has about 3,150 port bits (7,809 at full size), against the 787
-pins of ``nbl_ctrl``, which filled 23 % of its pin slots, so its pins may need
-a larger core.
+build still has 3,179 ports (7,753 at full size), against the 787 of
+``nbl_ctrl``, which filled 23 % of its pin slots, so it is laid out in a
+larger core (section Layout).
 
 Most of ``nbl_dma`` is still its client buffers and the realignment of each
 client, each buffer beat 128 flops and their read multiplexer. With the

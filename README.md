@@ -47,10 +47,10 @@ per point, within 0.260 dB with one punctured block column and within
 0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
 pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc`,
 `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` pass it at full size,
-and `nbl_vnu`, `nbl_perm`, `nbl_dma`, `nbl_code` and `nbl_host` have builds
-below 40,000 cells that tests run but have not been laid out. `make gatesim`
-passed on a netlist of the whole block synthesized before the code-slot,
-DMA and abort changes, and has not been run on the present RTL.
+and `nbl_vnu` and `nbl_perm` pass it at reduced builds below 40,000 cells
+that the tests run. `nbl_dma`, `nbl_code` and `nbl_host` have such builds
+but have not been laid out. On the netlist of the present RTL the reset
+check of `make gatesim` passes, and its decode and encode have not been run.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -135,9 +135,9 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
 | whole block `nbl_top` at 400 MHz, slow corner | 901,616 cells, 113,239 um2, 91,909 flop bits and 12 RAM macros, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
-| layout of one unit at full size, WC and BC | passed by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` (0 DRC, 0 unrouted nets, worst setup +778.1 ps in `nbl_enc` at WC, worst hold +12.5 ps in `nbl_app` at BC), other units not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
-| whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known; one decode and one encode of `g16_z8_r1`: both jobs match the model, in the same 1,929 cycles as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
-| builds for layout below 40,000 cells | chosen, each a build that a test runs, not laid out: `nbl_vnu` 27,641 cells at GF_PMAX 5 (measured before its widths followed GF_PMAX), `nbl_perm` 30,679 at LANES 4 and GF_PMAX 5, `nbl_dma` 38,760 with 2-beat read buffers, `nbl_code` 19,104 at full size, `nbl_host` 33,960 with two slots of 48 entries (83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
+| layout of one unit, WC and BC | passed at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app`, and at reduced builds by `nbl_vnu` and `nbl_perm` (0 DRC, 0 unrouted nets, worst setup +441.9 ps in `nbl_vnu` at WC, worst hold +12.5 ps in `nbl_app` at BC), `nbl_dma`, `nbl_code` and `nbl_host` not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| whole-block netlist at gate level | present RTL: reset from X with every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; decode and encode not run. Netlist before the code-slot, DMA and abort changes: one decode and one encode of `g16_z8_r1` match the model, in the same 1,929 cycles as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
+| builds for layout below 40,000 cells | each a build that a test runs. Laid out and passed: `nbl_vnu` at GF_PMAX 5 (27,641 cells in `make pnr_synth`, before its widths followed GF_PMAX), `nbl_perm` at LANES 4 and GF_PMAX 5 (30,679). Chosen, not laid out: `nbl_dma` 38,760 with 2-beat read buffers, `nbl_code` 19,104 at full size, `nbl_host` 33,960 with two slots of 48 entries (83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 117,687 um2, 950,060 cells, 86,086 flop bits (128,534 um2 before the code-slot and DMA changes, 189,061 before the shared lane) | least area | `make synth SYN_TOP=<unit>` |
 | DMA client buffers | 26 beats, 3,328 bits (68 beats and 8,704 bits before), of the 6,669 flop bits of `nbl_dma` | | design chapter (section DMA buffers), `make synth SYN_TOP=nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
@@ -249,18 +249,20 @@ or a weakness found by a probe.
   before the code-slot, DMA, width and abort changes, which change these
   units only in the names of widths, the split of `nbl_ctrl` into three
   modules, the entry port of `nbl_enc` and, in `nbl_ratemat`, the abort.
-- `nbl_vnu` (GF_PMAX 5), `nbl_perm` (LANES 4, GF_PMAX 5), `nbl_dma` (2-beat
-  read buffers), `nbl_code` (full size) and `nbl_host` (two slots of 48
-  entries) have builds below 40,000 cells that tests run, but none has been
-  laid out. The `nbl_vnu` figure was measured before its symbol and exponent
-  widths followed GF_PMAX.
+- `nbl_vnu` (GF_PMAX 5) and `nbl_perm` (LANES 4, GF_PMAX 5) pass layout
+  only at reduced builds, which `make test_vnu`, `make test_core` and `make
+  test_app` run, and on the RTL before the width changes, which at GF_PMAX 5
+  narrow the symbol and exponent paths of both. `nbl_dma` (2-beat read
+  buffers), `nbl_code` (full size) and `nbl_host` (two slots of 48 entries)
+  have builds below 40,000 cells that tests run, but none has been laid out.
 - `nbl_host` grew by 2,150 um2 (to 10,539 alone) with the slot storage and
   its two read ports, while `nbl_code` shrank by 4,798 um2 and the select in
   `nbl_top` went. Dropping the block-row field of a stored entry would save
   part of the storage, and has not been built.
-- `make gatesim` passed on a netlist of the whole block synthesized before
-  the code-slot, DMA, width and abort changes, and has not been run on the
-  present RTL. Its first reset runs failed only because Icarus Verilog 13.0
+- On the netlist of the present RTL `make gate_reset` passes, and `make
+  gate_test` (one decode and one encode) has not been run. It passed on a
+  netlist synthesized before the code-slot, DMA, width and abort changes.
+  The first reset runs failed only because Icarus Verilog 13.0
   returns 1 from `$isunknown` of a wide AND that is all 0, and the testbench
   now avoids that call. The decode and encode run in Verilator with flop
   models written from the Liberty functions, because Verilator runs the
@@ -268,8 +270,9 @@ or a weakness found by a probe.
   Gate-level simulation).
 - Inside the block the longest stage has 1.617 ns of logic, in `nbl_perm`,
   0.017 ns over the budget of about 1.6 ns, with +0.669 ns of slack.
-- Release 1.0 is not named, because five units have not been laid out and
-  the gate-level checks have not been run on the present RTL. The `ID`
+- Release 1.0 is not named, because `nbl_dma`, `nbl_code` and `nbl_host`
+  have not been laid out, `nbl_vnu` and `nbl_perm` were laid out before the
+  width changes, and `make gate_test` has not been run on the present RTL. The `ID`
   register reads revision 0.1.
 - With one punctured block column the fixed point as specified is 0.260 dB
   from floating point at FER 1e-2 (5,000 frames per point), within the
