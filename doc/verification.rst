@@ -1117,11 +1117,14 @@ code-slot units (M00, M02 to M07, M09 to M12, M20, M22, M24, M29, M41 and
 M42) were run again after that change, two at a time on a shared machine,
 and each was killed by the test of its row and the check listed. The times
 of the table are from the earlier runs, except for M39, M41 and M42, whose first
-column is that run alone or two at a time. With ``MUTANT_JOBS=4`` the step took 352 seconds (1,184
-seconds of CPU). Under ``taskset -c 6,7 make mutants MUTANT_JOBS=2
-VERILATOR_JOBS=1``, which gives the job counts of a 2-core machine, it took
-636 seconds (1,153 seconds of CPU). All 28 rows were killed in both runs. The
-longest row, M21, took 147 seconds on 2 cores. ``MUTANT_TIMEOUT`` also leaves
+column is that run alone or two at a time. Before these changes, with
+``MUTANT_JOBS=4`` the step took 352 seconds (1,184 seconds of CPU), and
+under ``taskset -c 6,7 make mutants MUTANT_JOBS=2 VERILATOR_JOBS=1``, which
+gives the job counts of a 2-core machine, 636 seconds (1,153 seconds of CPU),
+with all 28 rows then in the table killed in both runs. The longest row,
+M21, took 147 seconds on 2 cores. With the present table of 30 rows run and
+M17 waived, the mutant step of ``.ci/run`` killed all 30 in 346 seconds on
+2 cores (``taskset -c 0,1``) and in 126 seconds on 6. ``MUTANT_TIMEOUT`` also leaves
 room for a core row that finds nothing in the cache, because M03 with an
 empty cache took 623 seconds.
 

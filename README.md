@@ -147,11 +147,11 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | replay of 200 frames of the default code at 3.5 dB, seed 7 | 200 bit-exact with the model, FER 0.68 for the RTL and the model (136 of 200, counting every frame not OK or not the word sent), 0 undetected errors for both | RTL bit-exact with the model on every frame | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` |
 | wall time of that replay on a clean build folder, 8 cores shared at a load average of 10 to 13 | 10 minutes (619 s: 40 s for the frames, 176 s for the build, 403 s for 8 runs of 25 frames at once, 1,397 s of CPU), against 110 minutes as one run on a loaded machine before | | the same `make sim` command, which prints each step's time |
 | wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
-| RTL line coverage over the top-level runs | 98.1% (3,253 of 3,317) | 90% | `make coverage` |
-| RTL branch coverage over the same runs | 98.0% (1,299 of 1,326) | 90% | `make coverage` |
-| mutant rows killed | 28 of 28 run, 2 more waived as equivalent | every row not waived | `make mutants` |
-| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 76 minutes (4,577 s), of which the test step 64 minutes and the mutant step 12, measured before the lane's recovery, counters and compaction were shared | under 100 minutes | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 8 cores | 19 minutes (1,150 s), of which the test step 16 minutes and the mutant step 3, on a machine shared with a gate-level build | at most 30 minutes | `.ci/run` |
+| RTL line coverage over the top-level runs | 98.0% (3,365 of 3,432) | 90% | `make coverage` |
+| RTL branch coverage over the same runs | 98.2% (1,275 of 1,298) | 90% | `make coverage` |
+| mutant rows killed | 30 of 30 run, 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 41 minutes (2,457 s), of which the test step 35 minutes and the mutant step 6, while other builds ran on the other cores | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 6 of the 8 cores (`taskset -c 2-7`) | 26 minutes (1,563 s), of which the test step 24 minutes and the mutant step 2, on cores shared with a layout and a gate-level check | at most 30 minutes on 8 cores | `.ci/run` |
 
 Area by unit, in um2 of standard cells at the slow corner. *Alone* is each
 unit synthesized as the top (`make synth SYN_TOP=<unit>`, lanes times 8),
