@@ -38,9 +38,9 @@ for `nbl_enc`, and the number of slots and entries per slot are fields of the
 configuration struct. The DMA client buffers hold 26 beats in bursts of 2,
 sized to the traffic of each client, and a combining decode reaches 8 reads
 outstanding. A failed job issues no new address on AXI after the cycle that
-follows its error response. The whole block synthesizes to 113,239 um2 of standard
-cells and meets 400 MHz at the slow corner with at least 0.669 ns of
-slack. The model implements HARQ combining, and the HARQ expectations of the
+follows its error response. The whole block synthesizes to 113,239 um2 of
+standard cells and meets 400 MHz at the slow corner with at least 0.669 ns
+of slack. The model implements HARQ combining, and the HARQ expectations of the
 staging and top-level tests come from it. The fixed point as specified
 reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
 per point, within 0.260 dB with one punctured block column and within
