@@ -150,7 +150,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | RTL line coverage over the top-level runs | 98.0% (3,365 of 3,432) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 98.2% (1,275 of 1,298) | 90% | `make coverage` |
 | mutant rows killed | 30 of 30 run, 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
-| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 41 minutes (2,457 s), of which the test step 35 minutes and the mutant step 6, while other builds ran on the other cores, on the tree before the last changes to the documents, the layout set-up and the names of two assertion counters | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 41 minutes (2,457 s), of which the test step 35 minutes and the mutant step 6, while other builds ran on the other cores, on the tree before the last changes to the documents, the layout set-up and the named widths of the assertion counters of `nbl_top` | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 6 of the 8 cores (`taskset -c 2-7`) | 26 minutes (1,563 s), of which the test step 24 minutes and the mutant step 2, on cores shared with a layout and a gate-level check | at most 30 minutes on 8 cores | `.ci/run` |
 
 Area by unit, in um2 of standard cells at the slow corner. *Alone* is each
