@@ -346,9 +346,9 @@ module nbl_host #(
     );
 
   // Keep ring indices inside their rings
-  assert property (@(posedge clk) disable iff (!rst_n) sq_size >= 16'd2 |-> sq_head < sq_size && sq_tail < sq_size)
+  assert property (@(posedge clk) disable iff (!rst_n) sq_size >= nbl_pkg::RING_W'(2) |-> sq_head < sq_size && sq_tail < sq_size)
   else $error("nbl_host: submission index outside the ring");
-  assert property (@(posedge clk) disable iff (!rst_n) cq_size >= 16'd2 |-> cq_tail < cq_size)
+  assert property (@(posedge clk) disable iff (!rst_n) cq_size >= nbl_pkg::RING_W'(2) |-> cq_tail < cq_size)
   else $error("nbl_host: completion index outside the ring");
 
   // Move the submission consumer only by inserting a job or resetting the ring
