@@ -1570,13 +1570,15 @@ task automatic test_bubble_field_change();
   for (int unsigned i = 0; i < 10000 && mem.open_transfers() != 0; i++) @(posedge clk);
   mem.set_stalls(stalls);
 
-  // Check that the cases of the test were reached
+  // Check that the cases of the test were reached, where the design keeps its cover counters
+`ifndef NBL_GATE
   bubbles = dut.u_host.u_jobs.bubble_during_output_hits;
   field_changes = dut.field_change_during_output_hits;
   check(bubbles > 0, $sformatf(
         "a failed job passed execute while an output started or ran (%0d times)", bubbles));
   check(field_changes > 0, $sformatf(
         "a decode of another field was accepted while an output ran (%0d times)", field_changes));
+`endif
   end_checks();
 endtask
 
