@@ -260,8 +260,11 @@ or a weakness found by a probe.
   `nbl_top` went. Dropping the block-row field of a stored entry would save
   part of the storage, and has not been built.
 - On the netlist of the present RTL `make gate_reset` passes, and `make
-  gate_test` (one decode and one encode) has not been run. It passed on a
+  gate_test` (one decode and one encode) has not finished. It passed on a
   netlist synthesized before the code-slot, DMA, width and abort changes.
+  Its build then failed on the testbench, because `bubble_field_change`
+  read two cover counters of the RTL by hierarchical name, and that test
+  now reads them only outside the gate-level build.
   The first reset runs failed only because Icarus Verilog 13.0
   returns 1 from `$isunknown` of a wide AND that is all 0, and the testbench
   now avoids that call. The decode and encode run in Verilator with flop
