@@ -2057,6 +2057,14 @@ the decode is done at cycle 1,569, the encode at cycle 1,585, and the test
 ends after 1,929 cycles. The build took 37 minutes with one build job
 (``GATE_JOBS=1``) and 6 GB for its largest process, and the run 11 seconds.
 
+On the netlist of the RTL with the code-slot storage, the DMA buffers and
+the early error (section "Whole block"), ``make gate_reset`` passes with the
+same result, and ``make gate_test`` completes both jobs as the model does
+(12 checks): the decode is done at cycle 1,570 and the encode at cycle
+1,605, and the test ends after 1,941 cycles. That run was not compared with
+the RTL built with ``NBL_GATE``. Its build took about 7 minutes with three
+build jobs on an idle machine.
+
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``
 giving the modules plain names). Verilated whole, the netlist had not

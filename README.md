@@ -49,8 +49,9 @@ pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc`,
 `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` pass it at full size,
 and `nbl_vnu` and `nbl_perm` pass it at reduced builds below 40,000 cells
 that the tests run. `nbl_dma`, `nbl_code` and `nbl_host` have such builds
-but have not been laid out. On the netlist of the present RTL the reset
-check of `make gatesim` passes, and its decode and encode have not been run.
+but have not been laid out. `make gatesim` simulates the netlist of the
+whole block, and its reset check and its decode and encode pass on the
+present RTL.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -136,7 +137,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | whole block `nbl_top` at 400 MHz, slow corner | 901,616 cells, 113,239 um2, 91,909 flop bits and 12 RAM macros, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
 | layout of one unit, WC and BC | passed at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app`, and at reduced builds by `nbl_vnu` and `nbl_perm` (0 DRC, 0 unrouted nets, worst setup +441.9 ps in `nbl_vnu` at WC, worst hold +12.5 ps in `nbl_app` at BC), `nbl_dma`, `nbl_code` and `nbl_host` not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
-| whole-block netlist at gate level | present RTL: reset from X with every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; decode and encode not run. Netlist before the code-slot, DMA and abort changes: one decode and one encode of `g16_z8_r1` match the model, in the same 1,929 cycles as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
+| whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all (not compared with an RTL run at this revision) | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
 | builds for layout below 40,000 cells | each a build that a test runs. Laid out and passed: `nbl_vnu` at GF_PMAX 5 (27,641 cells in `make pnr_synth`, before its widths followed GF_PMAX), `nbl_perm` at LANES 4 and GF_PMAX 5 (30,679). Chosen, not laid out: `nbl_dma` 38,760 with 2-beat read buffers, `nbl_code` 19,104 at full size, `nbl_host` 33,960 with two slots of 48 entries (83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 117,687 um2, 950,060 cells, 86,086 flop bits (128,534 um2 before the code-slot and DMA changes, 189,061 before the shared lane) | least area | `make synth SYN_TOP=<unit>` |
 | DMA client buffers | 26 beats, 3,328 bits (68 beats and 8,704 bits before), of the 6,669 flop bits of `nbl_dma` | | design chapter (section DMA buffers), `make synth SYN_TOP=nbl_dma` |
@@ -259,12 +260,13 @@ or a weakness found by a probe.
   its two read ports, while `nbl_code` shrank by 4,798 um2 and the select in
   `nbl_top` went. Dropping the block-row field of a stored entry would save
   part of the storage, and has not been built.
-- On the netlist of the present RTL `make gate_reset` passes, and `make
-  gate_test` (one decode and one encode) has not finished. It passed on a
-  netlist synthesized before the code-slot, DMA, width and abort changes.
-  Its build then failed on the testbench, because `bubble_field_change`
-  read two cover counters of the RTL by hierarchical name, and that test
-  now reads them only outside the gate-level build.
+- `make gate_reset` and `make gate_test` pass on the netlist of the present
+  RTL (synthesized before the last, assertion-only changes to `nbl_top` and
+  `nbl_host`). The cycles of `gate_test` were not compared with the RTL
+  built with `NBL_GATE` at this revision. The build of `gate_test` had
+  failed on the testbench, because `bubble_field_change` read two cover
+  counters of the RTL by hierarchical name, and that test now reads them
+  only outside the gate-level build.
   The first reset runs failed only because Icarus Verilog 13.0
   returns 1 from `$isunknown` of a wide AND that is all 0, and the testbench
   now avoids that call. The decode and encode run in Verilator with flop
@@ -274,8 +276,8 @@ or a weakness found by a probe.
 - Inside the block the longest stage has 1.617 ns of logic, in `nbl_perm`,
   0.017 ns over the budget of about 1.6 ns, with +0.669 ns of slack.
 - Release 1.0 is not named, because `nbl_dma`, `nbl_code` and `nbl_host`
-  have not been laid out, `nbl_vnu` and `nbl_perm` were laid out before the
-  width changes, and `make gate_test` has not been run on the present RTL. The `ID`
+  have not been laid out, and `nbl_vnu` and `nbl_perm` were laid out before
+  the width changes. The `ID`
   register reads revision 0.1.
 - With one punctured block column the fixed point as specified is 0.260 dB
   from floating point at FER 1e-2 (5,000 frames per point), within the
