@@ -2063,7 +2063,7 @@ same result, and ``make gate_test`` completes both jobs as the model does
 (12 checks): the decode is done at cycle 1,570 and the encode at cycle
 1,605, and the test ends after 1,941 cycles. That run was not compared with
 the RTL built with ``NBL_GATE``. Its build took about 7 minutes with three
-build jobs on an idle machine.
+build jobs while a top-level testbench was built beside it.
 
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``
