@@ -2007,12 +2007,10 @@ the default code of 90 entries. With one slot of 96 entries it measures
 40,848 cells, and 36,040 cells (4,603.2 um2) with one job as well
 (``PNR_PARAMS="JOBS 1"``), a build that no test runs.
 
-``dv/mk/pnr.mk`` has no variables for the slots yet, so these runs set
-``PNR_CFG`` on the command line and give the build a folder of its own, for
-example::
+``PNR_SLOTS`` and ``PNR_SLOT_ENTRIES`` set ``CFG.SLOTS`` and
+``CFG.SLOT_ENTRIES`` of a layout build and name its folder, for example::
 
-   make pnr_synth PNR_TOP=nbl_host PNR_FOLDER=nbl_host_slots_2_48 \
-     PNR_CFG="'{LANES:8,NM:16,GF_PMAX:6,AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:2,SLOT_ENTRIES:48}"
+   make pnr PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=48
 
 Gate-level simulation
 ---------------------

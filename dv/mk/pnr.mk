@@ -4,6 +4,8 @@ PNR_TOP ?= nbl_ctrl
 PNR_LANES ?= 8
 PNR_NM ?= 16
 PNR_GF_PMAX ?= 6
+PNR_SLOTS ?= 4
+PNR_SLOT_ENTRIES ?= 96
 PNR_PARAMS ?=
 PNR_THREADS ?= 3
 
@@ -11,8 +13,9 @@ PNR_THREADS ?= 3
 # there and does not see a change of parameters
 PNR_COMMA := ,
 PNR_SPACE := $(subst ,, )
+PNR_SLOT_NAME := $(if $(filter-out 4_96,$(PNR_SLOTS)_$(PNR_SLOT_ENTRIES)),slots_$(PNR_SLOTS)_$(PNR_SLOT_ENTRIES))
 PNR_BUILD_NAME := $(subst $(PNR_SPACE),_,$(strip $(subst ',,$(subst {,,$(subst },,$(subst $(PNR_COMMA),-,\
-	$(PNR_LANES) $(PNR_NM) $(PNR_GF_PMAX) $(PNR_PARAMS)))))))
+	$(PNR_LANES) $(PNR_NM) $(PNR_GF_PMAX) $(PNR_SLOT_NAME) $(PNR_PARAMS)))))))
 PNR_FOLDER := $(PNR_TOP)$(if $(filter-out 8_16_6,$(PNR_BUILD_NAME)),_$(PNR_BUILD_NAME))
 PNR_WORK := $(abspath $(BUILD))/pnr/$(PNR_FOLDER)
 PNR_LOGS := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
@@ -25,7 +28,7 @@ PNR_SOURCES := $(filter-out rtl/nbl_ram_1p.sv rtl/nbl_ram_2p.sv,$(shell cat $(RT
 # Give the unit its build through the configuration struct, in the environment because the flow
 # quotes its command-line variables in single quotes. For the same reason the flow gets none of the
 # variables of this make, or a PNR_PARAMS value with an array literal would break its commands.
-PNR_CFG := '{LANES:$(PNR_LANES),NM:$(PNR_NM),GF_PMAX:$(PNR_GF_PMAX),AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:4,SLOT_ENTRIES:96}
+PNR_CFG := '{LANES:$(PNR_LANES),NM:$(PNR_NM),GF_PMAX:$(PNR_GF_PMAX),AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:$(PNR_SLOTS),SLOT_ENTRIES:$(PNR_SLOT_ENTRIES)}
 
 PNR_FLOW_ARGS = --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_TOP) SYN_ROOT=$(CURDIR) NBL_FLOW=pnr \
@@ -47,7 +50,7 @@ pnr_check:
 # Run the whole flow, then read its reports
 pnr: pnr_check pnr_rams
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX) $(PNR_PARAMS), log in $(PNR_WORK)/flow.log"
+	@echo "pnr: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX), SLOTS $(PNR_SLOTS) of $(PNR_SLOT_ENTRIES) entries $(PNR_PARAMS), log in $(PNR_WORK)/flow.log"
 	@start=$$(date +%s); \
 	TMPDIR=/tmp MAKEFLAGS= VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) finish > $(PNR_WORK)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_WORK)/flow.log; echo "pnr: flow failed"; exit 1; }; \
@@ -57,7 +60,7 @@ pnr: pnr_check pnr_rams
 # Synthesize only, with the flow's own step, into the folder that make pnr resumes from
 pnr_synth: pnr_check
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr_synth: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX) $(PNR_PARAMS), log in $(PNR_WORK)/synth.log"
+	@echo "pnr_synth: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX), SLOTS $(PNR_SLOTS) of $(PNR_SLOT_ENTRIES) entries $(PNR_PARAMS), log in $(PNR_WORK)/synth.log"
 	@start=$$(date +%s); \
 	TMPDIR=/tmp MAKEFLAGS= VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) synth > $(PNR_WORK)/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_WORK)/synth.log; echo "pnr_synth: synthesis failed"; exit 1; }; \

@@ -103,7 +103,7 @@ counts from `nproc`. Other targets:
 | `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it |
 | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, split into runs that go at once (`SIM_JOBS`, `SIM_RUN_FRAMES`), on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, the FER of the RTL and of the model, and their undetected errors (OK with a word other than the one sent) |
 | `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner, outside CI |
-| `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX` and `PNR_PARAMS` set a reduced build), outside CI |
+| `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX`, `PNR_SLOTS`, `PNR_SLOT_ENTRIES` and `PNR_PARAMS` set a reduced build), outside CI |
 | `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, with the same variables and into the folder that `make pnr` resumes from, printing the standard cells, macros and area from the flow's report, outside CI |
 | `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays, outside CI |
 | `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus and one decode and encode in Verilator, after `make synth`, outside CI |
