@@ -140,7 +140,7 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4E424C01
+     - 0x4E424C10
      - block identifier and revision
    * - 0x004
      - ``CONFIG``
@@ -263,9 +263,9 @@ Register fields
 ~~~~~~~~~~~~~~~
 
 ``ID`` gives the block and its revision. The block described here is
-revision 0.1, a pre-release, so ``ID`` reads 0x4E424C01. Release 1.0 will
-read 0x4E424C10. Software should check ``BLOCK`` and ``MAJOR`` and accept any
-``MINOR``.
+release 1.0, so ``ID`` reads 0x4E424C10 (``MAJOR`` 1, ``MINOR`` 0). The
+pre-releases read 0x4E424C01, revision 0.1. Software should check ``BLOCK``
+and ``MAJOR`` and accept any ``MINOR``.
 
 .. list-table::
    :header-rows: 1

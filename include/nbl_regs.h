@@ -31,7 +31,7 @@
 #define NBL_SLOT_ENTRIES 0x05Cu
 #define NBL_SLOT_GEOM(slot) (0x060u + 4u * (uint32_t)(slot))
 
-#define NBL_ID_VALUE 0x4E424C01u
+#define NBL_ID_VALUE 0x4E424C10u
 
 /* ID */
 #define NBL_ID_BLOCK(v) (((v) >> 8) & 0xFFFFFFu)

@@ -50,7 +50,7 @@ pnr_check:
 # Run the whole flow, then read its reports
 pnr: pnr_check pnr_rams
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX), SLOTS $(PNR_SLOTS) of $(PNR_SLOT_ENTRIES) entries $(PNR_PARAMS), log in $(PNR_WORK)/flow.log"
+	@echo "pnr: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX), SLOTS $(PNR_SLOTS) of $(PNR_SLOT_ENTRIES) entries$(if $(PNR_PARAMS), $(PNR_PARAMS)), log in $(PNR_WORK)/flow.log"
 	@start=$$(date +%s); \
 	TMPDIR=/tmp MAKEFLAGS= VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) finish > $(PNR_WORK)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_WORK)/flow.log; echo "pnr: flow failed"; exit 1; }; \
@@ -60,7 +60,7 @@ pnr: pnr_check pnr_rams
 # Synthesize only, with the flow's own step, into the folder that make pnr resumes from
 pnr_synth: pnr_check
 	@mkdir -p $(PNR_WORK)
-	@echo "pnr_synth: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX), SLOTS $(PNR_SLOTS) of $(PNR_SLOT_ENTRIES) entries $(PNR_PARAMS), log in $(PNR_WORK)/synth.log"
+	@echo "pnr_synth: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX), SLOTS $(PNR_SLOTS) of $(PNR_SLOT_ENTRIES) entries$(if $(PNR_PARAMS), $(PNR_PARAMS)), log in $(PNR_WORK)/synth.log"
 	@start=$$(date +%s); \
 	TMPDIR=/tmp MAKEFLAGS= VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) synth > $(PNR_WORK)/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_WORK)/synth.log; echo "pnr_synth: synthesis failed"; exit 1; }; \
