@@ -20,6 +20,7 @@ module nbl_axi_mem_bfm #(
     int unsigned len;
     int unsigned beat;
     longint unsigned due;
+    bit error_due;
   } read_burst_t;
 
   typedef struct {
@@ -57,6 +58,11 @@ module nbl_axi_mem_bfm #(
   int unsigned write_latency_max = 30;
   bit interleave = 1'b1;
 
+  // Hold WREADY low while a planted error response is on its way and for some cycles after it is
+  // taken, so that the master's write data backs up behind the error
+  bit hold_w_on_error = 1'b0;
+  int unsigned hold_w_cycles = 4;
+
   // Contents, planted errors and the transfer log, kept through reset
   nbl_bfm_pkg::nbl_host_memory store = new(BASE, SIZE);
 
@@ -82,6 +88,7 @@ module nbl_axi_mem_bfm #(
   int unsigned b_id = 0;
   bit w_presented = 1'b0;
   longint unsigned w_since = 0;
+  longint unsigned hold_w_until = 0;
 
   // Speed settings
   function automatic void set_stalls(bit enable);
@@ -159,6 +166,10 @@ module nbl_axi_mem_bfm #(
 
   function automatic void accept_read(nbl_pkg::axi_ax_t ar);
     read_burst_t burst;
+    logic [31:0] low;
+    logic [31:0] high;
+    low        = beat_address(ar.addr, 0);
+    high       = beat_address(ar.addr, int'(ar.len)) + BEAT_BYTES - 1;
     burst.id   = int'(ar.id);
     burst.addr = ar.addr;
     burst.len  = int'(ar.len);
@@ -166,8 +177,10 @@ module nbl_axi_mem_bfm #(
     burst.due  = due_after(read_latency_min, read_latency_max);
     read_q[ar.id].push_back(burst);
     read_bursts++;
-    store.log_event(nbl_bfm_pkg::EVENT_AR, beat_address(ar.addr, 0), beat_address(ar.addr, burst.len
-                    ) + BEAT_BYTES - 1, burst.id, nbl_pkg::AXI_RESP_OKAY);
+    store.log_event(nbl_bfm_pkg::EVENT_AR, low, high, burst.id, nbl_pkg::AXI_RESP_OKAY);
+
+    // Note a planted error on the way
+    read_q[ar.id][$].error_due = store.covers_fault(low, high, 1'b0);
   endfunction
 
   function automatic void accept_write_address(nbl_pkg::axi_ax_t aw);
@@ -221,6 +234,19 @@ module nbl_axi_mem_bfm #(
     return 1'b1;
   endfunction
 
+  // Whether WREADY is held for an error response
+  function automatic bit w_held();
+    if (!hold_w_on_error) return 1'b0;
+    if (cycle < hold_w_until) return 1'b1;
+    foreach (read_q[id, i]) begin
+      if (read_q[id][i].error_due) return 1'b1;
+    end
+    foreach (resp_q[id, i]) begin
+      if (resp_q[id][i].resp != nbl_pkg::AXI_RESP_OKAY) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void flush();
     for (int unsigned id = 0; id < IDS; id++) begin
       read_q[id].delete();
@@ -228,10 +254,11 @@ module nbl_axi_mem_bfm #(
     end
     write_q.delete();
     early_beats.delete();
-    r_busy      = 1'b0;
-    r_locked    = 1'b0;
-    b_busy      = 1'b0;
-    w_presented = 1'b0;
+    r_busy       = 1'b0;
+    r_locked     = 1'b0;
+    b_busy       = 1'b0;
+    w_presented  = 1'b0;
+    hold_w_until = 0;
   endfunction
 
   // Channel engine
@@ -270,6 +297,8 @@ module nbl_axi_mem_bfm #(
           addr = beat_address(read_q[r_id][0].addr, read_q[r_id][0].beat);
           store.log_event(nbl_bfm_pkg::EVENT_R_ERROR_TAKEN, addr, addr + BEAT_BYTES - 1, r_id,
                           axi_rsp.r.resp);
+          read_q[r_id][0].error_due = 1'b0;
+          hold_w_until = cycle + hold_w_cycles;
         end
         read_q[r_id][0].beat++;
         r_locked = 1'b1;
@@ -285,6 +314,7 @@ module nbl_axi_mem_bfm #(
         response = resp_q[b_id].pop_front();
         store.log_event(nbl_bfm_pkg::EVENT_B, response.addr, response.addr, response.id,
                         response.resp);
+        if (response.resp != nbl_pkg::AXI_RESP_OKAY) hold_w_until = cycle + hold_w_cycles;
       end
 
       // Drive the next read beat
@@ -325,7 +355,7 @@ module nbl_axi_mem_bfm #(
       // Draw the ready signals
       axi_rsp.ar_ready <= chance(ar_ready_pct);
       axi_rsp.aw_ready <= chance(aw_ready_pct);
-      axi_rsp.w_ready  <= chance(w_ready_pct);
+      axi_rsp.w_ready  <= chance(w_ready_pct) && !w_held();
     end
   end
 

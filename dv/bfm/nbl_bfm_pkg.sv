@@ -126,6 +126,16 @@ package nbl_bfm_pkg;
       faults.delete();
     endfunction
 
+    // Whether a planted error covers a range, spending no hit
+    function bit covers_fault(logic [31:0] low, logic [31:0] high, bit on_write);
+      foreach (faults[i]) begin
+        if (faults[i].on_write == on_write && faults[i].hits_left != 0 && faults[i].low <= high &&
+            low <= faults[i].high)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Return the planted error that covers a range, spending one hit
     function logic [1:0] fault_for(logic [31:0] low, logic [31:0] high, bit on_write);
       if (!inside_window(low) || !inside_window(high)) return nbl_pkg::AXI_RESP_DECERR;

@@ -307,6 +307,50 @@ module tb_bfm;
     mem.store.clear_faults();
   endtask
 
+  // WREADY held from a planted read error's AR until after its beat is taken
+  task automatic test_hold();
+    beat_t data[$];
+    beat_t got[$];
+    logic [1:0] resp;
+    bit last_ok;
+    logic [31:0] addr;
+    longint unsigned error_taken;
+    longint unsigned beat_taken;
+    $display("axi: WREADY held behind a planted read error");
+    addr = MEM_BASE + 32'h7000;
+    mem.store.add_fault(addr, addr, nbl_pkg::AXI_RESP_SLVERR, 1'b0);
+    mem.read_latency_min = 40;
+    mem.read_latency_max = 40;
+    mem.hold_w_on_error  = 1'b1;
+    data.delete();
+    data.push_back(random_beat());
+
+    // Write while the error is on its way
+    mem.store.start_write_record();
+    fork
+      read_burst(8, addr, 1, got, resp, last_ok);
+      begin
+        repeat (5) @(posedge clk);
+        write_burst(9, addr + 32'h100, data, '1, 0, resp);
+      end
+    join
+    mem.store.stop_write_record();
+    error_taken = 0;
+    foreach (mem.store.events[i]) begin
+      if (mem.store.events[i].kind == nbl_bfm_pkg::EVENT_R_ERROR_TAKEN && mem.store.events[i].low == addr)
+        error_taken = mem.store.events[i].cycle;
+    end
+    beat_taken = mem.store.beats_written.size() == 1 ? mem.store.beats_written[0].taken : 0;
+    check(error_taken > 0 && beat_taken > error_taken + mem.hold_w_cycles, $sformatf(
+          "W beat taken in cycle %0d, after the error beat of cycle %0d and %0d held cycles",
+          beat_taken,
+          error_taken,
+          mem.hold_w_cycles
+          ));
+    mem.hold_w_on_error = 1'b0;
+    mem.store.clear_faults();
+  endtask
+
   // Protocol faults that the checker must flag
   task automatic test_checker();
     beat_t data[$];
@@ -379,6 +423,7 @@ module tb_bfm;
     test_lite();
     test_bursts();
     test_errors();
+    test_hold();
     test_reset();
     check(protocol.errors == 0, $sformatf(
           "checker faults before the planted ones: %0d", protocol.errors));
