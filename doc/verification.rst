@@ -223,8 +223,17 @@ Tests
        SLVERR on the B of the output burst at byte 256 of a default-code
        decode, DECERR on the B of the HARQ write-back burst at byte 256, and
        SLVERR on an LLR read 100 bytes before the end while the HARQ
-       write-back trails it. AR and AW are taken at once, W beats 5% of the
-       time, and write responses come 40 to 80 cycles after the last beat.
+       write-back trails it. AR and AW are taken at once and W beats 5% of
+       the time. The memory holds WREADY low from the AR of the failing read,
+       or from the last beat of the failing write, until 4 cycles after the
+       error is taken, and it answers reads 100 to 120 cycles after AR and
+       writes 100 to 140 cycles after the last beat. In that time every write
+       client fills the two-beat W queue and claims the burst behind it, so
+       at least one beat of the failed job follows the two in the W queue
+       and must carry WSTRB = 0. Without
+       the hold, the HARQ write-back, which makes one beat in 16 cycles at
+       about the rate of W, could have all of its one claimed burst in the W
+       queue at the error, and seeds 1, 5 and 11 then saw no clear beat.
        In each case a write burst of the failed job must wait for W beats
        when the error is taken, and at least one of its beats after the
        error must have WSTRB clear. After the error at most two beats of the
@@ -236,7 +245,8 @@ Tests
        burst gets all its beats, and the memory, compared with a snapshot
        taken before the doorbell, is unchanged outside the output and HARQ
        buffers of the two jobs and their two completion records. No byte
-       outside those has its strobe set
+       outside those has its strobe set. The test was run at seeds 1 to 20
+       and passed at each
      - 3
    * - ``read_limit``
      - the six HARQ pairs of ``harq`` behind one doorbell, with a read

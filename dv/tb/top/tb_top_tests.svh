@@ -1933,13 +1933,22 @@ task automatic test_axi_err_wstrb();
   load_case_code(quick, 0);
   load_case_code(tiny, 1);
 
-  // Take AR and AW at once, W beats rarely, and answer writes after W has moved on to the next burst
+  // Take AR and AW at once and W beats rarely
   mem.ar_ready_pct = 100;
   mem.aw_ready_pct = 100;
   mem.w_ready_pct = 5;
   mem.b_valid_pct = 100;
-  mem.write_latency_min = 40;
-  mem.write_latency_max = 80;
+
+  // Hold W from the AR of the failing read, or the last beat of the failing write, until 4 cycles
+  // after its error is taken. The HARQ write-back makes one beat in 16 cycles, about the rate of W,
+  // so without the hold its two-beat W queue can hold all of its one claimed burst at the error.
+  // Responses come at least 100 cycles late, in which every client fills the W queue and claims a
+  // burst in its buffer, whose beats must then go out with WSTRB clear.
+  mem.hold_w_on_error = 1'b1;
+  mem.read_latency_min = 100;
+  mem.read_latency_max = 120;
+  mem.write_latency_min = 100;
+  mem.write_latency_max = 140;
   zero_total = 0;
 
   // SLVERR on an output burst of a default-code decode, with bursts behind it
@@ -1960,6 +1969,7 @@ task automatic test_axi_err_wstrb();
   wstrb_case("SLVERR on an LLR read 100 bytes before the end, HARQ write-back open", failed, next,
              failed.in_addr + failed.in_bytes - 100, RESP_SLVERR, 1'b0, zero_total);
   note($sformatf("%0d write beats with WSTRB clear after an error", zero_total));
+  mem.hold_w_on_error = 1'b0;
   mem.set_stalls(stalls);
   end_checks();
 endtask

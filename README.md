@@ -322,11 +322,14 @@ or a weakness found by a probe.
   was drawn when M14 was taken for a row whose line had gone, and stays as a
   later draw after M14 was followed to its renamed line. Each row's test is
   the shortest test found to kill it.
-- `axi_err_wstrb` reaches its case, a write beat with WSTRB clear after the
-  error, at seed 3 (the seed of `make test_top`) and seed 5. At seeds 1 and
-  11 the one burst short of beats already has its last beats queued with
-  strobes set, within the stated bound, so no clear beat follows and the test
-  fails. The abort bounds are checked by simulation assertions only, and no
+- `axi_err_wstrb` holds W from the AR of the failing read, or the last beat
+  of the failing write, until 4 cycles after the error, with responses at
+  least 100 cycles late, so that every write client has a claimed burst
+  behind its full W queue when the error comes. It reaches its case, a write
+  beat with WSTRB clear after the error, and passes at seeds 1 to 20. Before
+  the hold it missed the case at seeds 1, 5 and 11, where the HARQ
+  write-back kept pace with W and had all of its one claimed burst in the W
+  queue. The abort bounds are checked by simulation assertions only, and no
   formal property covers them.
 - After an error, a failed staging job still takes one cycle per remaining
   beat of its longest stream before it reports, without bus traffic, and the
