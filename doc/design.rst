@@ -2027,7 +2027,9 @@ run in turn:
 * ``make gate_test`` builds the top-level testbench on the netlist in
   Verilator (``NBL_GATE`` defined) and runs its test ``gate``: one decode and
   one encode of ``g16_z8_r1``, checked against the reference model as in the
-  RTL runs.
+  RTL runs. It then runs the same test on the RTL, built with the same
+  define (``make gate_rtl``), and fails unless both print the same events at
+  the same times, the same bus cover counts and the same cycle count.
 
 The verification chapter (section Layout and gate-level checks) gives the
 rules by which they pass.

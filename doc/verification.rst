@@ -1224,7 +1224,9 @@ Gate-level simulation) describes the set-up and gives the results.
    * - one decode and one encode
      - ``make gate_test``
      - both jobs of test ``gate`` complete with the status, output bytes and
-       completion records of the reference model
+       completion records of the reference model, and the netlist run prints
+       the same events at the same times, the same bus cover counts and the
+       same cycle count as the same test on the RTL (``make gate_rtl``)
 
 ``syn/pnr_report.py`` decides the layout check from the flow's reports. It
 fails when a report, the log of a flow step, a metric, a corner, a slack or
@@ -1235,4 +1237,7 @@ the netlist, the RAM list, a cell model or a simulator is missing. The data
 outputs of ``gate_reset`` may stay unknown, and the check counts their
 unknown bits. ``gate_test`` is bounded by the cycle watchdog of the
 testbench and by ``GATE_TIMEOUT`` seconds of wall time, and a run stopped by
-either fails.
+either fails. After the netlist run, ``gate_test`` builds the same testbench
+on the RTL with ``NBL_GATE`` defined, runs test ``gate`` with the same seed,
+and ``dv/tb/gate/gate_compare.py`` compares the two logs. It fails when a log
+has no job result or no cycle count.

@@ -120,7 +120,16 @@ def main():
 
     with open(args.liberty, "w") as handle:
         handle.write("".join(text))
-    print(f"ram_lib: {len(rams)} RAM cells written to {args.liberty}")
+
+    # Sum the bits of the arrays, one per wrapper, as each wrapper of the netlist has one instance
+    bits = 0
+    for name in sorted(rams):
+        memories = rams[name].get("memories", {})
+        if len(memories) != 1:
+            sys.exit(f"ram_lib: {name} has {len(memories)} arrays, not one")
+        memory = next(iter(memories.values()))
+        bits += memory["width"] * memory["size"]
+    print(f"ram_lib: {len(rams)} RAM cells written to {args.liberty}, {bits:,} bits of SRAM in all")
 
 
 if __name__ == "__main__":

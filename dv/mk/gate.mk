@@ -19,7 +19,7 @@ GATE_JOBS ?= 3
 GATE_VFLAGS := --binary --timing --timescale 1ns/1ps --build-jobs $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-MULTIDRIVEN -Irtl -Idv/tb/top -Idv/tb/gate -DNBL_GATE --x-assign unique --x-initial unique -CFLAGS -O0
 
-.PHONY: gatesim gate_check gate_reset gate_test
+.PHONY: gatesim gate_check gate_reset gate_test gate_rtl
 
 gatesim: gate_reset gate_test
 
@@ -78,3 +78,21 @@ gate_test: gate_check $(GATE_WORK)/rams.sv $(GATE_WORK)/blocks.v top_cases
 	  +CASES=$(TOPTB_CASES) +WORK=$(TOPTB_BUILD)/cases +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 \
 	  2>&1 | tee $(GATE_WORK)/test.log
 	@grep -qE "^[0-9]+ passed, 0 failed$$" $(GATE_WORK)/test.log
+	@$(MAKE) --no-print-directory gate_rtl
+	@$(PYTHON) dv/tb/gate/gate_compare.py $(GATE_WORK)/test.log $(GATE_WORK)/rtl.log
+
+# The test of gate_test on the RTL with the same build defines, seed and cases, for the comparison
+gate_rtl: top_cases
+	@mkdir -p $(GATE_WORK)
+	@echo "gate_rtl: verilator build, log in $(GATE_WORK)/rtl.build.log"
+	@rm -rf $(GATE_WORK)/obj_rtl
+	@{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) -Idv/tb/gate -DNBL_GATE -f $(RTL_F) $(TOPTB_BFM) \
+	    dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(GATE_WORK)/obj_rtl -o tb_rtl \
+	  && dv/tb/top/tb_compile.sh $(GATE_WORK)/obj_rtl Vtb_top $(TOPTB_OPT) $(TOPTB_JOBS); } \
+	  > $(GATE_WORK)/rtl.build.log 2>&1 \
+	  || { tail -30 $(GATE_WORK)/rtl.build.log; echo "gate_rtl: build failed"; exit 1; }
+	@echo "gate_rtl: run"
+	@set -o pipefail; $(GATE_WORK)/obj_rtl/tb_rtl +TEST=gate +SEED=$(TOPTB_SEED) \
+	  +CASES=$(TOPTB_CASES) +WORK=$(TOPTB_BUILD)/cases +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(GATE_WORK)/rtl_coverage.dat 2>&1 | tee $(GATE_WORK)/rtl.log
+	@grep -qE "^[0-9]+ passed, 0 failed$$" $(GATE_WORK)/rtl.log

@@ -106,7 +106,7 @@ counts from `nproc`. Other targets:
 | `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX`, `PNR_SLOTS`, `PNR_SLOT_ENTRIES` and `PNR_PARAMS` set a reduced build), outside CI |
 | `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, with the same variables and into the folder that `make pnr` resumes from, printing the standard cells, macros and area from the flow's report, outside CI |
 | `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays, outside CI |
-| `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus and one decode and encode in Verilator, after `make synth`, outside CI |
+| `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus (`make gate_reset`) and one decode and encode in Verilator (`make gate_test`), compared line by line with the same test on the RTL (`make gate_rtl`), after `make synth`, outside CI |
 | `make accuracy` | fixed point against floating point, 5,000 frames per point on one process per core, outside CI |
 | `make cases` | regenerates `dv/tests/cases` from the model |
 
@@ -139,6 +139,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | layout of one unit, WC and BC | passed at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app`, and at reduced builds by `nbl_vnu` and `nbl_perm` (0 DRC, 0 unrouted nets, worst setup +441.9 ps in `nbl_vnu` at WC, worst hold +12.5 ps in `nbl_app` at BC), `nbl_dma`, `nbl_code` and `nbl_host` not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all (not compared with an RTL run at this revision) | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
 | builds for layout below 40,000 cells | each a build that a test runs. Laid out and passed: `nbl_vnu` at GF_PMAX 5 (27,641 cells in `make pnr_synth`, before its widths followed GF_PMAX), `nbl_perm` at LANES 4 and GF_PMAX 5 (30,679). Chosen, not laid out: `nbl_dma` 38,760 with 2-beat read buffers, `nbl_code` 19,104 at full size, `nbl_host` 33,960 with two slots of 48 entries (83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
+| SRAM of the default build | 374,592 bits in 12 RAM wrappers (section Memory) | at most 380,000 bits | `make synth` (its `ram_lib` line sums the arrays of the RAM wrappers) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 117,687 um2, 950,060 cells, 86,086 flop bits (128,534 um2 before the code-slot and DMA changes, 189,061 before the shared lane) | least area | `make synth SYN_TOP=<unit>` |
 | DMA client buffers | 26 beats, 3,328 bits (68 beats and 8,704 bits before), of the 6,669 flop bits of `nbl_dma` | | design chapter (section DMA buffers), `make synth SYN_TOP=nbl_dma` |
 | Eb/N0 at FER 1e-2, floating-point Min-max | 3.736 dB (5,000 frames at 3.6875 and 3.8125 dB) | | `make accuracy ACC_MODELS=float ACC_EBN0="3.6875 3.8125"` |
@@ -189,7 +190,8 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 | channel decisions | 189 words x 8 x 6 bits | 9,072 |
 | total SRAM | | 374,592 |
 
-The target is 380,000 bits. Arrays of 4,096 bits or fewer are flops, and so
+The target is 380,000 bits. `make synth` prints the total from the arrays of
+the RAM wrappers in the netlist. Arrays of 4,096 bits or fewer are flops, and so
 is the code-slot storage (7,680 bits), which has two read ports where an
 ASAP7 register file has one. The largest flop arrays are that storage and the
 shadow table (1,920 bits), the pending marks (1,544), the trellis tables and
