@@ -1438,7 +1438,10 @@ with the code-slot storage of section "Code slots", the DMA buffers of
 section "DMA buffers" and the early error of section "Job pipeline". The run
 took 13 minutes for Yosys and 20 minutes in all. A run before the early
 error measured 899,327 cells, 113,066 um2 and 91,917 flop bits, with
-+0.672 ns of slack.
++0.672 ns of slack. The table is the run on the release RTL (13584d7), which
+took 14 minutes for Yosys and 20 minutes in all. The run before the
+revision of the ``ID`` register changed to 1.0 had the same cells, flop
+bits and slack, and 113,239 um2 (``nbl_host`` 10,536 um2).
 
 .. list-table::
    :header-rows: 1
@@ -1469,10 +1472,10 @@ error measured 899,327 cells, 113,066 um2 and 91,917 flop bits, with
      - 0.669
    * - ``nbl_host``
      - 83,086
-     - 10,536
+     - 10,517
      - 11,377
-     - 0.978
-     - 1.317
+     - 1.026
+     - 1.263
    * - ``nbl_dma``
      - 47,110
      - 6,209
@@ -1529,7 +1532,7 @@ error measured 899,327 cells, 113,066 um2 and 91,917 flop bits, with
      - 1.099
    * - ``nbl_top``
      - 901,616
-     - 113,239
+     - 113,219
      - 91,909
      - 1.617
      - 0.669
@@ -1701,33 +1704,33 @@ load average stayed between 8 and 24, so runtimes are long.
      - passed
    * - ``nbl_enc``
      - LANES 8, NM 16, GF_PMAX 6
-     - not recorded
-     - 3
-     - 5,879 + 0
-     - 694.4
-     - 43.8 %
-     - +778.1 / +1,200.3
+     - 13584d7
+     - 4
+     - 7,686 + 0
+     - 929.2
+     - 43.4 %
+     - +808.6 / +1,173.8
      - 0 / 0
-     - +43.1 / +18.7
+     - +46.1 / +18.4
      - 0
      - 0
-     - 19.6 min
-     - 2.51 GB
+     - 9.3 min
+     - 4.64 GB
      - passed
    * - ``nbl_ratemat``
      - LANES 8, NM 16, GF_PMAX 6
-     - not recorded
-     - 3
-     - 6,214 + 9
-     - 3,798.5
+     - 13584d7
+     - 4
+     - 6,519 + 9
+     - 3,809.3
      - 41.7 %
-     - +853.3 / +1,248.4
+     - +832.6 / +1,197.6
      - 0 / 0
-     - +37.5 / +14.9
+     - +48.6 / +10.0
      - 0
      - 0
-     - 28.1 min
-     - 3.72 GB
+     - 10.6 min
+     - 3.77 GB
      - passed
    * - ``nbl_symllr``
      - LANES 8, NM 16, GF_PMAX 6
@@ -1776,33 +1779,78 @@ load average stayed between 8 and 24, so runtimes are long.
      - passed
    * - ``nbl_vnu`` (one lane)
      - LANES 8, NM 16, GF_PMAX 5, ``SIDE_W`` 12
-     - 0adefb0
-     - 4
-     - 28,338 + 0
-     - 3,496.4
-     - 40.9 %
-     - +441.9 / +1,314.2
+     - 0921bdb
+     - 6
+     - 27,847 + 0
+     - 3,464.0
+     - 40.8 %
+     - +341.0 / +1,324.0
      - 0 / 0
-     - +29.6 / +20.1
+     - +22.3 / +21.9
      - 0
      - 0
-     - 30.9 min
-     - 8.74 GB
+     - 23.9 min
+     - 9.21 GB
      - passed
    * - ``nbl_perm``
      - LANES 4, NM 16, GF_PMAX 5, ``SIDE_W`` 30
-     - 0adefb0
-     - 4
-     - 33,996 + 0
-     - 3,871.8
+     - 0921bdb
+     - 6
+     - 33,934 + 0
+     - 3,870.9
      - 32.0 %
-     - +626.2 / +1,270.7
+     - +632.1 / +1,277.3
      - 0 / 0
-     - +23.2 / +18.8
+     - +17.7 / +21.6
      - 0
      - 0
-     - 46.8 min
-     - 10.88 GB
+     - 31.1 min
+     - 11.73 GB
+     - passed
+   * - ``nbl_code``
+     - LANES 8, NM 16, GF_PMAX 6
+     - 0921bdb
+     - 6
+     - 19,982 + 0
+     - 2,552.7
+     - 41.2 %
+     - +755.7 / +1,172.3
+     - 0 / 0
+     - +35.8 / +16.2
+     - 0
+     - 0
+     - 15.4 min
+     - 7.16 GB
+     - passed
+   * - ``nbl_dma``
+     - LANES 8, NM 16, GF_PMAX 6, ``RD_CLIENT_BEATS`` '{2,2,2}
+     - 0921bdb
+     - 6
+     - 41,871 + 0
+     - 5,335.5
+     - 42.0 %
+     - +508.5 / +1,233.5
+     - 0 / 0
+     - +43.7 / +17.7
+     - 0
+     - 0
+     - 34.7 min
+     - 12.86 GB
+     - passed
+   * - ``nbl_host``
+     - LANES 8, NM 16, GF_PMAX 6, SLOTS 2, SLOT_ENTRIES 48
+     - 13584d7
+     - 6
+     - 37,150 + 0
+     - 4,548.7
+     - 42.2 %
+     - +1,038.6 / +1,325.5
+     - 0 / 0
+     - +24.4 / +18.0
+     - 0
+     - 0
+     - 30.8 min
+     - 11.27 GB
      - passed
 
 The first run of ``nbl_ctrl`` was stopped in the first pass of detailed
@@ -1875,20 +1923,28 @@ after 53 minutes, where the kernel stopped the router for lack of memory at
 11 GB while a gate-level build ran on the same machine. The run of the table
 resumed that run from its globally routed design with the same set-up, so
 its runtime adds the steps of the first run up to global routing to those of
-the second from detailed routing on. ``nbl_vnu``,
-``nbl_perm``, ``nbl_host`` and ``nbl_dma`` are each past 40,000 cells, and
-section "Reduced builds" gives their sizes. ``nbl_code`` measures 19,104
-cells and has not been laid out.
+the second from detailed routing on. ``nbl_vnu``, ``nbl_perm``,
+``nbl_host`` and ``nbl_dma`` are each past 40,000 cells at full size, and
+section "Reduced builds" gives the builds that are laid out.
 
-``nbl_vnu`` (one lane) and ``nbl_perm`` pass at the reduced builds of
-section "Reduced builds", each with four threads. ``syn/config.mk`` gives
-``nbl_perm`` a core at 30 % utilization, because its 3,179 ports would take
-80 % of the pin slots of a core at 40 %. At 30 % they take 69 % of 4,612
-slots. Global routing left no overflow, and the passes of the detailed router
-ended with 10,782, 1,445, 1,020, 16, 1, 1 and 0 violations. Both were laid
-out on the RTL before the width changes, which at GF_PMAX 5 narrow their
-symbol and exponent paths. The builds of ``nbl_dma``, ``nbl_code`` and
-``nbl_host`` have not been laid out.
+``nbl_code`` passes at full size, and ``nbl_vnu`` (one lane), ``nbl_perm``,
+``nbl_dma`` and ``nbl_host`` pass at the reduced builds of section "Reduced
+builds", each with six threads. ``syn/config.mk`` gives ``nbl_perm`` a core
+at 30 % utilization, because its 3,179 ports would take 80 % of the pin slots
+of a core at 40 %. At 30 % they take 69 % of 4,612 slots. Global routing left
+no overflow on any layer in these runs (``nbl_dma`` used 39 % of the tracks
+of M2 and 31 % of M3), and the passes of the detailed router ended with
+10,877, 1,657, 1,128, 24, 1, 1 and 0 violations in ``nbl_perm``, 10,387,
+1,237, 656, 7, 1, 1 and 0 in ``nbl_dma``, 7,206, 987, 609, 15, 1, 1 and 0 in
+``nbl_vnu``, 8,411, 844, 380, 14, 1 and 0 in ``nbl_host`` and 4,652, 594,
+316, 2 and 0 in ``nbl_code``. The detailed
+routing of ``nbl_dma`` took 12.86 GB with six threads. ``nbl_vnu`` and
+``nbl_perm`` had passed before at the same builds on the RTL before the
+width changes, which at GF_PMAX 5 narrow their symbol and exponent paths
+(0adefb0, with +441.9 ps and +626.2 ps of setup slack at WC), and the rows
+of the table are the runs on the present RTL. The RTL of 0921bdb differs from
+that of the release (the RTL of 13584d7) only in the revision that the ``ID`` register
+of ``nbl_host`` reads, and ``nbl_host`` was laid out on 13584d7.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the
@@ -1915,9 +1971,12 @@ takes the bursts and buffers of the block from its defaults. The table gives,
 for each unit, the build nearest to full size that measured below 40,000
 cells and that a test of ``make test`` runs, next to the unit at full size in
 ``make pnr_synth`` and inside ``make synth`` of ``nbl_top`` (section "Whole
-block"). The builds of ``nbl_vnu`` and ``nbl_perm`` pass ``make pnr``
-(section Layout). Those of ``nbl_dma``, ``nbl_code`` and ``nbl_host`` have
-not been laid out.
+block"). Every build of the table passes ``make pnr`` (section Layout).
+The cells of the third column were measured on the RTL of the release; the
+full-size figures of ``nbl_vnu``, ``nbl_perm`` and ``nbl_dma`` in ``make
+pnr_synth`` were measured before the width changes, and those inside
+``nbl_top`` come from ``make synth`` of the release RTL but for the
+``ID`` revision (per lane for ``nbl_vnu``).
 
 .. list-table::
    :header-rows: 1
@@ -1930,34 +1989,34 @@ not been laid out.
      - full size, in ``nbl_top``
    * - ``nbl_vnu`` (one lane)
      - ``PNR_GF_PMAX=5 PNR_PARAMS="SIDE_W 12"``
-     - 27,641
-     - 3,434.8
+     - 27,243
+     - 3,402.2
      - 52,266
-     - 46,016
+     - 46,364
    * - ``nbl_perm``
      - ``PNR_LANES=4 PNR_GF_PMAX=5 PNR_PARAMS="SIDE_W 30"``
      - 30,679
      - 3,645.8
      - 88,326
-     - 83,597
+     - 83,184
    * - ``nbl_dma``
      - ``PNR_PARAMS="RD_CLIENT_BEATS '{2,2,2}"``
-     - 38,760
-     - 5,095.3
+     - 38,918
+     - 5,094.9
      - 47,981
-     - 77,484 (before the sizing of section "DMA buffers")
+     - 47,110
    * - ``nbl_code``
      - none, full size
-     - 19,104
-     - 2,467.3
-     - 19,104 (63,342 before the change of section "Code slots")
-     - 61,043 before that change
+     - 19,287
+     - 2,489.9
+     - 19,287 (63,342 before the change of section "Code slots")
+     - 18,834 (61,043 before that change)
    * - ``nbl_host``
-     - SLOTS 2 and SLOT_ENTRIES 48 in ``PNR_CFG``, see below
-     - 33,960
-     - 4,327.2
+     - ``PNR_SLOTS=2 PNR_SLOT_ENTRIES=48``
+     - 33,948
+     - 4,325.6
      - 83,092 (61,122 before that change)
-     - 59,858 before that change
+     - 83,086 (59,858 before that change)
 
 The field size, not NM, sets the size of a lane of ``nbl_vnu``. At
 GF_PMAX 6 the lane measured 50,605 cells with NM 12 and 48,624 with NM 8,
@@ -1998,10 +2057,10 @@ GF_PMAX 5) and 56,342 for ``nbl_host`` (the same with one job).
 
 The slot tables are now one storage read through two ports, and
 ``CFG.SLOTS`` and ``CFG.SLOT_ENTRIES`` size both units. ``nbl_code`` measures
-19,104 cells at full size and needs no reduced build. With two slots of 48
+19,287 cells at full size and needs no reduced build. With two slots of 48
 entries it measures 12,696 cells and 1,654.2 um2. ``nbl_host`` keeps 83,092
 cells at full size, most of them in the storage and its two selects, and
-comes below 40,000 cells with two slots of 48 entries (33,960 cells), the
+comes below 40,000 cells with two slots of 48 entries (33,948 cells), the
 build that ``make lint`` and ``make test_host`` run. That build cannot hold
 the default code of 90 entries. With one slot of 96 entries it measures
 40,848 cells, and 36,040 cells (4,603.2 um2) with one job as well
@@ -2064,6 +2123,16 @@ same result, and ``make gate_test`` completes both jobs as the model does
 1,605, and the test ends after 1,941 cycles. That run was not compared with
 the RTL built with ``NBL_GATE``. Its build took about 7 minutes with three
 build jobs while a top-level testbench was built beside it.
+
+On the netlist of the release RTL (13584d7, section "Whole block"), ``make
+gate_reset`` passes with the same result (0 control checks failed, 225 data
+bits unknown after 200 cycles), and ``make gate_test`` passes with 12 checks,
+the decode done at cycle 1,570, the encode at cycle 1,605 and 1,941 cycles
+in all. ``make gate_rtl`` on the same RTL printed the same 32 lines, so the
+netlist and the RTL agree on every event, its time, the bus cover counts and
+the cycle count of the test. The Icarus build and run took 3 minutes, and
+``make gate_test`` took 12 minutes in all with four build jobs, beside a
+layout of ``nbl_enc``.
 
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``

@@ -24,7 +24,7 @@ symbols are loaded at run time into four code slots.
 
 ## Status
 
-Every unit is built and wired into `nbl_top`, and each has its own testbench
+This is release 1.0, and the `ID` register reads 0x4E424C10. Every unit is built and wired into `nbl_top`, and each has its own testbench
 that compares it with the Python reference model. The decode core is bit-exact
 with the model on every test frame. The top-level testbench runs jobs from
 descriptor through DMA, staging, decode, output and completion, with random
@@ -38,20 +38,20 @@ for `nbl_enc`, and the number of slots and entries per slot are fields of the
 configuration struct. The DMA client buffers hold 26 beats in bursts of 2,
 sized to the traffic of each client, and a combining decode reaches 8 reads
 outstanding. A failed job issues no new address on AXI after the cycle that
-follows its error response. The whole block synthesizes to 113,239 um2 of
+follows its error response. The whole block synthesizes to 113,219 um2 of
 standard cells and meets 400 MHz at the slow corner with at least 0.669 ns
 of slack. The model implements HARQ combining, and the HARQ expectations of the
 staging and top-level tests come from it. The fixed point as specified
 reaches FER 1e-2 within 0.043 dB of floating-point Min-max with 5,000 frames
 per point, within 0.260 dB with one punctured block column and within
 0.056 dB with 40 shortened symbols, also with 5,000 frames per point. `make
-pnr` lays out one unit at a time. `nbl_ctrl`, `nbl_out`, `nbl_enc`,
-`nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app` pass it at full size,
-and `nbl_vnu` and `nbl_perm` pass it at reduced builds below 40,000 cells
-that the tests run. `nbl_dma`, `nbl_code` and `nbl_host` have such builds
-but have not been laid out. `make gatesim` simulates the netlist of the
-whole block, and its reset check and its decode and encode pass on the
-present RTL.
+pnr` lays out one unit at a time, and every unit passes it at the WC and BC
+corners: `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`,
+`nbl_cnu`, `nbl_app` and `nbl_code` at full size, and `nbl_vnu`,
+`nbl_perm`, `nbl_dma` and `nbl_host` at reduced builds below 40,000 cells
+that the tests run. Six of the layouts were run on earlier RTL (see Known
+issues). `make gatesim` simulates the netlist of the whole block, and its
+reset check and its decode and encode pass on the release RTL.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -134,11 +134,11 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `nbl_code` | 18,700 cells, 2,436 um2, 2,440 flop bits (before: 63,371 cells, 7,234 um2, 5,535 flop bits) | | `make synth SYN_TOP=nbl_code` |
 | `nbl_dma` | 48,028 cells, 6,342 um2, 6,669 flop bits (before the buffers were sized: 78,077 cells, 10,449 um2, 12,121 flop bits) | | `make synth SYN_TOP=nbl_dma` |
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| whole block `nbl_top` at 400 MHz, slow corner | 901,616 cells, 113,239 um2, 91,909 flop bits and 12 RAM macros, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
+| whole block `nbl_top` at 400 MHz, slow corner | 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the release RTL, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
-| layout of one unit, WC and BC | passed at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` and `nbl_app`, and at reduced builds by `nbl_vnu` and `nbl_perm` (0 DRC, 0 unrouted nets, worst setup +441.9 ps in `nbl_vnu` at WC, worst hold +12.5 ps in `nbl_app` at BC), `nbl_dma`, `nbl_code` and `nbl_host` not laid out | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
-| whole-block netlist at gate level | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all (not compared with an RTL run at this revision) | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` |
-| builds for layout below 40,000 cells | each a build that a test runs. Laid out and passed: `nbl_vnu` at GF_PMAX 5 (27,641 cells in `make pnr_synth`, before its widths followed GF_PMAX), `nbl_perm` at LANES 4 and GF_PMAX 5 (30,679). Chosen, not laid out: `nbl_dma` 38,760 with 2-beat read buffers, `nbl_code` 19,104 at full size, `nbl_host` 33,960 with two slots of 48 entries (83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
+| layout of one unit, WC and BC | passed by every unit: at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` (one lane), `nbl_app` and `nbl_code`, and at reduced builds by `nbl_vnu` (one lane), `nbl_perm`, `nbl_dma` and `nbl_host`; 0 DRC, 0 unrouted nets, worst setup +341.0 ps (`nbl_vnu` at WC), worst hold +12.5 ps (`nbl_app` at BC); the layouts of `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr` and `nbl_cnu` were run on earlier RTL (see Known issues) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` with the builds of the design chapter (sections Layout and Reduced builds) |
+| whole-block netlist at gate level, release RTL | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all, the same 32 lines of events, bus cover counts and cycle count as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` (which runs `make gate_rtl` and compares) |
+| builds for layout below 40,000 cells | each a build that a test runs, all laid out and passed: `nbl_vnu` at GF_PMAX 5 (27,243 cells in `make pnr_synth`), `nbl_perm` at LANES 4 and GF_PMAX 5 (30,679), `nbl_dma` with 2-beat read buffers (38,918), `nbl_code` at full size (19,287), `nbl_host` with two slots of 48 entries (33,948; 83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
 | SRAM of the default build | 374,592 bits in 12 RAM wrappers (section Memory) | at most 380,000 bits | `make synth` (its `ram_lib` line sums the arrays of the RAM wrappers) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 117,687 um2, 950,060 cells, 86,086 flop bits (128,534 um2 before the code-slot and DMA changes, 189,061 before the shared lane) | least area | `make synth SYN_TOP=<unit>` |
 | DMA client buffers | 26 beats, 3,328 bits (68 beats and 8,704 bits before), of the 6,669 flop bits of `nbl_dma` | | design chapter (section DMA buffers), `make synth SYN_TOP=nbl_dma` |
@@ -152,7 +152,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | RTL line coverage over the top-level runs | 98.0% (3,365 of 3,432) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 98.2% (1,275 of 1,298) | 90% | `make coverage` |
 | mutant rows killed | 30 of 30 run, 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
-| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 41 minutes (2,457 s), of which the test step 35 minutes and the mutant step 6, while other builds ran on the other cores, on the tree before the last changes to the documents, the layout set-up and the named widths of the assertion counters of `nbl_top` | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the release RTL and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 6 of the 8 cores (`taskset -c 2-7`) | 26 minutes (1,563 s), of which the test step 24 minutes and the mutant step 2, on cores shared with a layout and a gate-level check | at most 30 minutes on 8 cores | `.ci/run` |
 
 Area by unit, in um2 of standard cells at the slow corner. *Alone* is each
@@ -166,7 +166,7 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 |---|---|---|---|
 | `nbl_vnu`, 8 lanes | 51,528 | 45,707 | +0.704 |
 | `nbl_cnu`, 8 lanes | 31,368 | 29,253 | +1.351 |
-| `nbl_host` | 10,539 | 10,536 | +1.317 |
+| `nbl_host` | 10,539 | 10,517 | +1.263 |
 | `nbl_perm` | 9,898 | 9,405 | +0.669 |
 | `nbl_dma` | 6,342 | 6,209 | +1.395 |
 | `nbl_ctrl` | 2,748 | 2,756 | +1.345 |
@@ -177,7 +177,7 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 | `nbl_out` | 237 | 224 | +1.411 |
 | `nbl_app` | 45 | 45 | +1.583 |
 | glue of `nbl_core` and `nbl_top` | not synthesized alone | 4,174 | +1.099 |
-| total | 117,687 without the glue | 113,239 | +0.669 |
+| total | 117,687 without the glue | 113,219 | +0.669 |
 
 ## Memory
 
@@ -244,31 +244,32 @@ or a weakness found by a probe.
   its shared modules were factored out and before the abort change, and
   those of `nbl_ctrl` before its split into three modules. Their figures
   inside the whole block are current.
-- `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`,
-  `nbl_cnu` (one lane) and `nbl_app` pass `make pnr PNR_TOP=<unit>` at full
-  size, all with hold repaired to 20 ps. `nbl_app` passes with its macros
-  placed as an array by `syn/app_macros.tcl`. Its detailed routing takes
-  14.15 GB of memory with two threads. These layouts were run on the RTL
-  before the code-slot, DMA, width and abort changes, which change these
-  units only in the names of widths, the split of `nbl_ctrl` into three
-  modules, the entry port of `nbl_enc` and, in `nbl_ratemat`, the abort.
-- `nbl_vnu` (GF_PMAX 5) and `nbl_perm` (LANES 4, GF_PMAX 5) pass layout
-  only at reduced builds, which `make test_vnu`, `make test_core` and `make
-  test_app` run, and on the RTL before the width changes, which at GF_PMAX 5
-  narrow the symbol and exponent paths of both. `nbl_dma` (2-beat read
-  buffers), `nbl_code` (full size) and `nbl_host` (two slots of 48 entries)
-  have builds below 40,000 cells that tests run, but none has been laid out.
+- Four layouts were run on earlier RTL: `nbl_ctrl` and `nbl_out` on
+  adb7579, `nbl_symllr` and `nbl_cnu` (one lane) at a commit that was not
+  recorded, before the code-slot, DMA, width and abort changes. Since then
+  these units changed only in the names of widths and, in `nbl_ctrl`, by its
+  split into three modules, but the netlists of the release RTL were not laid
+  out. `nbl_app` was laid out on 0adefb0, whose `nbl_app` is that of the
+  release. `nbl_enc` and `nbl_ratemat` were laid out again on the release
+  RTL. All layouts repair hold to 20 ps, and `nbl_app` passes with its macros
+  placed as an array by `syn/app_macros.tcl`; its detailed routing takes
+  14.15 GB of memory with two threads.
+- `nbl_vnu` (one lane at GF_PMAX 5), `nbl_perm` (LANES 4, GF_PMAX 5),
+  `nbl_dma` (2-beat read buffers) and `nbl_host` (two slots of 48 entries)
+  pass layout only at reduced builds, which `make test_vnu`, `make
+  test_core`, `make test_app`, `make test_dma` and `make test_host` run. At
+  full size each is past 40,000 cells, the size up to which units are laid
+  out here (design chapter, section Reduced builds), and none was laid out at
+  full size.
 - `nbl_host` grew by 2,150 um2 (to 10,539 alone) with the slot storage and
   its two read ports, while `nbl_code` shrank by 4,798 um2 and the select in
   `nbl_top` went. Dropping the block-row field of a stored entry would save
   part of the storage, and has not been built.
-- `make gate_reset` and `make gate_test` pass on the netlist of the present
-  RTL (synthesized before the last, assertion-only changes to `nbl_top` and
-  `nbl_host`). The cycles of `gate_test` were not compared with the RTL
-  built with `NBL_GATE` at this revision. The build of `gate_test` had
-  failed on the testbench, because `bubble_field_change` read two cover
-  counters of the RTL by hierarchical name, and that test now reads them
-  only outside the gate-level build.
+- `make gate_reset` and `make gate_test` pass on the netlist of the release
+  RTL, and the decode and encode print the same events at the same times,
+  bus cover counts and cycle count as the same test on the RTL. The gate-level
+  decode and encode are one test on the smallest code; the other tests do
+  not run at gate level.
   The first reset runs failed only because Icarus Verilog 13.0
   returns 1 from `$isunknown` of a wide AND that is all 0, and the testbench
   now avoids that call. The decode and encode run in Verilator with flop
@@ -277,10 +278,6 @@ or a weakness found by a probe.
   Gate-level simulation).
 - Inside the block the longest stage has 1.617 ns of logic, in `nbl_perm`,
   0.017 ns over the budget of about 1.6 ns, with +0.669 ns of slack.
-- Release 1.0 is not named, because `nbl_dma`, `nbl_code` and `nbl_host`
-  have not been laid out, and `nbl_vnu` and `nbl_perm` were laid out before
-  the width changes. The `ID`
-  register reads revision 0.1.
 - With one punctured block column the fixed point as specified is 0.260 dB
   from floating point at FER 1e-2 (5,000 frames per point), within the
   0.3 dB target by 0.04 dB. A model option (erased-edge basis with
