@@ -1674,23 +1674,23 @@ load average stayed between 8 and 24, so runtimes are long.
      - result
    * - ``nbl_ctrl``
      - LANES 8, NM 16, GF_PMAX 6
-     - adb7579
-     - 4
-     - 23,767 + 0
-     - 2,912.5
-     - 42.3 %
-     - +1,002.3 / +1,218.2
+     - 13584d7
+     - 6
+     - 23,763 + 0
+     - 2,905.3
+     - 42.2 %
+     - +928.2 / +1,193.3
      - 0 / 0
-     - +26.8 / +18.6
+     - +26.5 / +17.2
      - 0
      - 0
-     - 76.9 min
-     - 7.55 GB
+     - 26.2 min
+     - 8.38 GB
      - passed
    * - ``nbl_out``
      - LANES 8, NM 16, GF_PMAX 6
-     - adb7579
-     - 4
+     - 13584d7
+     - 6
      - 2,197 + 0
      - 266.3
      - 45.8 %
@@ -1699,8 +1699,8 @@ load average stayed between 8 and 24, so runtimes are long.
      - +34.1 / +17.7
      - 0
      - 0
-     - 3.9 min
-     - 1.88 GB
+     - 7.7 min
+     - 2.28 GB
      - passed
    * - ``nbl_enc``
      - LANES 8, NM 16, GF_PMAX 6
@@ -1734,8 +1734,8 @@ load average stayed between 8 and 24, so runtimes are long.
      - passed
    * - ``nbl_symllr``
      - LANES 8, NM 16, GF_PMAX 6
-     - not recorded
-     - 3
+     - 13584d7
+     - 6
      - 9,582 + 0
      - 1,338.3
      - 42.8 %
@@ -1744,8 +1744,8 @@ load average stayed between 8 and 24, so runtimes are long.
      - +44.4 / +19.1
      - 0
      - 0
-     - 28.8 min
-     - 3.72 GB
+     - 16.5 min
+     - 4.58 GB
      - passed
    * - ``nbl_cnu`` (one lane)
      - LANES 8, NM 16, GF_PMAX 6
@@ -1853,19 +1853,34 @@ load average stayed between 8 and 24, so runtimes are long.
      - 11.27 GB
      - passed
 
+``nbl_enc``, ``nbl_ratemat``, ``nbl_out`` and ``nbl_symllr`` were laid out
+again on the release RTL, with the same set-up, and pass. ``nbl_enc`` has
+grown with its entry port and row scan (7,686 cells against 5,879 before),
+and ``nbl_ratemat`` with the abort (6,519 against 6,214). ``nbl_out`` and
+``nbl_symllr`` gave the same cells, area and slack as their runs before the
+width changes, which changed only names in these units. ``nbl_ctrl``,
+split into three modules since its run on adb7579, was laid out again on the
+release RTL as well and passes (23,763 cells against 23,767, and 6,136, 793,
+503, 3 and 0 violations in the passes of the detailed router).
+``nbl_cnu`` (one lane) was laid out before the code-slot, DMA, width and abort
+changes, at a commit that was not recorded, and has not been laid out on the
+release RTL. Since 0adefb0 only the names of its widths changed, and its
+changes between that run and 0adefb0 are not known.
+
 The first run of ``nbl_ctrl`` was stopped in the first pass of detailed
 routing, where the router showed 1,220 violations at 40 %. That count is not
 a fault of the set-up. The first pass routes every net once, and the later
 passes rip up and reroute the nets around each violation, so a count of that
 size is normal there. In the second run, with three threads and no hold
 repair margin, the passes of the detailed router ended with 6,277, 711, 394,
-3, 1, 1 and 0 violations, and in the run of the table with 6,161, 702, 378,
+3, 1, 1 and 0 violations, and in its run on adb7579 with 6,161, 702, 378,
 10, 1, 1 and 0. Global routing had left no overflow on any layer (M2 used
 39 % and M3 32 % of their tracks in the second run), and the 787 pins of the
 unit fill 23 % of the pin slots. Utilization, density, layer limits and pin
 placement were therefore left as they were. Detailed routing takes most of
-the run (81 of 106 minutes in the second run, 61 of 77 in the run of the
-table) and most of the memory (7.55 GB with four threads).
+the run (81 of 106 minutes in the second run, 61 of 77 in the run on
+adb7579) and most of the memory (7.55 GB with four threads on adb7579,
+8.38 GB with six on the release RTL).
 
 The first run of ``nbl_ratemat`` failed by 5.4 ps of hold at BC, on the
 path from a register to the write data of the first macro of its staging RAM
@@ -1879,10 +1894,11 @@ with the margin, passed. The runs made before the change, with a margin of
 0, have left the table: that of ``nbl_ratemat``, and those of ``nbl_ctrl``
 and ``nbl_out``, which passed with a hold slack of +6.6 / +4.1 ps and
 +34.5 / +14.6 ps at WC / BC. Both units were laid out again with the margin
-and pass, ``nbl_ctrl`` now with +26.8 / +18.6 ps and ``nbl_out`` with
-+34.1 / +17.7 ps.
+and passed on adb7579, ``nbl_ctrl`` with +26.8 / +18.6 ps and ``nbl_out``
+with +34.1 / +17.7 ps. The rows of the table are their runs on the release
+RTL.
 
-``nbl_symllr`` passes at full size, with 3 threads. ``nbl_app`` (48
+``nbl_symllr`` passes at full size. ``nbl_app`` (48
 register-file macros at LANES 8 and few cells) passes at full size too. At
 40 % utilization the macros and their halos filled 65 % of the core, and
 detailed placement found no site for 98 cells, most of them tie cells and

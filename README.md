@@ -49,8 +49,8 @@ pnr` lays out one unit at a time, and every unit passes it at the WC and BC
 corners: `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`,
 `nbl_cnu`, `nbl_app` and `nbl_code` at full size, and `nbl_vnu`,
 `nbl_perm`, `nbl_dma` and `nbl_host` at reduced builds below 40,000 cells
-that the tests run. Six of the layouts were run on earlier RTL (see Known
-issues). `make gatesim` simulates the netlist of the whole block, and its
+that the tests run. One of the layouts (`nbl_cnu`) was run on earlier RTL
+(see Known issues). `make gatesim` simulates the netlist of the whole block, and its
 reset check and its decode and encode pass on the release RTL.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
@@ -136,7 +136,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
 | whole block `nbl_top` at 400 MHz, slow corner | 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the release RTL, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
-| layout of one unit, WC and BC | passed by every unit: at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` (one lane), `nbl_app` and `nbl_code`, and at reduced builds by `nbl_vnu` (one lane), `nbl_perm`, `nbl_dma` and `nbl_host`; 0 DRC, 0 unrouted nets, worst setup +341.0 ps (`nbl_vnu` at WC), worst hold +12.5 ps (`nbl_app` at BC); the layouts of `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr` and `nbl_cnu` were run on earlier RTL (see Known issues) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` with the builds of the design chapter (sections Layout and Reduced builds) |
+| layout of one unit, WC and BC | passed by every unit: at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` (one lane), `nbl_app` and `nbl_code`, and at reduced builds by `nbl_vnu` (one lane), `nbl_perm`, `nbl_dma` and `nbl_host`; 0 DRC, 0 unrouted nets, worst setup +341.0 ps (`nbl_vnu` at WC), worst hold +10.0 ps (`nbl_ratemat` at BC); the layout of `nbl_cnu` was run on earlier RTL (see Known issues) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` with the builds of the design chapter (sections Layout and Reduced builds) |
 | whole-block netlist at gate level, release RTL | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all, the same 32 lines of events, bus cover counts and cycle count as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` (which runs `make gate_rtl` and compares) |
 | builds for layout below 40,000 cells | each a build that a test runs, all laid out and passed: `nbl_vnu` at GF_PMAX 5 (27,243 cells in `make pnr_synth`), `nbl_perm` at LANES 4 and GF_PMAX 5 (30,679), `nbl_dma` with 2-beat read buffers (38,918), `nbl_code` at full size (19,287), `nbl_host` with two slots of 48 entries (33,948; 83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
 | SRAM of the default build | 374,592 bits in 12 RAM wrappers (section Memory) | at most 380,000 bits | `make synth` (its `ram_lib` line sums the arrays of the RAM wrappers) |
@@ -153,7 +153,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | RTL branch coverage over the same runs | 98.2% (1,275 of 1,298) | 90% | `make coverage` |
 | mutant rows killed | 30 of 30 run, 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the release RTL and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 6 of the 8 cores (`taskset -c 2-7`) | 26 minutes (1,563 s), of which the test step 24 minutes and the mutant step 2, on cores shared with a layout and a gate-level check | at most 30 minutes on 8 cores | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores | 18 minutes (1,078 s), of which the test step 15 minutes and the mutant step 3, on be02785 (the release RTL and tests), while layouts of `nbl_out` and `nbl_symllr` with 6 threads ran on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
 
 Area by unit, in um2 of standard cells at the slow corner. *Alone* is each
 unit synthesized as the top (`make synth SYN_TOP=<unit>`, lanes times 8),
@@ -244,16 +244,14 @@ or a weakness found by a probe.
   its shared modules were factored out and before the abort change, and
   those of `nbl_ctrl` before its split into three modules. Their figures
   inside the whole block are current.
-- Four layouts were run on earlier RTL: `nbl_ctrl` and `nbl_out` on
-  adb7579, `nbl_symllr` and `nbl_cnu` (one lane) at a commit that was not
-  recorded, before the code-slot, DMA, width and abort changes. Since then
-  these units changed only in the names of widths and, in `nbl_ctrl`, by its
-  split into three modules, but the netlists of the release RTL were not laid
-  out. `nbl_app` was laid out on 0adefb0, whose `nbl_app` is that of the
-  release. `nbl_enc` and `nbl_ratemat` were laid out again on the release
-  RTL. All layouts repair hold to 20 ps, and `nbl_app` passes with its macros
-  placed as an array by `syn/app_macros.tcl`; its detailed routing takes
-  14.15 GB of memory with two threads.
+- `nbl_cnu` (one lane) was laid out at a commit that was not
+  recorded, before the code-slot, DMA, width and abort changes, and not
+  again on the release RTL. Since 0adefb0 only the names of its widths
+  changed. `nbl_app` was laid out on 0adefb0, whose `nbl_app` is that of the
+  release, and every other unit on the release RTL. All layouts repair hold
+  to 20 ps, and `nbl_app` passes with its macros placed as an array by
+  `syn/app_macros.tcl`; its detailed routing takes 14.15 GB of memory with
+  two threads.
 - `nbl_vnu` (one lane at GF_PMAX 5), `nbl_perm` (LANES 4, GF_PMAX 5),
   `nbl_dma` (2-beat read buffers) and `nbl_host` (two slots of 48 entries)
   pass layout only at reduced builds, which `make test_vnu`, `make
