@@ -81,7 +81,9 @@ Job pipeline
 ------------
 
 Jobs flow in order through four stages. At most one job is in stage and at
-most one in execute.
+most one decode is in each core. An encode and a job that failed before
+execute pass execute without a core and wait in the job table for their
+completion.
 
 .. list-table::
    :header-rows: 1
@@ -90,13 +92,13 @@ most one in execute.
      - work
    * - fetch
      - ``nbl_host`` reads descriptors through ``nbl_dma``, validates them and
-       places them in the job table (depth 4).
+       places them in the job table (depth 4, or 8 with two pipelines).
    * - stage
      - DECODE: ``nbl_dma`` reads the LLR stream and, when ``combine`` is set,
        the HARQ stream. ``nbl_ratemat`` fills the staging RAM and writes the
        combined stream back to the HARQ buffer. ENCODE: ``nbl_enc`` reads the
-       information symbols, encodes and writes the codeword, and the job then
-       waits in the job table for retirement, which frees the stage.
+       information symbols, encodes and writes the codeword. That frees the
+       stage, and the job then waits in the job table for its completion.
    * - execute
      - DECODE only: ``nbl_symllr`` turns the staged LLRs into channel
        vectors, which releases the staging RAM, the variable-node lanes
@@ -122,8 +124,11 @@ while rows of job k wait in the APP. Without that hold, a job with a shorter
 code would finish its init early, and its decode could end before the output
 of job k had been read.
 The output writes of job k can still be in flight over AXI when the decode of
-job k+1 ends. The finished decode then waits in the job table until job k has
-left retirement, so either order of finishing is handled.
+job k+1 ends. The finished decode then waits in the job table until
+``nbl_out`` has received the last write response of job k, so either order of
+finishing is handled. ``nbl_out`` works on one output at a time from its row
+reads to that response, so an error response of the write client always
+belongs to the output being written.
 
 A job that fails takes one abort path wherever it is. The DMA client of the
 failed transfer stops two cycles after the error response and shows the error
@@ -135,6 +140,138 @@ error, except for the beats already queued for W), and it releases the
 staging RAM at once. It then passes execute as a bubble and retires in order
 with its status. An error on the output write of job k never blocks the init
 of job k+1.
+
+Second decoder pipeline
+-----------------------
+
+A build with ``CFG.PIPES = 2`` instantiates the decode core twice
+(``gen_core[0].u_core`` and ``gen_core[1].u_core`` in ``nbl_top``). Each core
+has its own ``nbl_code``, ``nbl_ctrl``, ``nbl_app``, ``nbl_perm`` and lanes,
+and its own APP, check-state, edge and channel-decision memories.
+``nbl_host``, ``nbl_dma``, ``nbl_ratemat``, the staging RAM, ``nbl_symllr``,
+``nbl_enc`` and ``nbl_out`` are shared. The front end stays one job at a time.
+Staging a default-code decode takes about 600 cycles of bus time and its init
+773 cycles, so one front end keeps two cores of about 30,000 cycles each
+busy. ``CFG.PIPES = 1`` is the release build, with one core at
+``gen_core[0].u_core``.
+
+.. code-block:: text
+
+   nbl_ratemat --> staging RAM --+--> nbl_symllr --> [reg] --+--> core 0 --+
+                                 |                           +--> core 1 --+--> [reg] --> nbl_out
+                                 +--> nbl_enc
+
+Dispatch
+~~~~~~~~
+
+``nbl_host_jobs`` keeps two marks for each core. A core is busy from the
+handshake that gives it a decode until its done handshake, and ``nbl_out``
+holds it (``out_hold``) from that done handshake until it has read the last
+output row of the core. A core that is neither is empty. The next staged
+decode in job order is offered to the lowest empty core. When no core is
+empty, it is offered to the core whose output ``nbl_out`` is reading, and its
+init then trails the output read row by row as in the release (section "APP
+init through the lanes"). A core that has finished but whose output has not
+started is never offered a decode, because its rows could wait behind the
+output of the other core for a long time. Once offered, a decode stays
+offered to that core until it is taken, because the core's handshake must not
+change under it. A job that failed in fetch or stage, and an encode, takes no
+core and passes execute at once.
+
+``nbl_top`` records the core of the decode at the handshake (``init_core``)
+and sends the channel vectors to that core only. ``nbl_symllr`` sees the
+hold and the output frontier of that core alone, so an output read on the
+other core never slows the init.
+
+Output order
+~~~~~~~~~~~~
+
+Cores finish in any order, and the output follows the order of finishing.
+``nbl_host_jobs`` queues the cores as they finish, the lower one first when
+both finish in the same cycle, and offers the head of the queue to
+``nbl_out`` with the job of that core's entry. ``nbl_out`` latches the core
+(``out_core``), and ``nbl_top`` routes its row reads to that core and the
+responses back. The core's status and iterations are written into the job's
+entry at the done handshake, and the symbols changed and an output
+``AXI_ERR`` when ``nbl_out`` reports the end of the write. From the done
+handshake on, nothing of the job is read from the core but its APP rows and
+channel decisions, so a core that takes its next job while its output is
+still being read cannot change that output or its record.
+
+Completions stay in job order. The record of each job is built from its
+entry alone, and the completion writer waits for the job at the head of the
+table, so a full completion ring or a failed completion write holds records
+but never a core. An early-terminated decode on one core is written out and
+releases its core while an older decode still runs on the other.
+
+The job table holds 8 jobs with two pipelines: one job being fetched and
+validated, one in stage, one in each core, and finished jobs waiting behind
+an older one. The depth is a power of two because the table's pointers wrap
+by their extra bit. ``CONFIG.JOBS`` reads the depth.
+
+Code slots with two cores
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each core reads the slot storage through a code port of its own, so the
+storage has three read ports with the encoder's. A core reads one entry for
+every window of each stream, 14,400 entries in a default-code decode of about
+30,400 cycles, so one port shared by two cores would be busy for about 95 %
+of the cycles before the encoder and the derivations had any. A commit is sent
+to both cores, each derives its own edge-order bits through its port in the
+cycles its walk leaves free, also while it decodes, and the commit resolves
+when both report that they are done. The commit does not wait for a core to
+become empty. A commit into a slot that a queued job
+uses is refused as in the release, whichever core the job runs on, because
+every job in the table marks its slot in use until its completion is
+written.
+
+Register stages
+~~~~~~~~~~~~~~~
+
+The channel vectors on their way to the two cores and the output rows on
+their way from them into ``nbl_out`` each pass one register stage in the
+two-pipeline build, because their delay is mostly wire between the two cores,
+which synthesis does not see. The channel register delays every init row by
+one cycle, and the last row of the init travels through it with its data, so
+the core starts its decode only after that row is written. ``nbl_top``
+records the core of the init at the handshake, and ``nbl_symllr`` issues its
+first staging read at least four cycles later, after its set-up steps, so the
+hold and frontier it sees already belong to that core. The output register
+adds one cycle to the row read latency. ``nbl_out`` keeps its credit of one
+beat of rows in flight, so each beat of output takes one cycle more, about
+95 cycles for a default-code decode, which only delays the release of a core
+whose next decode already trails the read. The response select follows
+``out_core``, which changes only when ``nbl_out`` takes its next output, after
+the last response of the current one. The one-pipeline build has neither
+stage.
+
+Errors, reset and memory
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The abort path belongs to the job and is unchanged. A job that fails in
+fetch or stage never reaches a core. A decode is staged only once every HARQ
+write-back burst of the job has its response, so no staging error can arrive
+after its init has started. An error on the output write of a job does not
+stop ``nbl_out`` reading the rows of its core. The write client takes the
+beats of bursts not yet claimed without waiting for the bus, and the beats of
+bursts whose address was accepted go out with WSTRB = 0 as fast as the bus
+takes them, so the core is released after the row reads of the job plus the
+W stall of at most those claimed bursts. One reset covers the block and both
+cores.
+
+The second core adds its own memories, 320,160 bits, and no other memory
+grows, so the two-pipeline build holds 694,752 bits of SRAM. The limit of
+380,000 bits applies to the one-pipeline build.
+
+Changes in the one-pipeline build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The job table of the release build is the two-pipeline table at one core,
+and it behaves as the release did for decodes: the next decode waits until
+``nbl_out`` has taken the previous one, and every figure of the release is
+kept. A job that takes no core now passes execute as soon as it is staged,
+without waiting for the decode ahead of it to finish, and its record is ready
+a cycle earlier. Its completion still waits for every older job.
 
 Code slots
 ----------

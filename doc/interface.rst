@@ -258,6 +258,11 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - 0
      - geometry of the active code in slot s (s = 0 to 3, 0 for a slot that
        is not built)
+   * - 0x070
+     - ``PIPES``
+     - RO
+     - build
+     - number of decode pipelines
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -305,7 +310,7 @@ and ``MAJOR`` and accept any ``MINOR``.
    * -
      - 31:24
      - ``JOBS``
-     - depth of the job table (4)
+     - depth of the job table (4, or 8 with two decode pipelines)
    * - ``CTRL``
      - 0
      - ``ENABLE``
@@ -319,7 +324,7 @@ and ``MAJOR`` and accept any ``MINOR``.
      - ``HALTED``
      - fetching is stopped by a bit of ``ERR_STATUS``
    * -
-     - 10:8
+     - 11:8
      - ``JOBS``
      - number of jobs in the job table
    * - ``INT_STATUS``, ``INT_ENABLE``
@@ -399,6 +404,11 @@ and ``MAJOR`` and accept any ``MINOR``.
      - ``ENTRIES``
      - entries of a code slot and of the shadow table (96, fewer in a build
        for layout)
+   * - ``PIPES``
+     - 3:0
+     - ``COUNT``
+     - number of decode pipelines (1, or 2 in a build with a second
+       pipeline)
    * - ``CODE_ENTRIES``
      - 6:0
      - ``COUNT``
@@ -623,6 +633,13 @@ when you see a record with status OK or MAX_ITER, the job's output and HARQ
 data are in memory. Up to ``CONFIG.JOBS`` jobs are in the block at once. The
 block stages the input of the next job while the current one decodes, and an
 ENCODE runs while an earlier DECODE is decoding.
+
+A build with two decode pipelines (``PIPES.COUNT`` = 2) decodes two jobs at
+once. A later decode can finish before an earlier one, for example when it
+stops early, and its output buffer is then written first. The order of the
+writes to the buffers of different jobs is free. Completion records keep the
+order of the submission ring, so a record still tells you that the job's
+buffers are in memory. Results never depend on the number of pipelines.
 
 Memory buffers
 ~~~~~~~~~~~~~~

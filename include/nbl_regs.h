@@ -30,6 +30,7 @@
 #define NBL_LOAD_STATUS 0x054u
 #define NBL_SLOT_ENTRIES 0x05Cu
 #define NBL_SLOT_GEOM(slot) (0x060u + 4u * (uint32_t)(slot))
+#define NBL_PIPES 0x070u
 
 #define NBL_ID_VALUE 0x4E424C10u
 
@@ -48,13 +49,16 @@
 /* SLOT_ENTRIES */
 #define NBL_SLOT_ENTRIES_COUNT(v) ((v) & 0x7Fu)
 
+/* PIPES */
+#define NBL_PIPES_COUNT(v) ((v) & 0xFu)
+
 /* CTRL */
 #define NBL_CTRL_ENABLE (1u << 0)
 
 /* STATUS */
 #define NBL_STATUS_IDLE (1u << 0)
 #define NBL_STATUS_HALTED (1u << 1)
-#define NBL_STATUS_JOBS(v) (((v) >> 8) & 0x7u)
+#define NBL_STATUS_JOBS(v) (((v) >> 8) & 0xFu)
 
 /* INT_STATUS and INT_ENABLE */
 #define NBL_INT_COMPLETION (1u << 0)

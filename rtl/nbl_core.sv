@@ -603,8 +603,8 @@ module nbl_core #(
 
 `ifndef SYNTHESIS
   // Check a stored vector for the run-time field
-  function automatic logic well_formed(logic [FIELD_W-1:0] p, logic [Q-1:0] mask,
-                                       logic [DEC_W-1:0] dec);
+  function automatic logic stored_formed(logic [FIELD_W-1:0] p, logic [Q-1:0] mask,
+                                         logic [DEC_W-1:0] dec);
     int unsigned q;
     int unsigned expected;
     q = 1 << p;
@@ -616,9 +616,11 @@ module nbl_core #(
   logic [LANES-1:0] update_formed;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      init_formed[lane]   = well_formed(field_p, init_vec[lane].mask, init_vec[lane].dec);
-      update_formed[lane] = well_formed(field_p, vnu_out_vec[lane].mask, vnu_out_vec[lane].dec);
+    for (int unsigned row_lane = 0; row_lane < LANES; row_lane++) begin
+      init_formed[row_lane] =
+          stored_formed(field_p, init_vec[row_lane].mask, init_vec[row_lane].dec);
+      update_formed[row_lane] =
+          stored_formed(field_p, vnu_out_vec[row_lane].mask, vnu_out_vec[row_lane].dec);
     end
   end
 

@@ -4,75 +4,80 @@ module nbl_host #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter type lite_req_t = nbl_pkg::lite_req_t,
     parameter type lite_rsp_t = nbl_pkg::lite_rsp_t,
-    parameter int unsigned JOBS = 4,
+    parameter int unsigned JOBS = (CFG.PIPES > 1) ? 8 : 4,
+    localparam int unsigned PIPES = CFG.PIPES,
+    localparam int unsigned CORE_W = (PIPES > 1) ? $clog2(PIPES) : 1,
     localparam int unsigned ADDR_W = CFG.AXI_ADDR_W,
     localparam int unsigned DATA_W = CFG.AXI_DATA_W,
     localparam int unsigned BYTES_W = nbl_pkg::BYTES_W,
     localparam int unsigned CHANGED_W = 16
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  lite_req_t                              lite_req,
-    output lite_rsp_t                              lite_rsp,
-    output logic                                   irq,
-    output logic                                   fetch_req_valid,
-    input  logic                                   fetch_req_ready,
-    output logic             [         ADDR_W-1:0] fetch_req_addr,
-    output logic             [        BYTES_W-1:0] fetch_req_bytes,
-    input  logic                                   fetch_data_valid,
-    output logic                                   fetch_data_ready,
-    input  logic             [         DATA_W-1:0] fetch_data,
-    input  logic                                   fetch_data_last,
-    input  logic                                   fetch_done_valid,
-    input  logic                                   fetch_done_err,
-    output logic                                   fetch_cancel,
-    output logic                                   cpl_req_valid,
-    input  logic                                   cpl_req_ready,
-    output logic             [         ADDR_W-1:0] cpl_req_addr,
-    output logic             [        BYTES_W-1:0] cpl_req_bytes,
-    output logic                                   cpl_data_valid,
-    input  logic                                   cpl_data_ready,
-    output logic             [         DATA_W-1:0] cpl_data,
-    input  logic                                   cpl_done_valid,
-    input  logic                                   cpl_done_err,
-    output logic                                   cpl_cancel,
-    output nbl_pkg::geom_t   [ nbl_pkg::SLOTS-1:0] slot_geom,
-    input  logic                                   code_req_valid,
-    input  logic             [nbl_pkg::SLOT_W-1:0] code_req_slot,
-    input  logic             [nbl_pkg::CIRC_W-1:0] code_req_index,
-    output logic                                   code_rsp_valid,
-    output nbl_pkg::entry_t                        code_rsp_entry,
-    input  logic                                   enc_req_valid,
-    input  logic             [nbl_pkg::SLOT_W-1:0] enc_req_slot,
-    input  logic             [nbl_pkg::CIRC_W-1:0] enc_req_index,
-    output logic                                   enc_rsp_valid,
-    output nbl_pkg::entry_t                        enc_rsp_entry,
-    output logic                                   commit_valid,
-    output logic             [nbl_pkg::SLOT_W-1:0] commit_slot,
-    input  logic                                   commit_busy,
-    output logic                                   dec_stage_valid,
-    input  logic                                   dec_stage_ready,
-    output nbl_pkg::job_t                          dec_stage_job,
-    input  logic                                   dec_stage_done_valid,
-    input  logic                                   dec_stage_done_err,
-    output logic                                   enc_stage_valid,
-    input  logic                                   enc_stage_ready,
-    output nbl_pkg::job_t                          enc_stage_job,
-    input  logic                                   enc_stage_done_valid,
-    input  logic                                   enc_stage_done_err,
-    output logic                                   exec_valid,
-    input  logic                                   exec_ready,
-    output nbl_pkg::job_t                          exec_job,
-    input  logic                                   done_valid,
-    output logic                                   done_ready,
-    input  nbl_pkg::status_e                       done_status,
-    input  logic             [nbl_pkg::ITER_W-1:0] done_iterations,
-    output logic                                   ret_valid,
-    input  logic                                   ret_ready,
-    output nbl_pkg::job_t                          ret_job,
-    input  logic                                   ret_done_valid,
-    input  logic                                   ret_done_err,
-    input  logic             [      CHANGED_W-1:0] ret_done_changed
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  lite_req_t                                                   lite_req,
+    output lite_rsp_t                                                   lite_rsp,
+    output logic                                                        irq,
+    output logic                                                        fetch_req_valid,
+    input  logic                                                        fetch_req_ready,
+    output logic             [         ADDR_W-1:0]                      fetch_req_addr,
+    output logic             [        BYTES_W-1:0]                      fetch_req_bytes,
+    input  logic                                                        fetch_data_valid,
+    output logic                                                        fetch_data_ready,
+    input  logic             [         DATA_W-1:0]                      fetch_data,
+    input  logic                                                        fetch_data_last,
+    input  logic                                                        fetch_done_valid,
+    input  logic                                                        fetch_done_err,
+    output logic                                                        fetch_cancel,
+    output logic                                                        cpl_req_valid,
+    input  logic                                                        cpl_req_ready,
+    output logic             [         ADDR_W-1:0]                      cpl_req_addr,
+    output logic             [        BYTES_W-1:0]                      cpl_req_bytes,
+    output logic                                                        cpl_data_valid,
+    input  logic                                                        cpl_data_ready,
+    output logic             [         DATA_W-1:0]                      cpl_data,
+    input  logic                                                        cpl_done_valid,
+    input  logic                                                        cpl_done_err,
+    output logic                                                        cpl_cancel,
+    output nbl_pkg::geom_t   [ nbl_pkg::SLOTS-1:0]                      slot_geom,
+    input  logic             [          PIPES-1:0]                      code_req_valid,
+    input  logic             [          PIPES-1:0][nbl_pkg::SLOT_W-1:0] code_req_slot,
+    input  logic             [          PIPES-1:0][nbl_pkg::CIRC_W-1:0] code_req_index,
+    output logic             [          PIPES-1:0]                      code_rsp_valid,
+    output nbl_pkg::entry_t  [          PIPES-1:0]                      code_rsp_entry,
+    input  logic                                                        enc_req_valid,
+    input  logic             [nbl_pkg::SLOT_W-1:0]                      enc_req_slot,
+    input  logic             [nbl_pkg::CIRC_W-1:0]                      enc_req_index,
+    output logic                                                        enc_rsp_valid,
+    output nbl_pkg::entry_t                                             enc_rsp_entry,
+    output logic                                                        commit_valid,
+    output logic             [nbl_pkg::SLOT_W-1:0]                      commit_slot,
+    input  logic                                                        commit_busy,
+    output logic                                                        dec_stage_valid,
+    input  logic                                                        dec_stage_ready,
+    output nbl_pkg::job_t                                               dec_stage_job,
+    input  logic                                                        dec_stage_done_valid,
+    input  logic                                                        dec_stage_done_err,
+    output logic                                                        enc_stage_valid,
+    input  logic                                                        enc_stage_ready,
+    output nbl_pkg::job_t                                               enc_stage_job,
+    input  logic                                                        enc_stage_done_valid,
+    input  logic                                                        enc_stage_done_err,
+    output logic                                                        exec_valid,
+    input  logic                                                        exec_ready,
+    output nbl_pkg::job_t                                               exec_job,
+    output logic             [         CORE_W-1:0]                      exec_core,
+    input  logic             [          PIPES-1:0]                      done_valid,
+    output logic                                                        done_ready,
+    input  nbl_pkg::status_e [          PIPES-1:0]                      done_status,
+    input  logic             [          PIPES-1:0][nbl_pkg::ITER_W-1:0] done_iterations,
+    output logic                                                        ret_valid,
+    input  logic                                                        ret_ready,
+    output nbl_pkg::job_t                                               ret_job,
+    output logic             [         CORE_W-1:0]                      ret_core,
+    input  logic             [          PIPES-1:0]                      out_hold,
+    input  logic                                                        ret_done_valid,
+    input  logic                                                        ret_done_err,
+    input  logic             [      CHANGED_W-1:0]                      ret_done_changed
 );
 
   import nbl_pkg::SLOTS;
@@ -220,7 +225,8 @@ module nbl_host #(
   );
 
   nbl_host_jobs #(
-      .JOBS(JOBS)
+      .JOBS (JOBS),
+      .PIPES(PIPES)
   ) u_jobs (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -243,6 +249,7 @@ module nbl_host #(
       .exec_valid          (exec_valid),
       .exec_ready          (exec_ready),
       .exec_job            (exec_job),
+      .exec_core           (exec_core),
       .done_valid          (done_valid),
       .done_ready          (done_ready),
       .done_status         (done_status),
@@ -250,6 +257,8 @@ module nbl_host #(
       .ret_valid           (ret_valid),
       .ret_ready           (ret_ready),
       .ret_job             (ret_job),
+      .ret_core            (ret_core),
+      .out_hold            (out_hold),
       .ret_done_valid      (ret_done_valid),
       .ret_done_err        (ret_done_err),
       .ret_done_changed    (ret_done_changed),
@@ -332,12 +341,18 @@ module nbl_host #(
 
 `ifndef SYNTHESIS
   // Read only slots that hold an active code
-  assert property (@(posedge clk) disable iff (!rst_n) code_req_valid |-> slot_geom[code_req_slot].valid
-      && code_req_index < slot_geom[code_req_slot].entries)
-  else
-    $error(
-        "nbl_host: code read of slot %0d entry %0d outside its code", code_req_slot, code_req_index
-    );
+  for (genvar core = 0; core < PIPES; core++) begin : gen_code_check
+    assert property (@(posedge clk) disable iff (!rst_n) code_req_valid[core]
+        |-> slot_geom[code_req_slot[core]].valid
+        && code_req_index[core] < slot_geom[code_req_slot[core]].entries)
+    else
+      $error(
+          "nbl_host: code read of core %0d, slot %0d entry %0d outside its code",
+          core,
+          code_req_slot[core],
+          code_req_index[core]
+      );
+  end
   assert property (@(posedge clk) disable iff (!rst_n) enc_req_valid |-> slot_geom[enc_req_slot].valid
       && enc_req_index < slot_geom[enc_req_slot].entries)
   else

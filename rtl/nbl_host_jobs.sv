@@ -2,60 +2,65 @@
 
 module nbl_host_jobs #(
     parameter int unsigned JOBS = 4,
+    parameter int unsigned PIPES = 1,
     localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1),
+    localparam int unsigned CORE_W = (PIPES > 1) ? $clog2(PIPES) : 1,
     localparam int unsigned CHANGED_W = 16
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    insert_valid,
-    input  nbl_pkg::job_t                           insert_job,
-    output logic                                    table_free,
-    output logic                                    table_empty,
-    output logic             [     JOB_COUNT_W-1:0] job_count,
-    output logic             [  nbl_pkg::SLOTS-1:0] slot_in_use,
-    output logic                                    dec_stage_valid,
-    input  logic                                    dec_stage_ready,
-    output nbl_pkg::job_t                           dec_stage_job,
-    input  logic                                    dec_stage_done_valid,
-    input  logic                                    dec_stage_done_err,
-    output logic                                    enc_stage_valid,
-    input  logic                                    enc_stage_ready,
-    output nbl_pkg::job_t                           enc_stage_job,
-    input  logic                                    enc_stage_done_valid,
-    input  logic                                    enc_stage_done_err,
-    output logic                                    exec_valid,
-    input  logic                                    exec_ready,
-    output nbl_pkg::job_t                           exec_job,
-    input  logic                                    done_valid,
-    output logic                                    done_ready,
-    input  nbl_pkg::status_e                        done_status,
-    input  logic             [ nbl_pkg::ITER_W-1:0] done_iterations,
-    output logic                                    ret_valid,
-    input  logic                                    ret_ready,
-    output nbl_pkg::job_t                           ret_job,
-    input  logic                                    ret_done_valid,
-    input  logic                                    ret_done_err,
-    input  logic             [       CHANGED_W-1:0] ret_done_changed,
-    input  logic             [ nbl_pkg::ADDR_W-1:0] cq_base,
-    input  logic             [ nbl_pkg::RING_W-1:0] cq_size,
-    input  logic             [ nbl_pkg::RING_W-1:0] cq_head,
-    input  logic                                    cq_reset,
-    output logic             [ nbl_pkg::RING_W-1:0] cq_tail,
-    output logic                                    cq_phase,
-    input  logic                                    err_cpl,
-    output logic                                    wr_req_valid,
-    input  logic                                    wr_req_ready,
-    output logic             [ nbl_pkg::ADDR_W-1:0] wr_req_addr,
-    output logic             [nbl_pkg::BYTES_W-1:0] wr_req_bytes,
-    output logic                                    wr_data_valid,
-    input  logic                                    wr_data_ready,
-    output logic             [ nbl_pkg::BEAT_W-1:0] wr_data,
-    input  logic                                    wr_done_valid,
-    input  logic                                    wr_done_err,
-    output logic                                    wr_cancel,
-    output logic                                    cpl_event,
-    output logic                                    cpl_err_event,
-    output logic             [ nbl_pkg::RING_W-1:0] cpl_err_index
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         insert_valid,
+    input  nbl_pkg::job_t                                                insert_job,
+    output logic                                                         table_free,
+    output logic                                                         table_empty,
+    output logic             [     JOB_COUNT_W-1:0]                      job_count,
+    output logic             [  nbl_pkg::SLOTS-1:0]                      slot_in_use,
+    output logic                                                         dec_stage_valid,
+    input  logic                                                         dec_stage_ready,
+    output nbl_pkg::job_t                                                dec_stage_job,
+    input  logic                                                         dec_stage_done_valid,
+    input  logic                                                         dec_stage_done_err,
+    output logic                                                         enc_stage_valid,
+    input  logic                                                         enc_stage_ready,
+    output nbl_pkg::job_t                                                enc_stage_job,
+    input  logic                                                         enc_stage_done_valid,
+    input  logic                                                         enc_stage_done_err,
+    output logic                                                         exec_valid,
+    input  logic                                                         exec_ready,
+    output nbl_pkg::job_t                                                exec_job,
+    output logic             [          CORE_W-1:0]                      exec_core,
+    input  logic             [           PIPES-1:0]                      done_valid,
+    output logic                                                         done_ready,
+    input  nbl_pkg::status_e [           PIPES-1:0]                      done_status,
+    input  logic             [           PIPES-1:0][nbl_pkg::ITER_W-1:0] done_iterations,
+    output logic                                                         ret_valid,
+    input  logic                                                         ret_ready,
+    output nbl_pkg::job_t                                                ret_job,
+    output logic             [          CORE_W-1:0]                      ret_core,
+    input  logic             [           PIPES-1:0]                      out_hold,
+    input  logic                                                         ret_done_valid,
+    input  logic                                                         ret_done_err,
+    input  logic             [       CHANGED_W-1:0]                      ret_done_changed,
+    input  logic             [ nbl_pkg::ADDR_W-1:0]                      cq_base,
+    input  logic             [ nbl_pkg::RING_W-1:0]                      cq_size,
+    input  logic             [ nbl_pkg::RING_W-1:0]                      cq_head,
+    input  logic                                                         cq_reset,
+    output logic             [ nbl_pkg::RING_W-1:0]                      cq_tail,
+    output logic                                                         cq_phase,
+    input  logic                                                         err_cpl,
+    output logic                                                         wr_req_valid,
+    input  logic                                                         wr_req_ready,
+    output logic             [ nbl_pkg::ADDR_W-1:0]                      wr_req_addr,
+    output logic             [nbl_pkg::BYTES_W-1:0]                      wr_req_bytes,
+    output logic                                                         wr_data_valid,
+    input  logic                                                         wr_data_ready,
+    output logic             [ nbl_pkg::BEAT_W-1:0]                      wr_data,
+    input  logic                                                         wr_done_valid,
+    input  logic                                                         wr_done_err,
+    output logic                                                         wr_cancel,
+    output logic                                                         cpl_event,
+    output logic                                                         cpl_err_event,
+    output logic             [ nbl_pkg::RING_W-1:0]                      cpl_err_index
 );
 
   import nbl_pkg::ITER_W;
@@ -90,29 +95,41 @@ module nbl_host_jobs #(
   job_t       [   JOBS-1:0]                entry_job;
   status_e    [   JOBS-1:0]                entry_status;
   logic       [   JOBS-1:0]                entry_staged;
-  logic       [   JOBS-1:0]                entry_executed;
   logic       [   JOBS-1:0]                entry_output;
   logic       [   JOBS-1:0][   ITER_W-1:0] entry_iterations;
   logic       [   JOBS-1:0][CHANGED_W-1:0] entry_changed;
 
-  // Pointers in job order: head <= retire <= execute <= stage <= tail
+  // Pointers in job order: head <= execute <= stage <= tail
   logic       [  PTR_W-1:0]                tail_ptr;
   logic       [  PTR_W-1:0]                stage_ptr;
   logic       [  PTR_W-1:0]                exec_ptr;
-  logic       [  PTR_W-1:0]                out_ptr;
   logic       [  PTR_W-1:0]                head_ptr;
   logic       [INDEX_W-1:0]                stage_index;
   logic       [INDEX_W-1:0]                exec_index;
-  logic       [INDEX_W-1:0]                out_index;
   logic       [INDEX_W-1:0]                head_index;
 
   // Units in use
   logic                                    stage_busy;
   logic       [INDEX_W-1:0]                stage_owner;
-  logic                                    exec_busy;
-  logic       [INDEX_W-1:0]                exec_owner;
+  logic       [  PIPES-1:0]                core_busy;
+  logic       [  PIPES-1:0][  INDEX_W-1:0] core_owner;
   logic                                    ret_busy;
   logic       [INDEX_W-1:0]                ret_owner;
+
+  // Cores in the order they finished, waiting for nbl_out
+  logic       [  PIPES-1:0][   CORE_W-1:0] finish_core;
+  logic       [   CORE_W:0]                finish_count;
+  logic       [  PIPES-1:0][   CORE_W-1:0] finish_core_next;
+  logic       [   CORE_W:0]                finish_count_next;
+
+  // Core choice for the next decode
+  logic       [  PIPES-1:0]                core_empty;
+  logic       [  PIPES-1:0]                core_queued;
+  logic       [  PIPES-1:0]                core_reading;
+  logic                                    pick_valid;
+  logic       [ CORE_W-1:0]                pick_core;
+  logic                                    offer_held;
+  logic       [ CORE_W-1:0]                offer_core;
 
   logic                                    stage_pending;
   logic                                    stage_runs;
@@ -122,9 +139,6 @@ module nbl_host_jobs #(
   logic                                    exec_runs;
   logic                                    exec_bubble;
   logic                                    exec_take;
-  logic                                    out_pending;
-  logic                                    out_runs;
-  logic                                    out_bubble;
   logic                                    out_take;
   logic                                    stage_done;
   logic                                    stage_done_err;
@@ -139,7 +153,6 @@ module nbl_host_jobs #(
 
   assign stage_index = stage_ptr[INDEX_W-1:0];
   assign exec_index  = exec_ptr[INDEX_W-1:0];
-  assign out_index   = out_ptr[INDEX_W-1:0];
   assign head_index  = head_ptr[INDEX_W-1:0];
 
   // Count the jobs in the table
@@ -168,24 +181,80 @@ module nbl_host_jobs #(
   assign stage_done_err = (dec_stage_done_valid && dec_stage_done_err) ||
       (enc_stage_done_valid && enc_stage_done_err);
 
-  // Execute decodes only, after the previous decode has entered retirement
-  assign exec_pending = (exec_ptr != stage_ptr) && entry_staged[exec_index] && !exec_busy;
+  // Find an empty core, or else the core whose output nbl_out has taken and still reads, whose
+  // rows the init may overwrite behind the output read. A held core still in the finish queue
+  // waits for nbl_out, which may be writing another output for a long time.
+  always_comb begin
+    core_queued = '0;
+    for (int unsigned slot = 0; slot < PIPES; slot++) begin
+      if ((CORE_W + 1)'(slot) < finish_count) core_queued[finish_core[slot]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_core  = '0;
+    for (int c = PIPES - 1; c >= 0; c--) begin
+      core_empty[c]   = !core_busy[c] && !out_hold[c];
+      core_reading[c] = !core_busy[c] && out_hold[c] && !core_queued[c];
+      if (core_reading[c]) begin
+        pick_valid = 1'b1;
+        pick_core  = CORE_W'(c);
+      end
+    end
+    for (int c = PIPES - 1; c >= 0; c--) begin
+      if (core_empty[c]) begin
+        pick_valid = 1'b1;
+        pick_core  = CORE_W'(c);
+      end
+    end
+  end
+
+  // Execute decodes only, in order, on a core that may take them. A core once offered stays
+  // offered, because the core it names cannot lose its claim.
+  assign exec_pending = (exec_ptr != stage_ptr) && entry_staged[exec_index];
   assign exec_runs = exec_pending && (entry_job[exec_index].op == OP_DECODE) &&
       (entry_status[exec_index] == STATUS_OK);
   assign exec_bubble = exec_pending && !exec_runs;
-  assign exec_valid = exec_runs && (out_ptr == exec_ptr);
+  assign exec_valid = exec_runs && (offer_held || pick_valid);
+  assign exec_core = offer_held ? offer_core : pick_core;
   assign exec_job = entry_job[exec_index];
   assign exec_take = exec_valid && exec_ready;
   assign done_ready = 1'b1;
 
-  // Retire decoded output in order
-  assign out_pending = (out_ptr != exec_ptr) && entry_executed[out_index];
-  assign out_runs = out_pending && (entry_job[out_index].op == OP_DECODE) &&
-      (entry_status[out_index] == STATUS_OK || entry_status[out_index] == STATUS_MAX_ITER);
-  assign out_bubble = out_pending && !out_runs;
-  assign ret_valid = out_runs && !ret_busy;
-  assign ret_job = entry_job[out_index];
-  assign out_take = ret_valid && ret_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_held <= 1'b0;
+      offer_core <= '0;
+    end else begin
+      offer_held <= exec_valid && !exec_ready;
+      offer_core <= exec_core;
+    end
+  end
+
+  // Queue the cores as they finish, the lower core first when both finish together
+  always_comb begin
+    finish_core_next  = finish_core;
+    finish_count_next = finish_count;
+    if (out_take) begin
+      for (int unsigned slot = 0; slot + 1 < PIPES; slot++) begin
+        finish_core_next[slot] = finish_core[slot+1];
+      end
+      finish_count_next = finish_count_next - 1'b1;
+    end
+    for (int unsigned c = 0; c < PIPES; c++) begin
+      if (done_valid[c]) begin
+        finish_core_next[finish_count_next[CORE_W-1:0]] = CORE_W'(c);
+        finish_count_next = finish_count_next + 1'b1;
+      end
+    end
+  end
+
+  // Output the decodes in the order their cores finished
+  assign ret_valid = (finish_count != '0) && !ret_busy;
+  assign ret_core  = finish_core[0];
+  assign ret_job   = entry_job[core_owner[ret_core]];
+  assign out_take  = ret_valid && ret_ready;
 
   // Advance pointers and record results
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,19 +262,19 @@ module nbl_host_jobs #(
       tail_ptr <= '0;
       stage_ptr <= '0;
       exec_ptr <= '0;
-      out_ptr <= '0;
       head_ptr <= '0;
       stage_busy <= 1'b0;
       stage_owner <= '0;
-      exec_busy <= 1'b0;
-      exec_owner <= '0;
+      core_busy <= '0;
+      core_owner <= '0;
       ret_busy <= 1'b0;
       ret_owner <= '0;
+      finish_core <= '0;
+      finish_count <= '0;
       entry_valid <= '0;
       entry_job <= '0;
       entry_status <= '{default: STATUS_OK};
       entry_staged <= '0;
-      entry_executed <= '0;
       entry_output <= '0;
       entry_iterations <= '0;
       entry_changed <= '0;
@@ -216,7 +285,6 @@ module nbl_host_jobs #(
         entry_job[tail_ptr[INDEX_W-1:0]] <= insert_job;
         entry_status[tail_ptr[INDEX_W-1:0]] <= insert_job.bad ? STATUS_BAD_CODE : STATUS_OK;
         entry_staged[tail_ptr[INDEX_W-1:0]] <= 1'b0;
-        entry_executed[tail_ptr[INDEX_W-1:0]] <= 1'b0;
         entry_output[tail_ptr[INDEX_W-1:0]] <= 1'b0;
         entry_iterations[tail_ptr[INDEX_W-1:0]] <= '0;
         entry_changed[tail_ptr[INDEX_W-1:0]] <= '0;
@@ -238,30 +306,29 @@ module nbl_host_jobs #(
         if (stage_done_err) entry_status[stage_owner] <= STATUS_AXI_ERR;
       end
 
-      // Execute
+      // Execute, and pass a failed job or an encode with no core
       if (exec_bubble) begin
-        entry_executed[exec_index] <= 1'b1;
+        entry_output[exec_index] <= 1'b1;
         exec_ptr <= exec_ptr + 1'b1;
       end else if (exec_take) begin
-        exec_busy  <= 1'b1;
-        exec_owner <= exec_index;
-        exec_ptr   <= exec_ptr + 1'b1;
+        core_busy[exec_core] <= 1'b1;
+        core_owner[exec_core] <= exec_index;
+        exec_ptr <= exec_ptr + 1'b1;
       end
-      if (done_valid) begin
-        exec_busy <= 1'b0;
-        entry_executed[exec_owner] <= 1'b1;
-        entry_status[exec_owner] <= (done_status == STATUS_OK) ? STATUS_OK : STATUS_MAX_ITER;
-        entry_iterations[exec_owner] <= done_iterations;
+      for (int unsigned c = 0; c < PIPES; c++) begin
+        if (done_valid[c]) begin
+          core_busy[c] <= 1'b0;
+          entry_status[core_owner[c]] <= (done_status[c] == STATUS_OK) ? STATUS_OK : STATUS_MAX_ITER;
+          entry_iterations[core_owner[c]] <= done_iterations[c];
+        end
       end
 
       // Output
-      if (out_bubble) begin
-        entry_output[out_index] <= 1'b1;
-        out_ptr <= out_ptr + 1'b1;
-      end else if (out_take) begin
+      finish_core  <= finish_core_next;
+      finish_count <= finish_count_next;
+      if (out_take) begin
         ret_busy  <= 1'b1;
-        ret_owner <= out_index;
-        out_ptr   <= out_ptr + 1'b1;
+        ret_owner <= core_owner[ret_core];
       end
       if (ret_done_valid) begin
         ret_busy <= 1'b0;
@@ -295,7 +362,7 @@ module nbl_host_jobs #(
   assign cq_wrap = (cq_tail + RING_W'(1) == cq_size);
   assign cq_tail_next = cq_wrap ? '0 : cq_tail + RING_W'(1);
   assign cq_full = (cq_size < RING_W'(RING_SIZE_MIN)) || (cq_tail_next == cq_head);
-  assign cpl_pending = (head_ptr != out_ptr) && entry_output[head_index];
+  assign cpl_pending = (head_ptr != exec_ptr) && entry_output[head_index];
   assign cpl_retire = (cpl_state == CPL_WAIT) && wr_done_valid && !wr_done_err;
 
   assign wr_req_valid = (cpl_state == CPL_REQUEST);
@@ -396,8 +463,7 @@ module nbl_host_jobs #(
   assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> table_free)
   else $error("nbl_host_jobs: insertion into a full table");
   assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(stage_ptr - head_ptr) <= PTR_W'(tail_ptr - head_ptr) &&
-                   PTR_W'(exec_ptr - head_ptr) <= PTR_W'(stage_ptr - head_ptr) &&
-                   PTR_W'(out_ptr - head_ptr) <= PTR_W'(exec_ptr - head_ptr))
+                   PTR_W'(exec_ptr - head_ptr) <= PTR_W'(stage_ptr - head_ptr))
   else $error("nbl_host_jobs: pointers out of order");
 
   // Hold commands until taken
@@ -411,10 +477,14 @@ module nbl_host_jobs #(
   else $error("nbl_host_jobs: encode stage command changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) exec_valid && !exec_ready |=> exec_valid && $stable(
       exec_job
+  ) && $stable(
+      exec_core
   ))
   else $error("nbl_host_jobs: execute command changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid && !ret_ready |=> ret_valid && $stable(
       ret_job
+  ) && $stable(
+      ret_core
   ))
   else $error("nbl_host_jobs: retire command changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
@@ -431,14 +501,38 @@ module nbl_host_jobs #(
   else $error("nbl_host_jobs: stage done without a job in stage");
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_stage_done_valid && enc_stage_done_valid))
   else $error("nbl_host_jobs: two stage done reports at once");
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> exec_busy)
-  else $error("nbl_host_jobs: decode done without a job in execute");
+  assert property (@(posedge clk) disable iff (!rst_n) (done_valid & ~core_busy) == '0)
+  else $error("nbl_host_jobs: decode done on cores %b without a job", done_valid & ~core_busy);
   assert property (@(posedge clk) disable iff (!rst_n) ret_done_valid |-> ret_busy)
   else $error("nbl_host_jobs: retire done without a job in retirement");
   assert property (@(posedge clk) disable iff (!rst_n) wr_done_valid |-> cpl_state == CPL_WAIT)
   else $error("nbl_host_jobs: completion done without a write");
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_status == STATUS_OK || done_status == STATUS_MAX_ITER)
-  else $error("nbl_host_jobs: decode status other than OK or MAX_ITER");
+  for (genvar c = 0; c < PIPES; c++) begin : gen_core_check
+    assert property (@(posedge clk) disable iff (!rst_n) done_valid[c]
+        |-> done_status[c] == STATUS_OK || done_status[c] == STATUS_MAX_ITER)
+    else $error("nbl_host_jobs: core %0d reports a status other than OK or MAX_ITER", c);
+
+    // Finish a core only once its previous output has been read
+    assert property (@(posedge clk) disable iff (!rst_n) done_valid[c] |-> !$past(out_hold[c]))
+    else $error("nbl_host_jobs: core %0d finished before its previous output was read", c);
+
+    // Give a core a decode only while it is empty or its output is being read
+    assert property (@(posedge clk) disable iff (!rst_n) exec_take && exec_core == CORE_W'(c)
+        |-> core_empty[c] || core_reading[c])
+    else $error("nbl_host_jobs: decode given to core %0d while it holds a job", c);
+  end
+
+  // Hold each core in the finish queue at most once
+  assert property (@(posedge clk) disable iff (!rst_n) finish_count <= (CORE_W + 1)'(PIPES))
+  else $error("nbl_host_jobs: finish queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) !(PIPES > 1 && finish_count == (CORE_W + 1)'(2)
+      && finish_core[0] == finish_core[PIPES-1]))
+  else $error("nbl_host_jobs: one core queued twice");
+
+  // Give a decode to an empty core whenever there is one
+  assert property (@(posedge clk) disable iff (!rst_n) exec_take && !offer_held && core_empty != '0
+      |-> core_empty[exec_core])
+  else $error("nbl_host_jobs: decode given to core %0d while an empty core waits", exec_core);
 
   // Pass the core only decodes that have not failed, so a bubble never loads a field
   assert property (@(posedge clk) disable iff (!rst_n) exec_valid
@@ -450,14 +544,21 @@ module nbl_host_jobs #(
         entry_status[exec_index]
     );
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid
-      |-> entry_job[out_index].op == OP_DECODE && !out_bubble)
-  else $error("nbl_host_jobs: job %0d offered to nbl_out without a decode", out_index);
+      |-> ret_job.op == OP_DECODE && !core_busy[ret_core] && out_hold[ret_core])
+  else $error("nbl_host_jobs: core %0d offered to nbl_out without a finished decode", ret_core);
 
   // Count failed jobs that pass execute while an output starts or runs
   int unsigned bubble_during_output_hits = 0;
   bubble_during_output :
   cover property (@(posedge clk) disable iff (!rst_n) exec_bubble && (ret_busy || out_take))
     bubble_during_output_hits++;
+
+  // Count decodes sent to an empty core while the other core's output is being read
+  int unsigned dispatch_beside_output_hits = 0;
+  dispatch_beside_output :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      exec_take && core_empty[exec_core] && (core_reading != '0))
+    dispatch_beside_output_hits++;
 `endif
 
 endmodule

@@ -102,6 +102,7 @@ module nbl_host_regs #(
   localparam logic [WORD_W-1:0] REG_LOAD_STATUS = WORD_W'('h015);
   localparam logic [WORD_W-1:0] REG_SLOT_ENTRIES = WORD_W'('h017);
   localparam logic [WORD_W-1:0] REG_SLOT_GEOM = WORD_W'('h018);
+  localparam logic [WORD_W-1:0] REG_PIPES = WORD_W'('h01C);
 
   localparam logic [REG_W-1:0] ID_VALUE = REG_W'('h4E42_4C10);
   localparam logic [RING_W-1:0] RING_SIZE_MIN = RING_W'(2);
@@ -360,6 +361,7 @@ module nbl_host_regs #(
       REG_CODE_COMMIT: read_value = '0;
       REG_LOAD_STATUS: read_value = load_status_word;
       REG_SLOT_ENTRIES: read_value = REG_W'(ENTRIES);
+      REG_PIPES: read_value = REG_W'(CFG.PIPES);
       default: begin
         if (slot_word_hit) read_value = slot_geom_word[SLOT_W'(ar_word-REG_SLOT_GEOM)];
         else read_ok = 1'b0;

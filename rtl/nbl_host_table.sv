@@ -3,22 +3,22 @@
 module nbl_host_table #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  wr_valid,
-    input  logic            [nbl_pkg::SLOT_W-1:0] wr_slot,
-    input  logic            [nbl_pkg::CIRC_W-1:0] wr_index,
-    input  nbl_pkg::entry_t                       wr_entry,
-    input  logic                                  code_req_valid,
-    input  logic            [nbl_pkg::SLOT_W-1:0] code_req_slot,
-    input  logic            [nbl_pkg::CIRC_W-1:0] code_req_index,
-    output logic                                  code_rsp_valid,
-    output nbl_pkg::entry_t                       code_rsp_entry,
-    input  logic                                  enc_req_valid,
-    input  logic            [nbl_pkg::SLOT_W-1:0] enc_req_slot,
-    input  logic            [nbl_pkg::CIRC_W-1:0] enc_req_index,
-    output logic                                  enc_rsp_valid,
-    output nbl_pkg::entry_t                       enc_rsp_entry
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       wr_valid,
+    input  logic            [nbl_pkg::SLOT_W-1:0]                      wr_slot,
+    input  logic            [nbl_pkg::CIRC_W-1:0]                      wr_index,
+    input  nbl_pkg::entry_t                                            wr_entry,
+    input  logic            [      CFG.PIPES-1:0]                      code_req_valid,
+    input  logic            [      CFG.PIPES-1:0][nbl_pkg::SLOT_W-1:0] code_req_slot,
+    input  logic            [      CFG.PIPES-1:0][nbl_pkg::CIRC_W-1:0] code_req_index,
+    output logic            [      CFG.PIPES-1:0]                      code_rsp_valid,
+    output nbl_pkg::entry_t [      CFG.PIPES-1:0]                      code_rsp_entry,
+    input  logic                                                       enc_req_valid,
+    input  logic            [nbl_pkg::SLOT_W-1:0]                      enc_req_slot,
+    input  logic            [nbl_pkg::CIRC_W-1:0]                      enc_req_index,
+    output logic                                                       enc_rsp_valid,
+    output nbl_pkg::entry_t                                            enc_rsp_entry
 );
 
   import nbl_pkg::SLOT_W;
@@ -32,9 +32,9 @@ module nbl_host_table #(
   localparam int unsigned SLOTS = CFG.SLOTS;
   localparam int unsigned ENTRIES = CFG.SLOT_ENTRIES;
   localparam int unsigned P = CFG.GF_PMAX;
-  localparam int unsigned PORTS = 2;
-  localparam int unsigned PORT_CODE = 0;
-  localparam int unsigned PORT_ENC = 1;
+  localparam int unsigned PIPES = CFG.PIPES;
+  localparam int unsigned PORTS = PIPES + 1;
+  localparam int unsigned PORT_ENC = PIPES;
 
   // Entry as stored, with an exponent of the build's field
   typedef struct packed {
@@ -77,9 +77,9 @@ module nbl_host_table #(
     end
   end
 
-  assign req_valid[PORT_CODE] = code_req_valid;
-  assign req_slot[PORT_CODE]  = code_req_slot;
-  assign req_index[PORT_CODE] = code_req_index;
+  assign req_valid[PIPES-1:0] = code_req_valid;
+  assign req_slot[PIPES-1:0]  = code_req_slot;
+  assign req_index[PIPES-1:0] = code_req_index;
   assign req_valid[PORT_ENC]  = enc_req_valid;
   assign req_slot[PORT_ENC]   = enc_req_slot;
   assign req_index[PORT_ENC]  = enc_req_index;
@@ -110,14 +110,16 @@ module nbl_host_table #(
     end
   end
 
-  assign code_rsp_valid = data_valid[PORT_CODE];
-  assign enc_rsp_valid = data_valid[PORT_ENC];
-  assign code_rsp_entry = '{
-          row: data[PORT_CODE].row,
-          column: data[PORT_CODE].column,
-          exponent: EXP_W'(data[PORT_CODE].exponent),
-          shift: data[PORT_CODE].shift
-      };
+  assign code_rsp_valid = data_valid[PIPES-1:0];
+  assign enc_rsp_valid  = data_valid[PORT_ENC];
+  for (genvar core = 0; core < PIPES; core++) begin : gen_code_port
+    assign code_rsp_entry[core] = '{
+            row: data[core].row,
+            column: data[core].column,
+            exponent: EXP_W'(data[core].exponent),
+            shift: data[core].shift
+        };
+  end
   assign enc_rsp_entry = '{
           row: data[PORT_ENC].row,
           column: data[PORT_ENC].column,
@@ -129,14 +131,17 @@ module nbl_host_table #(
   // Stay inside the built slots and entries
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_slot) < SLOTS && 32'(wr_index) < ENTRIES)
   else $error("nbl_host_table: write to slot %0d entry %0d outside the build", wr_slot, wr_index);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      code_req_valid |-> 32'(code_req_slot) < SLOTS && 32'(code_req_index) < ENTRIES)
-  else
-    $error(
-        "nbl_host_table: code read of slot %0d entry %0d outside the build",
-        code_req_slot,
-        code_req_index
-    );
+  for (genvar core = 0; core < PIPES; core++) begin : gen_code_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        code_req_valid[core] |-> 32'(code_req_slot[core]) < SLOTS && 32'(code_req_index[core]) < ENTRIES)
+    else
+      $error(
+          "nbl_host_table: code read of core %0d, slot %0d entry %0d outside the build",
+          core,
+          code_req_slot[core],
+          code_req_index[core]
+      );
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_req_valid |-> 32'(enc_req_slot) < SLOTS && 32'(enc_req_index) < ENTRIES)
   else
@@ -147,22 +152,19 @@ module nbl_host_table #(
     );
 
   // Answer every request two cycles later
-  assert property (@(posedge clk) disable iff (!rst_n) code_req_valid |-> ##2 code_rsp_valid)
-  else $error("nbl_host_table: code read not answered");
-  assert property (@(posedge clk) disable iff (!rst_n) enc_req_valid |-> ##2 enc_rsp_valid)
-  else $error("nbl_host_table: encoder read not answered");
-  assert property (@(posedge clk) disable iff (!rst_n) code_rsp_valid |-> $past(code_req_valid, 2))
-  else $error("nbl_host_table: code response without a request");
-  assert property (@(posedge clk) disable iff (!rst_n) enc_rsp_valid |-> $past(enc_req_valid, 2))
-  else $error("nbl_host_table: encoder response without a request");
+  for (genvar port = 0; port < PORTS; port++) begin : gen_port_check
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[port] |-> ##2 data_valid[port])
+    else $error("nbl_host_table: read of port %0d not answered", port);
+    assert property (@(posedge clk) disable iff (!rst_n) data_valid[port] |-> $past(
+        req_valid[port], 2
+    ))
+    else $error("nbl_host_table: response on port %0d without a request", port);
 
-  // Read no entry in the cycle in which it is written
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && addr_valid[PORT_CODE] |-> !(addr_slot[PORT_CODE] == wr_slot && addr_index[PORT_CODE] == wr_index))
-  else $error("nbl_host_table: code read of the entry being written");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && addr_valid[PORT_ENC] |-> !(addr_slot[PORT_ENC] == wr_slot && addr_index[PORT_ENC] == wr_index))
-  else $error("nbl_host_table: encoder read of the entry being written");
+    // Read no entry in the cycle in which it is written
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid && addr_valid[port] |-> !(addr_slot[port] == wr_slot && addr_index[port] == wr_index))
+    else $error("nbl_host_table: read of port %0d hits the entry being written", port);
+  end
 `endif
 
 endmodule

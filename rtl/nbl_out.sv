@@ -8,6 +8,7 @@ module nbl_out #(
     ret_valid,
     ret_ready,
     ret_job,
+    ret_core,
     ret_done_valid,
     ret_done_err,
     ret_done_changed,
@@ -30,7 +31,8 @@ module nbl_out #(
     wr_done_err,
     wr_cancel,
     out_hold,
-    out_frontier
+    out_frontier,
+    out_core
 );
 
   localparam int unsigned P = CFG.GF_PMAX;
@@ -52,6 +54,8 @@ module nbl_out #(
   localparam int unsigned CREDIT_W = $clog2(ROWS_PER_BEAT + 1);
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned STEP_W = 2;
+  localparam int unsigned PIPES = CFG.PIPES;
+  localparam int unsigned CORE_W = (PIPES > 1) ? $clog2(PIPES) : 1;
 
   input logic clk;
   input logic rst_n;
@@ -62,11 +66,12 @@ module nbl_out #(
   /* verilator lint_off UNUSEDSIGNAL */
   input nbl_pkg::job_t ret_job;
   /* verilator lint_on UNUSEDSIGNAL */
+  input logic [CORE_W-1:0] ret_core;
   output logic ret_done_valid;
   output logic ret_done_err;
   output logic [nbl_pkg::CHANGED_W-1:0] ret_done_changed;
 
-  input logic core_done_valid;
+  input logic [PIPES-1:0] core_done_valid;
   input logic core_done_ready;
 
   output logic out_valid;
@@ -87,8 +92,9 @@ module nbl_out #(
   input logic wr_done_err;
   output logic wr_cancel;
 
-  output logic out_hold;
+  output logic [PIPES-1:0] out_hold;
   output logic [SYM_W-1:0] out_frontier;
+  output logic [CORE_W-1:0] out_core;
 
   typedef enum logic [1:0] {
     IDLE,
@@ -134,7 +140,7 @@ module nbl_out #(
   logic failed;
   logic [BEAT_W-1:0] beat;
   logic beat_full;
-  logic pending;
+  logic [PIPES-1:0] pending;
   logic rows_read;
 
   assign ret_ready = (state == IDLE);
@@ -151,6 +157,7 @@ module nbl_out #(
       job_cols <= '0;
       job_short_syms <= '0;
       job_out_addr <= '0;
+      out_core <= '0;
       info_syms <= '0;
       out_syms <= '0;
       row_count <= '0;
@@ -166,6 +173,7 @@ module nbl_out #(
             job_cols <= ret_job.cols;
             job_short_syms <= ret_job.short_syms;
             job_out_addr <= ret_job.out_addr;
+            out_core <= ret_core;
             state <= SETUP;
           end
         end
@@ -285,17 +293,20 @@ module nbl_out #(
   assign rows_read = (out_rsp_valid && last_row)
       || ((state == SETUP) && (step == STEP_W'(2)) && (out_syms == '0));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending <= 1'b0;
-    end else if (core_done_valid && core_done_ready) begin
-      pending <= 1'b1;
-    end else if (rows_read) begin
-      pending <= 1'b0;
+  for (genvar core = 0; core < PIPES; core++) begin : gen_hold
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending[core] <= 1'b0;
+      end else if (core_done_valid[core] && core_done_ready) begin
+        pending[core] <= 1'b1;
+      end else if (rows_read && out_core == CORE_W'(core)) begin
+        pending[core] <= 1'b0;
+      end
     end
+
+    assign out_hold[core] = pending[core] || (core_done_valid[core] && core_done_ready);
   end
 
-  assign out_hold = pending || (core_done_valid && core_done_ready);
   assign out_frontier = (state == RUN) ? response_row : '0;
 
   // Report the retire
@@ -340,11 +351,13 @@ module nbl_out #(
   else $error("nbl_out: row response into a full beat");
 
   // A retire follows the decode it reads, and only one decode waits
-  assert property (@(posedge clk) disable iff (!rst_n) ret_fire |-> pending)
-  else $error("nbl_out: retire without a finished decode");
-  assert property (@(posedge clk) disable iff (!rst_n) core_done_valid && core_done_ready
-      |-> !pending)
-  else $error("nbl_out: decode finished before the previous output was read");
+  assert property (@(posedge clk) disable iff (!rst_n) ret_fire |-> pending[ret_core])
+  else $error("nbl_out: retire of core %0d without a finished decode", ret_core);
+  for (genvar core = 0; core < PIPES; core++) begin : gen_hold_check
+    assert property (@(posedge clk) disable iff (!rst_n) core_done_valid[core] && core_done_ready
+        |-> !pending[core])
+    else $error("nbl_out: core %0d finished before its previous output was read", core);
+  end
 
   // Counters in range
   assert property (@(posedge clk) disable iff (!rst_n) (state == RUN) |-> request_row <= row_count

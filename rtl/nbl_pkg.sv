@@ -17,6 +17,7 @@ package nbl_pkg;
     int unsigned LITE_DATA_W;
     int unsigned SLOTS;
     int unsigned SLOT_ENTRIES;
+    int unsigned PIPES;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -29,7 +30,8 @@ package nbl_pkg;
       LITE_ADDR_W: 12,
       LITE_DATA_W: 32,
       SLOTS: 4,
-      SLOT_ENTRIES: 96
+      SLOT_ENTRIES: 96,
+      PIPES: 1
   };
 
   // Fixed-point constants

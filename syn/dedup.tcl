@@ -1,13 +1,15 @@
 # One module for each set of lane instances that elaborated alike
 
-# Modules of lanes other than lane 0, with the lane-0 module they should equal
+# Modules of lanes other than lane 0 of core 0, with the module they should equal
 proc lane_zero {name} {
   regsub -all {gen_lane\[[0-9]+\]} $name {gen_lane[0]} zero
+  regsub -all {gen_core\[[0-9]+\]} $zero {gen_core[0]} zero
   return $zero
 }
 proc module_text {name} {
   set text [tee -q -s result.string dump =$name]
   regsub -all {gen_lane\[[0-9]+\]} $text {gen_lane[0]} text
+  regsub -all {gen_core\[[0-9]+\]} $text {gen_core[0]} text
   return $text
 }
 
@@ -18,7 +20,7 @@ set merged 0
 set kept 0
 foreach name [split [tee -q -s result.string select -list-mod =*] "\n"] {
   set name [string trim $name]
-  if {$name eq "" || ![regexp {gen_lane\[[1-9][0-9]*\]} $name]} {
+  if {$name eq "" || ![regexp {gen_lane\[[0-9]+\]} $name] || $name eq [lane_zero $name]} {
     continue
   }
   set zero [lane_zero $name]
@@ -31,4 +33,4 @@ foreach name [split [tee -q -s result.string select -list-mod =*] "\n"] {
   yosys delete =$name
   incr merged
 }
-puts "dedup: $merged lane modules merged into lane 0, $kept kept"
+puts "dedup: $merged lane modules merged into lane 0 of core 0, $kept kept"

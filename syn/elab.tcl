@@ -1,9 +1,10 @@
 # Elaboration check: latches, loops, undriven and multiply driven nets
 set top $::env(TOP)
 set rtl_f $::env(RTL_F)
+set extra [expr {[info exists ::env(ELAB_EXTRA)] ? $::env(ELAB_EXTRA) : ""}]
 
-# Read the design
-yosys read_slang -D SYNTHESIS -I rtl -f $rtl_f --top $top
+# Read the design, with a wrapper and its parameters for a build other than the default
+yosys read_slang -D SYNTHESIS -I rtl -f $rtl_f {*}$extra --top $top
 yosys hierarchy -check -top $top
 yosys proc
 yosys opt_clean

@@ -81,6 +81,7 @@ def unit_sizes(units, top, totals, counts):
         if not path.startswith(top + "."):
             continue
         path = re.sub(r"gen_lane\[\d+\]", "gen_lane[*]", path[len(top) + 1 :])
+        path = re.sub(r"gen_core\[\d+\]", "gen_core[*]", path)
         for unit in units:
             if unit != top and path == unit.replace("/", "."):
                 for key in keys:

@@ -16,10 +16,11 @@ read_sdc $::env(SYN_SDC)
 # Time data pins only, because the reset tree is not buffered before placement
 set sta_recovery_removal_checks_enabled 0
 
-# Group the registers and RAMs by unit, all lanes of a unit together
+# Group the registers and RAMs by unit, all lanes and cores of a unit together
 proc unit_name {name} {
   regsub -all {\\} $name {} name
   regsub -all {gen_lane\[[0-9]+\]} $name {gen_lane[*]} name
+  regsub -all {gen_core\[[0-9]+\]} $name {gen_core[*]} name
   return $name
 }
 

@@ -5,7 +5,8 @@ module nbl_lint_build #(
     parameter int unsigned NM = 16,
     parameter int unsigned PMAX = 6,
     parameter int unsigned SLOTS = nbl_pkg::CFG_DEFAULT.SLOTS,
-    parameter int unsigned ENTRIES = nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES
+    parameter int unsigned ENTRIES = nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES,
+    parameter int unsigned PIPES = nbl_pkg::CFG_DEFAULT.PIPES
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -26,7 +27,8 @@ module nbl_lint_build #(
       LITE_ADDR_W: nbl_pkg::CFG_DEFAULT.LITE_ADDR_W,
       LITE_DATA_W: nbl_pkg::CFG_DEFAULT.LITE_DATA_W,
       SLOTS: SLOTS,
-      SLOT_ENTRIES: ENTRIES
+      SLOT_ENTRIES: ENTRIES,
+      PIPES: PIPES
   };
 
   nbl_top #(

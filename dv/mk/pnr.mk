@@ -6,6 +6,7 @@ PNR_NM ?= 16
 PNR_GF_PMAX ?= 6
 PNR_SLOTS ?= 4
 PNR_SLOT_ENTRIES ?= 96
+PNR_PIPES ?= 1
 PNR_PARAMS ?=
 PNR_THREADS ?= 3
 
@@ -13,9 +14,10 @@ PNR_THREADS ?= 3
 # there and does not see a change of parameters
 PNR_COMMA := ,
 PNR_SPACE := $(subst ,, )
+PNR_PIPES_NAME := $(if $(filter-out 1,$(PNR_PIPES)),pipes_$(PNR_PIPES))
 PNR_SLOT_NAME := $(if $(filter-out 4_96,$(PNR_SLOTS)_$(PNR_SLOT_ENTRIES)),slots_$(PNR_SLOTS)_$(PNR_SLOT_ENTRIES))
 PNR_BUILD_NAME := $(subst $(PNR_SPACE),_,$(strip $(subst ',,$(subst {,,$(subst },,$(subst $(PNR_COMMA),-,\
-	$(PNR_LANES) $(PNR_NM) $(PNR_GF_PMAX) $(PNR_SLOT_NAME) $(PNR_PARAMS)))))))
+	$(PNR_LANES) $(PNR_NM) $(PNR_GF_PMAX) $(PNR_SLOT_NAME) $(PNR_PIPES_NAME) $(PNR_PARAMS)))))))
 PNR_FOLDER := $(PNR_TOP)$(if $(filter-out 8_16_6,$(PNR_BUILD_NAME)),_$(PNR_BUILD_NAME))
 PNR_WORK := $(abspath $(BUILD))/pnr/$(PNR_FOLDER)
 PNR_LOGS := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
@@ -28,7 +30,7 @@ PNR_SOURCES := $(filter-out rtl/nbl_ram_1p.sv rtl/nbl_ram_2p.sv,$(shell cat $(RT
 # Give the unit its build through the configuration struct, in the environment because the flow
 # quotes its command-line variables in single quotes. For the same reason the flow gets none of the
 # variables of this make, or a PNR_PARAMS value with an array literal would break its commands.
-PNR_CFG := '{LANES:$(PNR_LANES),NM:$(PNR_NM),GF_PMAX:$(PNR_GF_PMAX),AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:$(PNR_SLOTS),SLOT_ENTRIES:$(PNR_SLOT_ENTRIES)}
+PNR_CFG := '{LANES:$(PNR_LANES),NM:$(PNR_NM),GF_PMAX:$(PNR_GF_PMAX),AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:$(PNR_SLOTS),SLOT_ENTRIES:$(PNR_SLOT_ENTRIES),PIPES:$(PNR_PIPES)}
 
 PNR_FLOW_ARGS = --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_TOP) SYN_ROOT=$(CURDIR) NBL_FLOW=pnr \

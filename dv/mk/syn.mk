@@ -1,15 +1,17 @@
 # Synthesis and static timing at the ASAP7 slow corner, outside CI
 
 SYN_TOP ?= nbl_top
-SYN_WORK := $(abspath $(BUILD))/syn/$(SYN_TOP)
+SYN_PIPES ?= 1
+SYN_WORK := $(abspath $(BUILD))/syn/$(SYN_TOP)$(if $(filter-out 1,$(SYN_PIPES)),_pipes_$(SYN_PIPES))
 SYN_RESULTS := $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_OBJECTS := $(SYN_WORK)/objects/asap7/$(SYN_TOP)/base
 SYN_REPORTS := $(SYN_WORK)/timing
 SYN_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
 
 # Unit instances reported on their own, all lanes of a unit together
-SYN_UNITS_nbl_top := u_host u_dma u_ratemat u_enc u_symllr u_out u_core/u_code u_core/u_ctrl \
-	u_core/u_app u_core/u_perm u_core/gen_lane[*].u_vnu u_core/gen_lane[*].u_cnu
+SYN_UNITS_nbl_top := u_host u_dma u_ratemat u_enc u_symllr u_out gen_core[*].u_core/u_code \
+	gen_core[*].u_core/u_ctrl gen_core[*].u_core/u_app gen_core[*].u_core/u_perm \
+	gen_core[*].u_core/gen_lane[*].u_vnu gen_core[*].u_core/gen_lane[*].u_cnu
 SYN_UNITS_nbl_core := u_code u_ctrl u_app u_perm gen_lane[*].u_vnu gen_lane[*].u_cnu
 SYN_UNITS_nbl_vnu := u_front u_recover u_sum_minimum u_select u_pack
 SYN_UNITS ?= $(SYN_UNITS_$(SYN_TOP))
@@ -18,6 +20,10 @@ SYN_FLOW_ARGS = --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn
 	WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_TOP) SYN_ROOT=$(CURDIR) \
 	SYN_SOURCES="$(addprefix $(CURDIR)/,$(shell cat $(RTL_F)))" \
 	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/rams.tcl
+
+# Give a build with two decode pipelines its configuration, in the environment as make pnr does
+SYN_CFG := '{LANES:8,NM:16,GF_PMAX:6,AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:4,SLOT_ENTRIES:96,PIPES:$(SYN_PIPES)}
+SYN_ENV := $(if $(filter-out 1,$(SYN_PIPES)),VERILOG_TOP_PARAMS="CFG $(SYN_CFG)")
 
 .PHONY: synth synth_check
 
@@ -42,7 +48,7 @@ synth: synth_check
 	@echo "synth: yosys on $(SYN_TOP), log in $(SYN_WORK)/logs"
 	@rm -f $(SYN_REPORTS)/*
 	@start=$$(date +%s); \
-	$(MAKE) $(SYN_FLOW_ARGS) $(SYN_NETLIST) > $(SYN_WORK)/flow.log 2>&1 \
+	$(SYN_ENV) $(MAKE) $(SYN_FLOW_ARGS) $(SYN_NETLIST) > $(SYN_WORK)/flow.log 2>&1 \
 	  || { tail -n 20 $(SYN_WORK)/flow.log; echo "synth: yosys failed"; exit 1; }; \
 	echo "synth: netlist ready after $$(( $$(date +%s) - start )) s"
 	@test -f $(SYN_OBJECTS)/rams.json || { echo "synth: RAM port list missing"; exit 1; }

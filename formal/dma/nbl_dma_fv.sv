@@ -45,7 +45,8 @@ module nbl_dma_fv #(
       LITE_ADDR_W: nbl_pkg::CFG_DEFAULT.LITE_ADDR_W,
       LITE_DATA_W: nbl_pkg::CFG_DEFAULT.LITE_DATA_W,
       SLOTS: nbl_pkg::CFG_DEFAULT.SLOTS,
-      SLOT_ENTRIES: nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES
+      SLOT_ENTRIES: nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES,
+      PIPES: nbl_pkg::CFG_DEFAULT.PIPES
   };
   localparam int unsigned DATA_W = CFG.AXI_DATA_W;
   localparam int unsigned ADDR_W = CFG.AXI_ADDR_W;

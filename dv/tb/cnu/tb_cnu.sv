@@ -16,7 +16,8 @@ module tb_cnu #(
       LITE_ADDR_W: nbl_pkg::CFG_DEFAULT.LITE_ADDR_W,
       LITE_DATA_W: nbl_pkg::CFG_DEFAULT.LITE_DATA_W,
       SLOTS: nbl_pkg::CFG_DEFAULT.SLOTS,
-      SLOT_ENTRIES: nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES
+      SLOT_ENTRIES: nbl_pkg::CFG_DEFAULT.SLOT_ENTRIES,
+      PIPES: nbl_pkg::CFG_DEFAULT.PIPES
   };
   localparam int unsigned P = PMAX;
   localparam int unsigned Q = 1 << P;

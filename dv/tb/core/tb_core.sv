@@ -18,7 +18,8 @@ module tb_core;
       LITE_ADDR_W: 12,
       LITE_DATA_W: 32,
       SLOTS: 4,
-      SLOT_ENTRIES: 96
+      SLOT_ENTRIES: 96,
+      PIPES: 1
   };
   localparam int unsigned P = PMAX;
   localparam int unsigned Q = 1 << P;

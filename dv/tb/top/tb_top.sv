@@ -9,6 +9,7 @@ module tb_top;
   parameter int unsigned LANES = 8;
   parameter int unsigned NM = 16;
   parameter int unsigned PMAX = 6;
+  parameter int unsigned PIPES = 1;
 
   localparam nbl_pkg::cfg_t CFG = '{
       LANES: LANES,
@@ -20,7 +21,8 @@ module tb_top;
       LITE_ADDR_W: 12,
       LITE_DATA_W: 32,
       SLOTS: 4,
-      SLOT_ENTRIES: 96
+      SLOT_ENTRIES: 96,
+      PIPES: PIPES
   };
 
   // Targets and limits
@@ -127,6 +129,8 @@ module tb_top;
   `include "tb_top_fw.svh"
   `include "tb_top_sb.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_pipes.svh"
+  `include "tb_top_pipes_err.svh"
 `ifdef NBL_GATE
   `include "tb_gate_tests.svh"
 `endif
@@ -156,16 +160,54 @@ module tb_top;
 
 `ifndef NBL_GATE
   // Collect the cover properties of the design, which count only in a build with --coverage-user.
-  // A netlist has none of them.
-  int unsigned rank_below_p_lanes[LANES];
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_cover
-    always_comb
-      rank_below_p_lanes[lane] = dut.u_core.gen_lane[lane].u_cnu.u_basis.rank_below_p_hits;
+  // A netlist has none of them. Each core counts its own, and the test plan sums them.
+  localparam int unsigned CORE_COVERS = 9;
+  localparam int unsigned COVER_RANK_BELOW_P = 0;
+  localparam int unsigned COVER_WRAP_Z63 = 1;
+  localparam int unsigned COVER_CONSECUTIVE_LAYERS = 2;
+  localparam int unsigned COVER_WRITE_AT_READ = 3;
+  localparam int unsigned COVER_WRITE_BETWEEN_READS = 4;
+  localparam int unsigned COVER_READ_HELD_BY_INIT = 5;
+  localparam int unsigned COVER_INIT_AFTER_DRAIN = 6;
+  localparam int unsigned COVER_READ_AFTER_INIT = 7;
+  localparam int unsigned COVER_HELD_BY_CHECK_NODES = 8;
+  longint unsigned core_cover[PIPES][CORE_COVERS];
+
+  for (genvar core = 0; core < PIPES; core++) begin : gen_core_cover
+    int unsigned rank_below_p_lanes[LANES];
+    for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_cover
+      always_comb
+        rank_below_p_lanes[lane] =
+            dut.gen_core[core].u_core.gen_lane[lane].u_cnu.u_basis.rank_below_p_hits;
+    end
+
+    always_comb begin
+      core_cover[core][COVER_RANK_BELOW_P] = 0;
+      foreach (rank_below_p_lanes[lane])
+      core_cover[core][COVER_RANK_BELOW_P] += rank_below_p_lanes[lane];
+      core_cover[core][COVER_WRAP_Z63] =
+          dut.gen_core[core].u_core.u_code.u_walk1.wrap_z63_hits +
+          dut.gen_core[core].u_core.u_code.u_walk2.wrap_z63_hits;
+      core_cover[core][COVER_CONSECUTIVE_LAYERS] =
+          dut.gen_core[core].u_core.u_code.column_in_consecutive_layers_hits;
+      core_cover[core][COVER_WRITE_AT_READ] =
+          dut.gen_core[core].u_core.u_ctrl.u_issue.app_write_at_phase2_read_hits;
+      core_cover[core][COVER_WRITE_BETWEEN_READS] =
+          dut.gen_core[core].u_core.u_ctrl.u_issue.one_port_write_between_reads_hits;
+      core_cover[core][COVER_READ_HELD_BY_INIT] =
+          dut.gen_core[core].u_core.output_read_held_by_init_hits;
+      core_cover[core][COVER_INIT_AFTER_DRAIN] =
+          dut.gen_core[core].u_core.u_ctrl.init_after_max_iter_drain_hits;
+      core_cover[core][COVER_READ_AFTER_INIT] =
+          dut.gen_core[core].u_core.decode_read_after_init_hits;
+      core_cover[core][COVER_HELD_BY_CHECK_NODES] =
+          dut.gen_core[core].u_core.u_ctrl.u_issue.phase1_held_by_check_nodes_hits;
+    end
   end
 
-  function automatic longint unsigned rank_below_p_total();
+  function automatic longint unsigned core_cover_total(int unsigned kind);
     longint unsigned total = 0;
-    foreach (rank_below_p_lanes[lane]) total += rank_below_p_lanes[lane];
+    for (int unsigned core = 0; core < PIPES; core++) total += core_cover[core][kind];
     return total;
   endfunction
 `endif
@@ -211,24 +253,21 @@ module tb_top;
     cover_point("lanes_wide_decodes", sb.lanes_wide_decodes);
     cover_point("eight_layer_decodes", sb.eight_layer_decodes);
 `ifndef NBL_GATE
-    cover_point("rank_below_p", rank_below_p_total());
-    cover_point("wrap_z63",
-                dut.u_core.u_code.u_walk1.wrap_z63_hits + dut.u_core.u_code.u_walk2.wrap_z63_hits);
-    cover_point("column_in_consecutive_layers",
-                dut.u_core.u_code.column_in_consecutive_layers_hits);
+    cover_point("rank_below_p", core_cover_total(COVER_RANK_BELOW_P));
+    cover_point("wrap_z63", core_cover_total(COVER_WRAP_Z63));
+    cover_point("column_in_consecutive_layers", core_cover_total(COVER_CONSECUTIVE_LAYERS));
     cover_point("reload_with_jobs_queued", dut.u_host.u_slots.reload_with_jobs_queued_hits);
     cover_point("llr_error_mid_fetch", dut.llr_error_mid_fetch_hits);
-    cover_point("app_write_at_phase2_read",
-                dut.u_core.u_ctrl.u_issue.app_write_at_phase2_read_hits);
-    cover_point("one_port_write_between_reads",
-                dut.u_core.u_ctrl.u_issue.one_port_write_between_reads_hits);
-    cover_point("output_read_held_by_init", dut.u_core.output_read_held_by_init_hits);
-    cover_point("init_after_max_iter_drain", dut.u_core.u_ctrl.init_after_max_iter_drain_hits);
-    cover_point("decode_read_after_init", dut.u_core.decode_read_after_init_hits);
-    cover_point("phase1_held_by_check_nodes",
-                dut.u_core.u_ctrl.u_issue.phase1_held_by_check_nodes_hits);
+    cover_point("app_write_at_phase2_read", core_cover_total(COVER_WRITE_AT_READ));
+    cover_point("one_port_write_between_reads", core_cover_total(COVER_WRITE_BETWEEN_READS));
+    cover_point("output_read_held_by_init", core_cover_total(COVER_READ_HELD_BY_INIT));
+    cover_point("init_after_max_iter_drain", core_cover_total(COVER_INIT_AFTER_DRAIN));
+    cover_point("decode_read_after_init", core_cover_total(COVER_READ_AFTER_INIT));
+    cover_point("phase1_held_by_check_nodes", core_cover_total(COVER_HELD_BY_CHECK_NODES));
     cover_point("bubble_during_output", dut.u_host.u_jobs.bubble_during_output_hits);
     cover_point("field_change_during_output", dut.field_change_during_output_hits);
+    if (PIPES > 1)
+      cover_point("dispatch_beside_output", dut.u_host.u_jobs.dispatch_beside_output_hits);
 `endif
   endtask
 

@@ -61,7 +61,8 @@ task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
   lite.read(addr, data, resp);
   if (resp != expect_resp)
     check(1'b0, $sformatf("read of %h answered %0d, expected %0d", addr, resp, expect_resp));
-  if (addr == REG_STATUS && resp == RESP_OKAY && data[10:8] == 3'd4) table_full_reads++;
+  if (addr == REG_STATUS && resp == RESP_OKAY && data[11:8] == ((PIPES > 1) ? 4'd8 : 4'd4))
+    table_full_reads++;
 endtask
 
 // Wait a number of cycles, or less once the interrupt is high

@@ -1671,6 +1671,16 @@ task automatic run_test(input string name);
     "init_slow_output": test_init_slow_output();
     "axi_err_wstrb": test_axi_err_wstrb();
     "read_limit": test_read_limit();
+    "throughput2": test_throughput2();
+    "et_alternate": test_et_alternate();
+    "dec_enc_dec_dec": test_dec_enc_dec_dec();
+    "fields_cpl_full": test_fields_cpl_full();
+    "dispatch_beside_output": test_dispatch_beside_output();
+    "axi_err_out_cores": test_axi_err_out_cores();
+    "stage_err_busy": test_stage_err_busy();
+    "reset_busy": test_reset_busy();
+    "commit_core1": test_commit_core1();
+    "commit_unused": test_commit_unused();
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask
