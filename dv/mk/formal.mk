@@ -1,8 +1,9 @@
 # Formal proofs and the random run of the host proof harness
 
 HOST_FV_BUILD := $(BUILD)/host_fv
-HOST_FV_TASKS := order progress
+HOST_FV_TASKS := order progress order2 progress2
 HOST_FV_TIMEOUT ?= 1500
+HOST_FV_JOBS ?= 3
 HOST_FV_SRC := rtl/nbl_pkg.sv rtl/nbl_host_regs.sv rtl/nbl_host_fetch.sv rtl/nbl_host_jobs.sv \
 	formal/host/nbl_host_fv.sv formal/host/tb_host_fv.sv
 HOST_FV_SEED ?= 1
@@ -14,17 +15,20 @@ FORMAL_RUNS := basis:prove:$(BUILD)/cnu/formal_basis \
 	dma:bmc_write:$(BUILD)/dma/formal/dma_bmc_write \
 	dma:cover:$(BUILD)/dma/formal/dma_cover \
 	host:order:$(HOST_FV_BUILD)/host_order \
-	host:progress:$(HOST_FV_BUILD)/host_progress
+	host:progress:$(HOST_FV_BUILD)/host_progress \
+	host:order2:$(HOST_FV_BUILD)/host_order2 \
+	host:progress2:$(HOST_FV_BUILD)/host_progress2
 
 .PHONY: formal formal_host test_host_fv
 
-# Prove job ordering in the host, then check its properties by simulation
+# Prove job ordering in the host with one decode core (tasks order, progress) and with two (order2,
+# progress2)
 formal_host:
 	@command -v sby > /dev/null || { echo "formal_host: sby not found"; echo "formal_host: 0 passed, 1 failed"; exit 1; }
 	@mkdir -p $(HOST_FV_BUILD)
-	@echo "formal_host: sby tasks $(HOST_FV_TASKS) in parallel, time-out $(HOST_FV_TIMEOUT) s"
+	@echo "formal_host: sby tasks $(HOST_FV_TASKS), $(HOST_FV_JOBS) at a time, time-out $(HOST_FV_TIMEOUT) s"
 	@set -o pipefail; \
-	(cd formal/host && timeout $(HOST_FV_TIMEOUT) sby -f -j 3 --prefix $(abspath $(HOST_FV_BUILD))/host host.sby \
+	(cd formal/host && timeout $(HOST_FV_TIMEOUT) sby -f -j $(HOST_FV_JOBS) --prefix $(abspath $(HOST_FV_BUILD))/host host.sby \
 	  $(HOST_FV_TASKS)) 2>&1 | tee $(HOST_FV_BUILD)/sby.log | \
 	  sed -n -u '/Status\|reached cover\|DONE/p' || true
 	@passed=0; failed=0; \
@@ -38,25 +42,28 @@ formal_host:
 	echo "formal_host: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# Run every property of the host harness in Verilator with random stimulus
+# Run every property of the host harness in Verilator with random stimulus, as PIPES-JOBS-FAIR
+HOST_FV_RUNS := 1-4-1 1-4-0 2-8-1 2-8-0
+
 test_host_fv:
 	@mkdir -p $(HOST_FV_BUILD)
-	@set -e; for fair in 1 0; do \
-	  echo "test_host_fv: build FAIR=$$fair"; \
+	@set -e; for run in $(HOST_FV_RUNS); do \
+	  set -- $$(echo $$run | tr - ' '); \
+	  echo "test_host_fv: build PIPES=$$1 JOBS=$$2 FAIR=$$3"; \
 	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) -Irtl $(HOST_FV_SRC) \
-	    --top-module tb_host_fv -GFAIR=$$fair -Mdir $(HOST_FV_BUILD)/obj_$$fair -o sim \
-	    > $(HOST_FV_BUILD)/build_$$fair.log 2>&1 \
-	    || { tail -20 $(HOST_FV_BUILD)/build_$$fair.log; echo "test_host_fv: build failed"; echo "0 passed, 1 failed"; exit 1; }; \
+	    --top-module tb_host_fv -GPIPES=$$1 -GJOBS=$$2 -GFAIR=$$3 -Mdir $(HOST_FV_BUILD)/obj_$$run -o sim \
+	    > $(HOST_FV_BUILD)/build_$$run.log 2>&1 \
+	    || { tail -20 $(HOST_FV_BUILD)/build_$$run.log; echo "test_host_fv: build failed"; echo "0 passed, 1 failed"; exit 1; }; \
 	done
 	@passed=0; failed=0; \
-	for fair in 1 0; do \
-	  echo "test_host_fv: run FAIR=$$fair, seed $(HOST_FV_SEED)"; \
+	for run in $(HOST_FV_RUNS); do \
+	  echo "test_host_fv: run PIPES-JOBS-FAIR $$run, seed $(HOST_FV_SEED)"; \
 	  set -o pipefail; \
-	  $(HOST_FV_BUILD)/obj_$$fair/sim +verilator+seed+$(HOST_FV_SEED) 2>&1 | tee $(HOST_FV_BUILD)/run_$$fair.log; \
+	  $(HOST_FV_BUILD)/obj_$$run/sim +verilator+seed+$(HOST_FV_SEED) 2>&1 | tee $(HOST_FV_BUILD)/run_$$run.log; \
 	  status=$$?; \
-	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(HOST_FV_BUILD)/run_$$fair.log | tail -n 1); \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(HOST_FV_BUILD)/run_$$run.log | tail -n 1); \
 	  if [ $$status -ne 0 ] || [ -z "$$summary" ]; then \
-	    echo "test_host_fv: run FAIR=$$fair FAILED (exit $$status)"; failed=$$((failed + 1)); \
+	    echo "test_host_fv: run $$run FAILED (exit $$status)"; failed=$$((failed + 1)); \
 	  else \
 	    passed=$$((passed + 1)); \
 	  fi; \

@@ -1,12 +1,18 @@
 // Host ring and retire ordering harness
 
 module nbl_host_fv #(
+    // The two-core tasks prove a table of 4 jobs, not the 8 that the block builds at PIPES = 2.
+    // Table sizes differ only in their index widths, and 4 entries already hold the most that the
+    // cores, the finish queue and nbl_out can hold at once (a decode in each core and one more
+    // being output) next to a job in stage.
     parameter int unsigned JOBS = 4,
+    parameter int unsigned PIPES = 1,
     parameter int unsigned RING_W = 3,
     parameter bit FAIR = 1'b0,
     parameter int unsigned WAIT = 2,
     parameter int unsigned RETIRE_BOUND = 32,
-    parameter int unsigned FETCH_BOUND = 20
+    parameter int unsigned FETCH_BOUND = 20,
+    localparam int unsigned CORE_W = (PIPES > 1) ? $clog2(PIPES) : 1
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -37,9 +43,10 @@ module nbl_host_fv #(
     input logic                      stage_done_offer,
     input logic                      stage_err_in,
     input logic                      exec_ready_in,
-    input logic                      exec_done_offer,
-    input logic                      exec_max_iter_in,
+    input logic [         PIPES-1:0] exec_done_offer,
+    input logic [         PIPES-1:0] exec_max_iter_in,
     input logic                      ret_ready_in,
+    input logic                      rows_read_offer,
     input logic                      ret_done_offer,
     input logic                      ret_err_in,
     input logic                      recycle_in
@@ -109,7 +116,8 @@ module nbl_host_fv #(
     WR_DONE
   } wr_state_e;
 
-  // Environment channels that owe the design an answer
+  // Environment channels that owe the design an answer, the done report of core k last as
+  // CH_CORE_DONE + k
   typedef enum logic [3:0] {
     CH_FETCH_REQ,
     CH_BEAT,
@@ -120,11 +128,12 @@ module nbl_host_fv #(
     CH_STAGE_TAKE,
     CH_STAGE_DONE,
     CH_EXEC_TAKE,
-    CH_EXEC_DONE,
     CH_RET_TAKE,
-    CH_RET_DONE
+    CH_RET_ROWS,
+    CH_RET_DONE,
+    CH_CORE_DONE
   } channel_e;
-  localparam int unsigned CHANNELS = 12;
+  localparam int unsigned CHANNELS = CH_CORE_DONE + PIPES;
 
   // Design under test
   nbl_pkg::lite_req_t                   lite_req;
@@ -199,14 +208,17 @@ module nbl_host_fv #(
   logic                                 exec_valid;
   logic                                 exec_ready;
   job_t                                 exec_job;
-  logic                                 done_valid;
+  logic               [     CORE_W-1:0] exec_core;
+  logic               [      PIPES-1:0] done_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 done_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  status_e                              done_status;
+  status_e            [      PIPES-1:0] done_status;
   logic                                 ret_valid;
   logic                                 ret_ready;
   job_t                                 ret_job;
+  logic               [     CORE_W-1:0] ret_core;
+  logic               [      PIPES-1:0] out_hold;
   logic                                 ret_done_valid;
   logic                                 ret_done_err;
 
@@ -291,7 +303,8 @@ module nbl_host_fv #(
   );
 
   nbl_host_jobs #(
-      .JOBS(JOBS)
+      .JOBS (JOBS),
+      .PIPES(PIPES)
   ) u_jobs (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -314,6 +327,7 @@ module nbl_host_fv #(
       .exec_valid          (exec_valid),
       .exec_ready          (exec_ready),
       .exec_job            (exec_job),
+      .exec_core           (exec_core),
       .done_valid          (done_valid),
       .done_ready          (done_ready),
       .done_status         (done_status),
@@ -321,6 +335,8 @@ module nbl_host_fv #(
       .ret_valid           (ret_valid),
       .ret_ready           (ret_ready),
       .ret_job             (ret_job),
+      .ret_core            (ret_core),
+      .out_hold            (out_hold),
       .ret_done_valid      (ret_done_valid),
       .ret_done_err        (ret_done_err),
       .ret_done_changed    ('0),
@@ -573,21 +589,13 @@ module nbl_host_fv #(
   assign record_code = code_of(record.tag);
   assign cpl_ok = cpl_done_valid && !cpl_done_err;
 
-  // Stage, execute and retire units, one job each
+  // Stage unit, one job at a time
   logic       stage_busy;
   logic       stage_decode;
   logic [1:0] stage_code;
   logic       stage_take;
   logic [1:0] stage_take_code;
   logic       stage_done;
-  logic       exec_busy;
-  logic [1:0] exec_code;
-  logic       exec_take;
-  logic [1:0] exec_take_code;
-  logic       ret_busy;
-  logic [1:0] ret_code;
-  logic       ret_take;
-  logic [1:0] ret_take_code;
 
   assign dec_stage_ready = !stage_busy && answer[CH_STAGE_TAKE];
   assign enc_stage_ready = !stage_busy && answer[CH_STAGE_TAKE];
@@ -599,19 +607,88 @@ module nbl_host_fv #(
   assign enc_stage_done_valid = stage_done && !stage_decode;
   assign stage_done_err = stage_err_in;
 
-  assign exec_ready = !exec_busy && answer[CH_EXEC_TAKE];
+  // Decode cores, one job each. A core finishes only after nbl_out has read the rows of its
+  // previous decode and has dropped the hold for a cycle.
+  logic [ PIPES-1:0]      core_running;
+  logic [ PIPES-1:0][1:0] core_code;
+  logic [ PIPES-1:0]      rows_unread;
+  logic [ PIPES-1:0]      hold_last;
+  logic                   exec_take;
+  logic [       1:0]      exec_take_code;
+  logic                   exec_held;
+  logic [CORE_W-1:0]      exec_held_core;
+
+  assign exec_ready = answer[CH_EXEC_TAKE];
   assign exec_take = exec_valid && exec_ready;
   assign exec_take_code = code_of(exec_job.tag);
 
-  assign done_valid = exec_busy && answer[CH_EXEC_DONE];
-  assign done_status = exec_max_iter_in ? STATUS_MAX_ITER : STATUS_OK;
+  for (genvar k = 0; k < PIPES; k++) begin : g_core
+    assign done_valid[k] = core_running[k] && !rows_unread[k] && !hold_last[k] &&
+        answer[CH_CORE_DONE+k];
+    assign done_status[k] = exec_max_iter_in[k] ? STATUS_MAX_ITER : STATUS_OK;
+  end
+
+  // Output unit as nbl_out. It holds the rows of a finished core from the done report until it
+  // has read them, some cycles after it takes that core, and may then write for a long time
+  // before it reports the retire.
+  logic              ret_busy;
+  logic [CORE_W-1:0] ret_from;
+  logic              ret_rows_read;
+  logic [       1:0] ret_code;
+  logic              ret_take;
+  logic [       1:0] ret_take_code;
+  logic              rows_read;
+
+  assign out_hold = rows_unread | done_valid;
 
   assign ret_ready = !ret_busy && answer[CH_RET_TAKE];
   assign ret_take = ret_valid && ret_ready;
   assign ret_take_code = code_of(ret_job.tag);
 
-  assign ret_done_valid = ret_busy && answer[CH_RET_DONE];
+  assign rows_read = ret_busy && !ret_rows_read && answer[CH_RET_ROWS];
+  assign ret_done_valid = ret_busy && ret_rows_read && answer[CH_RET_DONE];
   assign ret_done_err = ret_err_in;
+
+  // Classify the cores for the dispatch checks
+  logic [ PIPES-1:0] core_empty;
+  logic [ PIPES-1:0] core_reading;
+  logic              empty_any;
+  logic [CORE_W-1:0] empty_first;
+
+  always_comb begin
+    empty_any   = 1'b0;
+    empty_first = '0;
+    for (int k = PIPES - 1; k >= 0; k--) begin
+      core_empty[k] = !core_running[k] && !rows_unread[k];
+      core_reading[k] = !core_running[k] && rows_unread[k] && ret_busy && !ret_rows_read &&
+          ret_from == CORE_W'(k);
+      if (core_empty[k]) begin
+        empty_any   = 1'b1;
+        empty_first = CORE_W'(k);
+      end
+    end
+  end
+
+  // Cores in the order they finished and wait for nbl_out, the lower core first in one cycle
+  logic [PIPES-1:0][CORE_W-1:0] finished_core;
+  logic [ CORE_W:0]             finished_count;
+  logic [PIPES-1:0][CORE_W-1:0] finished_core_next;
+  logic [ CORE_W:0]             finished_count_next;
+
+  always_comb begin
+    finished_core_next  = finished_core;
+    finished_count_next = finished_count;
+    if (ret_take) begin
+      for (int unsigned i = 0; i + 1 < PIPES; i++) finished_core_next[i] = finished_core[i+1];
+      finished_count_next = finished_count_next - 1'b1;
+    end
+    for (int unsigned k = 0; k < PIPES; k++) begin
+      if (done_valid[k] && 32'(finished_count_next) < PIPES) begin
+        finished_core_next[finished_count_next[CORE_W-1:0]] = CORE_W'(k);
+        finished_count_next = finished_count_next + 1'b1;
+      end
+    end
+  end
 
   // Collect what each channel owes and offers
   always_comb begin
@@ -631,14 +708,18 @@ module nbl_host_fv #(
     offered[CH_STAGE_TAKE] = stage_ready_in;
     owed[CH_STAGE_DONE] = stage_busy;
     offered[CH_STAGE_DONE] = stage_done_offer;
-    owed[CH_EXEC_TAKE] = exec_valid && !exec_busy;
+    owed[CH_EXEC_TAKE] = exec_valid;
     offered[CH_EXEC_TAKE] = exec_ready_in;
-    owed[CH_EXEC_DONE] = exec_busy;
-    offered[CH_EXEC_DONE] = exec_done_offer;
     owed[CH_RET_TAKE] = ret_valid && !ret_busy;
     offered[CH_RET_TAKE] = ret_ready_in;
-    owed[CH_RET_DONE] = ret_busy;
+    owed[CH_RET_ROWS] = ret_busy && !ret_rows_read;
+    offered[CH_RET_ROWS] = rows_read_offer;
+    owed[CH_RET_DONE] = ret_busy && ret_rows_read;
     offered[CH_RET_DONE] = ret_done_offer;
+    for (int unsigned k = 0; k < PIPES; k++) begin
+      owed[CH_CORE_DONE+k] = core_running[k] && !rows_unread[k] && !hold_last[k];
+      offered[CH_CORE_DONE+k] = exec_done_offer[k];
+    end
   end
 
   // Measure both rings against the reference
@@ -658,9 +739,17 @@ module nbl_host_fv #(
       stage_busy <= 1'b0;
       stage_decode <= 1'b0;
       stage_code <= CODE_NONE;
-      exec_busy <= 1'b0;
-      exec_code <= CODE_NONE;
+      core_running <= '0;
+      core_code <= '0;
+      rows_unread <= '0;
+      hold_last <= '0;
+      exec_held <= 1'b0;
+      exec_held_core <= '0;
+      finished_core <= '0;
+      finished_count <= '0;
       ret_busy <= 1'b0;
+      ret_from <= '0;
+      ret_rows_read <= 1'b0;
       ret_code <= CODE_NONE;
       model_sq_head <= '0;
       model_cq_tail <= '0;
@@ -744,31 +833,47 @@ module nbl_host_fv #(
         end
       end
 
-      // Execute
+      // Execute on the core that the block chose
+      exec_held <= exec_valid && !exec_ready;
+      exec_held_core <= exec_core;
       if (exec_take) begin
-        exec_busy <= 1'b1;
-        exec_code <= exec_take_code;
+        core_running[exec_core] <= 1'b1;
+        core_code[exec_core] <= exec_take_code;
         if (exec_take_code == CODE_FIRST || exec_take_code == CODE_SECOND) begin
           executed[exec_take_code] <= 1'b1;
           in_exec[exec_take_code]  <= 1'b1;
         end
       end
-      if (done_valid) begin
-        exec_busy <= 1'b0;
-        if (exec_code == CODE_FIRST || exec_code == CODE_SECOND) begin
-          in_exec[exec_code]  <= 1'b0;
-          max_iter[exec_code] <= (done_status == STATUS_MAX_ITER);
+
+      // Finish and queue for nbl_out
+      hold_last <= out_hold;
+      finished_core <= finished_core_next;
+      finished_count <= finished_count_next;
+      for (int unsigned k = 0; k < PIPES; k++) begin
+        if (done_valid[k]) begin
+          core_running[k] <= 1'b0;
+          rows_unread[k]  <= 1'b1;
+          if (core_code[k] == CODE_FIRST || core_code[k] == CODE_SECOND) begin
+            in_exec[core_code[k]]  <= 1'b0;
+            max_iter[core_code[k]] <= (done_status[k] == STATUS_MAX_ITER);
+          end
         end
       end
 
-      // Retire
+      // Output: take a finished core, read its rows, then report
       if (ret_take) begin
         ret_busy <= 1'b1;
+        ret_from <= ret_core;
+        ret_rows_read <= 1'b0;
         ret_code <= ret_take_code;
         if (ret_take_code == CODE_FIRST || ret_take_code == CODE_SECOND) begin
           retired[ret_take_code] <= 1'b1;
           in_ret[ret_take_code]  <= 1'b1;
         end
+      end
+      if (rows_read) begin
+        ret_rows_read <= 1'b1;
+        rows_unread[ret_from] <= 1'b0;
       end
       if (ret_done_valid) begin
         ret_busy <= 1'b0;
@@ -877,7 +982,6 @@ module nbl_host_fv #(
 
   logic [PTR_W-1:0] stage_distance;
   logic [PTR_W-1:0] exec_distance;
-  logic [PTR_W-1:0] out_distance;
   logic [PTR_W-1:0] table_distance;
   logic [JOBS-1:0][PTR_W-1:0] entry_position;
   logic [JOBS-1:0] entry_ok;
@@ -888,32 +992,74 @@ module nbl_host_fv #(
 
   assign stage_distance = PTR_W'(u_jobs.stage_ptr - u_jobs.head_ptr);
   assign exec_distance = PTR_W'(u_jobs.exec_ptr - u_jobs.head_ptr);
-  assign out_distance = PTR_W'(u_jobs.out_ptr - u_jobs.head_ptr);
   assign table_distance = PTR_W'(u_jobs.tail_ptr - u_jobs.head_ptr);
   assign fetch_holds = (u_fetch.state == FETCH_DATA && !(u_fetch.done_seen && u_fetch.done_error)) ||
       u_fetch.state == FETCH_SIZE || u_fetch.state == FETCH_CHECK ||
       u_fetch.state == FETCH_INSERT;
 
-  // Check each table entry against the pointers that have passed it
+  // Place the decodes that hold a core, wait in the finish queue or are being output
+  localparam int unsigned HOLDER_W = $clog2(2 * PIPES + 2);
+
+  logic [PIPES-1:0] core_queued;
+  logic [JOBS-1:0] entry_on_core;
+  logic [JOBS-1:0] entry_queued;
+  logic [JOBS-1:0] entry_in_ret;
+  logic [JOBS-1:0][HOLDER_W-1:0] entry_holders;
+
+  always_comb begin
+    core_queued   = '0;
+    entry_on_core = '0;
+    entry_queued  = '0;
+    entry_in_ret  = '0;
+    entry_holders = '0;
+    for (int unsigned i = 0; i < PIPES; i++) begin
+      if (i < 32'(u_jobs.finish_count) && 32'(u_jobs.finish_core[i]) < PIPES)
+        core_queued[u_jobs.finish_core[i]] = 1'b1;
+    end
+    for (int unsigned j = 0; j < JOBS; j++) begin
+      for (int unsigned k = 0; k < PIPES; k++) begin
+        if (u_jobs.core_busy[k] && u_jobs.core_owner[k] == INDEX_W'(j)) begin
+          entry_on_core[j] = 1'b1;
+          entry_holders[j] = entry_holders[j] + 1'b1;
+        end
+        if (core_queued[k] && u_jobs.core_owner[k] == INDEX_W'(j)) begin
+          entry_queued[j]  = 1'b1;
+          entry_holders[j] = entry_holders[j] + 1'b1;
+        end
+      end
+      if (u_jobs.ret_busy && u_jobs.ret_owner == INDEX_W'(j)) begin
+        entry_in_ret[j]  = 1'b1;
+        entry_holders[j] = entry_holders[j] + 1'b1;
+      end
+    end
+  end
+
+  // Check each table entry against the pointers that have passed it and the unit that holds it
   always_comb begin
     for (int unsigned j = 0; j < JOBS; j++) begin
       entry_position[j] = PTR_W'(INDEX_W'(INDEX_W'(j) - u_jobs.head_ptr[INDEX_W-1:0]));
       entry_ok[j] = (u_jobs.entry_valid[j] == (entry_position[j] < table_distance));
+      if (entry_holders[j] > HOLDER_W'(u_jobs.entry_valid[j])) entry_ok[j] = 1'b0;
       if (u_jobs.entry_valid[j]) begin
         if (u_jobs.entry_staged[j] != (entry_position[j] < stage_distance &&
                                        !(u_jobs.stage_busy && u_jobs.stage_owner == INDEX_W'(j))))
           entry_ok[j] = 1'b0;
-        if (u_jobs.entry_executed[j] != (entry_position[j] < exec_distance &&
-                                         !(u_jobs.exec_busy && u_jobs.exec_owner == INDEX_W'(j))))
+        if (u_jobs.entry_output[j] != (entry_position[j] < exec_distance && entry_holders[j] == '0))
           entry_ok[j] = 1'b0;
-        if (u_jobs.entry_output[j] != (entry_position[j] < out_distance &&
-                                       !(u_jobs.ret_busy && u_jobs.ret_owner == INDEX_W'(j))))
+        if (entry_holders[j] != '0 && !(entry_position[j] < exec_distance &&
+                                        u_jobs.entry_job[j].op == OP_DECODE && !u_jobs.entry_job[j].bad))
+          entry_ok[j] = 1'b0;
+        if (entry_on_core[j] && u_jobs.entry_status[j] != STATUS_OK) entry_ok[j] = 1'b0;
+        if ((entry_queued[j] || entry_in_ret[j]) && u_jobs.entry_status[j] != STATUS_OK &&
+            u_jobs.entry_status[j] != STATUS_MAX_ITER)
           entry_ok[j] = 1'b0;
         if (u_jobs.entry_job[j].bad != (u_jobs.entry_status[j] == STATUS_BAD_CODE))
           entry_ok[j] = 1'b0;
-        if (u_jobs.entry_status[j] == STATUS_AXI_ERR && entry_position[j] >= stage_distance)
+        if (u_jobs.entry_status[j] == STATUS_AXI_ERR &&
+            (entry_position[j] >= stage_distance || entry_holders[j] != '0))
           entry_ok[j] = 1'b0;
-        if (u_jobs.entry_status[j] == STATUS_MAX_ITER && !(u_jobs.entry_executed[j] &&
+        if (u_jobs.entry_status[j] == STATUS_MAX_ITER && !(entry_position[j] < exec_distance &&
+                                                            !entry_on_core[j] &&
                                                             u_jobs.entry_job[j].op == OP_DECODE))
           entry_ok[j] = 1'b0;
         if (u_jobs.entry_job[j].op != OP_DECODE && u_jobs.entry_job[j].op != OP_ENCODE && !u_jobs.entry_job[j].bad)
@@ -921,6 +1067,43 @@ module nbl_host_fv #(
         if (code_of(u_jobs.entry_job[j].tag) == CODE_STRAY) entry_ok[j] = 1'b0;
       end
     end
+  end
+
+  // Check each core, the finish queue and the output unit against the models
+  logic [PIPES-1:0] core_ok;
+  logic             queue_ok;
+  logic             output_ok;
+
+  always_comb begin
+    for (int unsigned k = 0; k < PIPES; k++) begin
+      core_ok[k] = (core_running[k] == u_jobs.core_busy[k]) &&
+          (rows_unread[k] == (core_queued[k] || (ret_busy && !ret_rows_read && ret_from == CORE_W'(k)))) &&
+          (!rows_unread[k] || hold_last[k]);
+      if ((u_jobs.core_busy[k] || core_queued[k]) &&
+          !(u_jobs.entry_valid[u_jobs.core_owner[k]] &&
+            core_code[k] == code_of(
+              u_jobs.entry_job[u_jobs.core_owner[k]].tag
+          )))
+        core_ok[k] = 1'b0;
+      if (core_queued[k] && (u_jobs.core_busy[k] || (ret_busy && !ret_rows_read && ret_from == CORE_W'(k))))
+        core_ok[k] = 1'b0;
+    end
+    queue_ok = (32'(finished_count) <= PIPES) && (u_jobs.finish_count == finished_count);
+    for (int unsigned i = 0; i < PIPES; i++) begin
+      if (i < 32'(finished_count) && (32'(finished_core[i]) >= PIPES ||
+                                      u_jobs.finish_core[i] != finished_core[i]))
+        queue_ok = 1'b0;
+    end
+    if (PIPES > 1 && 32'(finished_count) == 2 && finished_core[0] == finished_core[PIPES-1])
+      queue_ok = 1'b0;
+    output_ok = (ret_busy == u_jobs.ret_busy);
+    if (ret_busy && !(32'(ret_from) < PIPES && u_jobs.entry_valid[u_jobs.ret_owner] &&
+                      ret_code == code_of(
+            u_jobs.entry_job[u_jobs.ret_owner].tag
+        )))
+      output_ok = 1'b0;
+    if (u_jobs.offer_held != exec_held || u_jobs.offer_core != exec_held_core) output_ok = 1'b0;
+    if (exec_held && !u_jobs.exec_runs) output_ok = 1'b0;
   end
 
   // Find the entries of the marked jobs
@@ -934,6 +1117,17 @@ module nbl_host_fv #(
           code_entry[c] = INDEX_W'(j);
         end
       end
+    end
+  end
+
+  // Marked jobs that have finished and wait for nbl_out
+  logic [CODE_SECOND:CODE_FIRST] finished;
+  logic [CODE_SECOND:CODE_FIRST] waiting_output;
+
+  always_comb begin
+    for (int unsigned c = CODE_FIRST; c <= CODE_SECOND; c++) begin
+      finished[c] = executed[c] && !in_exec[c];
+      waiting_output[c] = (track[c] == TRACK_QUEUED) && finished[c] && !retired[c];
     end
   end
 
@@ -951,17 +1145,15 @@ module nbl_host_fv #(
         if (executed[c] != (entry_position[code_entry[c]] < exec_distance && is_decode[c] &&
                             !u_jobs.entry_job[code_entry[c]].bad && !stage_failed[c]))
           code_ok[c] = 1'b0;
-        if (in_exec[c] != (u_jobs.exec_busy && u_jobs.exec_owner == code_entry[c]))
-          code_ok[c] = 1'b0;
-        if (retired[c] != (entry_position[code_entry[c]] < out_distance && executed[c]))
-          code_ok[c] = 1'b0;
-        if (in_ret[c] != (u_jobs.ret_busy && u_jobs.ret_owner == code_entry[c])) code_ok[c] = 1'b0;
+        if (in_exec[c] != entry_on_core[code_entry[c]]) code_ok[c] = 1'b0;
+        if (retired[c] != (finished[c] && !entry_queued[code_entry[c]])) code_ok[c] = 1'b0;
+        if (in_ret[c] != entry_in_ret[code_entry[c]]) code_ok[c] = 1'b0;
         if ((u_jobs.entry_status[code_entry[c]] == STATUS_AXI_ERR) != (stage_failed[c] || ret_failed[c]))
           code_ok[c] = 1'b0;
-        if (executed[c] && !in_exec[c] && !ret_failed[c] &&
+        if (finished[c] && !ret_failed[c] &&
             u_jobs.entry_status[code_entry[c]] != (max_iter[c] ? STATUS_MAX_ITER : STATUS_OK))
           code_ok[c] = 1'b0;
-        if ((!executed[c] || in_exec[c]) && max_iter[c]) code_ok[c] = 1'b0;
+        if (!finished[c] && max_iter[c]) code_ok[c] = 1'b0;
         if (stage_failed[c] && (in_stage[c] || !staged[c])) code_ok[c] = 1'b0;
         if (ret_failed[c] && (in_ret[c] || !retired[c])) code_ok[c] = 1'b0;
       end else if (in_stage[c] || in_exec[c] || in_ret[c]) begin
@@ -1051,7 +1243,7 @@ module nbl_host_fv #(
   `NBL_FV_CHECK(inv_cpl_data, (wr_state == WR_DATA) == (u_jobs.cpl_state == CPL_DATA))
   `NBL_FV_CHECK(
       inv_cpl_ready,
-      u_jobs.cpl_state == CPL_IDLE || (u_jobs.head_ptr != u_jobs.out_ptr && u_jobs.entry_output[u_jobs.head_ptr[INDEX_W-1:0]] && !cq_blocked))
+      u_jobs.cpl_state == CPL_IDLE || (u_jobs.head_ptr != u_jobs.exec_ptr && u_jobs.entry_output[u_jobs.head_ptr[INDEX_W-1:0]] && !cq_blocked))
   `NBL_FV_CHECK(
       inv_cpl_record,
       u_jobs.cpl_state == CPL_IDLE || (cpl_req_addr == cq_base + {12'b0, cq_tail, 4'b0} && written.tag == u_jobs.entry_job[u_jobs.head_ptr[INDEX_W-1:0]].tag && written.status == 2'(u_jobs.entry_status[u_jobs.head_ptr[INDEX_W-1:0]]) && written.phase == cq_phase))
@@ -1062,25 +1254,16 @@ module nbl_host_fv #(
   // Job table pointers, units and entries agree
   `NBL_FV_CHECK(
       inv_pointer_order,
-      out_distance <= exec_distance && exec_distance <= stage_distance && stage_distance <= table_distance && 32'(table_distance) <= JOBS)
-  `NBL_FV_CHECK(
-      inv_units_busy,
-      stage_busy == u_jobs.stage_busy && exec_busy == u_jobs.exec_busy && ret_busy == u_jobs.ret_busy)
+      exec_distance <= stage_distance && stage_distance <= table_distance && 32'(table_distance) <= JOBS)
+  `NBL_FV_CHECK(inv_stage_busy, stage_busy == u_jobs.stage_busy)
   `NBL_FV_CHECK(
       inv_stage_owner,
       !stage_busy || (stage_distance != '0 && exec_distance < stage_distance && u_jobs.stage_owner == INDEX_W'(u_jobs.stage_ptr - 1'b1) && stage_code == code_of(
       u_jobs.entry_job[u_jobs.stage_owner].tag
       ) && stage_decode == (u_jobs.entry_job[u_jobs.stage_owner].op == OP_DECODE) && u_jobs.entry_status[u_jobs.stage_owner] == STATUS_OK))
-  `NBL_FV_CHECK(
-      inv_exec_owner,
-      !exec_busy || (exec_distance != '0 && u_jobs.exec_owner == INDEX_W'(u_jobs.exec_ptr - 1'b1) && out_distance == exec_distance - 1'b1 && exec_code == code_of(
-      u_jobs.entry_job[u_jobs.exec_owner].tag
-      ) && u_jobs.entry_job[u_jobs.exec_owner].op == OP_DECODE && u_jobs.entry_status[u_jobs.exec_owner] == STATUS_OK))
-  `NBL_FV_CHECK(
-      inv_ret_owner,
-      !ret_busy || (out_distance != '0 && entry_position[u_jobs.ret_owner] < out_distance && ret_code == code_of(
-      u_jobs.entry_job[u_jobs.ret_owner].tag
-      ) && u_jobs.entry_job[u_jobs.ret_owner].op == OP_DECODE && (u_jobs.entry_status[u_jobs.ret_owner] == STATUS_OK || u_jobs.entry_status[u_jobs.ret_owner] == STATUS_MAX_ITER)))
+  `NBL_FV_CHECK(inv_cores, &core_ok)
+  `NBL_FV_CHECK(inv_finish_queue, queue_ok)
+  `NBL_FV_CHECK(inv_output, output_ok)
   `NBL_FV_CHECK(inv_entries, &entry_ok)
 
   // Marked jobs and the reference agree
@@ -1144,12 +1327,24 @@ module nbl_host_fv #(
       !(exec_take && (exec_take_code == CODE_FIRST || exec_take_code == CODE_SECOND)) || (track[exec_take_code] == TRACK_QUEUED && staged[exec_take_code] && !in_stage[exec_take_code] && !stage_failed[exec_take_code] && !executed[exec_take_code]))
   `NBL_FV_CHECK(exec_order, !(exec_take && exec_take_code == CODE_FIRST) || !executed[CODE_SECOND])
 
-  // Retire decoded output in order, once, after execution
+  // Give a decode only to a core whose rows are read or being read, an empty one first
+  `NBL_FV_CHECK(
+      exec_core_free,
+      !exec_valid || (32'(exec_core) < PIPES && (core_empty[exec_core] || core_reading[exec_core])))
+  `NBL_FV_CHECK(exec_core_empty_first,
+                !(exec_valid && !exec_held && empty_any) || exec_core == empty_first)
+  `NBL_FV_CHECK(exec_core_held, !exec_held || (exec_valid && exec_core == exec_held_core))
+
+  // Output finished decodes once, in the order their cores finished, the lower core first
   `NBL_FV_CHECK(ret_decodes_only, !ret_valid || ret_job.op == OP_DECODE)
   `NBL_FV_CHECK(
+      ret_finished_core,
+      !ret_valid || (32'(ret_core) < PIPES && !core_running[ret_core] && rows_unread[ret_core]))
+  `NBL_FV_CHECK(ret_job_of_core, !ret_take || ret_take_code == core_code[ret_core])
+  `NBL_FV_CHECK(
       ret_once,
-      !(ret_take && (ret_take_code == CODE_FIRST || ret_take_code == CODE_SECOND)) || (track[ret_take_code] == TRACK_QUEUED && executed[ret_take_code] && !in_exec[ret_take_code] && !retired[ret_take_code]))
-  `NBL_FV_CHECK(ret_order, !(ret_take && ret_take_code == CODE_FIRST) || !retired[CODE_SECOND])
+      !(ret_take && (ret_take_code == CODE_FIRST || ret_take_code == CODE_SECOND)) || waiting_output[ret_take_code])
+  `NBL_FV_CHECK(ret_order, !ret_valid || (finished_count != '0 && ret_core == finished_core[0]))
 
   // Progress within a bound when every channel answers within WAIT cycles
   if (FAIR) begin : g_progress

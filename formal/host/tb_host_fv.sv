@@ -2,10 +2,11 @@
 
 module tb_host_fv #(
     parameter bit FAIR = 1'b1,
+    parameter int unsigned PIPES = 1,
+    parameter int unsigned JOBS = 4,
     parameter longint unsigned CYCLES = 200_000
 );
 
-  localparam int unsigned JOBS = 4;
   localparam int unsigned RING_W = 3;
 
   logic clk = 1'b0;
@@ -35,15 +36,17 @@ module tb_host_fv #(
   logic stage_done_offer = 1'b0;
   logic stage_err_in = 1'b0;
   logic exec_ready_in = 1'b0;
-  logic exec_done_offer = 1'b0;
-  logic exec_max_iter_in = 1'b0;
+  logic [PIPES-1:0] exec_done_offer = '0;
+  logic [PIPES-1:0] exec_max_iter_in = '0;
   logic ret_ready_in = 1'b0;
+  logic rows_read_offer = 1'b0;
   logic ret_done_offer = 1'b0;
   logic ret_err_in = 1'b0;
   logic recycle_in = 1'b0;
 
   nbl_host_fv #(
       .JOBS  (JOBS),
+      .PIPES (PIPES),
       .RING_W(RING_W),
       .FAIR  (FAIR)
   ) u_fv (
@@ -74,6 +77,7 @@ module tb_host_fv #(
       .exec_done_offer (exec_done_offer),
       .exec_max_iter_in(exec_max_iter_in),
       .ret_ready_in    (ret_ready_in),
+      .rows_read_offer (rows_read_offer),
       .ret_done_offer  (ret_done_offer),
       .ret_err_in      (ret_err_in),
       .recycle_in      (recycle_in)
@@ -122,11 +126,38 @@ module tb_host_fv #(
   longint unsigned full_table = 0;
   longint unsigned peak_retire_wait = 0;
   longint unsigned peak_fetch_wait = 0;
+  longint unsigned overtakes = 0;
+  longint unsigned marked_overtakes = 0;
+  longint unsigned reading_dispatches = 0;
+  longint unsigned beside_dispatches = 0;
+
+  // Cores that run the first marked job
+  logic [PIPES-1:0] first_cores;
+
+  always_comb begin
+    for (int unsigned k = 0; k < PIPES; k++) first_cores[k] = (u_fv.core_code[k] == 2'd1);
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_fv.cpl_ok) completions++;
       if (u_fv.cpl_ok && u_fv.record_code == 2'd2) pairs++;
+      for (int unsigned k = 0; k < PIPES; k++) begin
+        if (u_fv.done_valid[k] && u_fv.core_code[k] == 2'd2 && u_fv.in_exec[1] &&
+            !(u_fv.done_valid & first_cores))
+          marked_overtakes++;
+      end
+      for (int unsigned k = 0; k < PIPES; k++) begin
+        for (int unsigned other = 0; other < PIPES; other++) begin
+          if (u_fv.done_valid[k] && u_fv.core_running[other] && !u_fv.done_valid[other] &&
+              u_fv.entry_position[u_fv.u_jobs.core_owner[other]] <
+              u_fv.entry_position[u_fv.u_jobs.core_owner[k]])
+            overtakes++;
+        end
+      end
+      if (u_fv.exec_take && u_fv.core_reading[u_fv.exec_core]) reading_dispatches++;
+      if (u_fv.exec_take && u_fv.core_empty[u_fv.exec_core] && u_fv.core_reading != '0)
+        beside_dispatches++;
       if (u_fv.fetch_done_valid && u_fv.fetch_done_err) fetch_errors++;
       if (u_fv.cpl_done_valid && u_fv.cpl_done_err) cpl_errors++;
       if (u_fv.cpl_ok && u_fv.model_cq_tail + 16'd1 == u_fv.cq_size) wraps++;
@@ -140,8 +171,10 @@ module tb_host_fv #(
   initial begin
     int unsigned error_pct;
     int unsigned speed;
-    $display("tb_host_fv: %0d cycles of random stimulus on the proof harness, FAIR=%0d", CYCLES,
-             FAIR);
+    int unsigned core_speed[PIPES];
+    $display(
+        "tb_host_fv: %0d cycles of random stimulus on the proof harness, PIPES=%0d JOBS=%0d FAIR=%0d",
+        CYCLES, PIPES, JOBS, FAIR);
     slot_valid_in = '1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -152,6 +185,9 @@ module tb_host_fv #(
       if (cycle % 10000 == 0) begin
         error_pct = $urandom_range(6);
         speed = $urandom_range(90, 20);
+        for (int unsigned k = 0; k < PIPES; k++) begin
+          core_speed[k] = chance(30) ? 0 : chance(30) ? 100 : $urandom_range(speed / 2, 1);
+        end
         if (cycle % 20000 == 0)
           $display("tb_host_fv: cycle %0d, %0d completions so far", cycle, completions);
       end
@@ -175,9 +211,12 @@ module tb_host_fv #(
       stage_done_offer = chance(speed / 4);
       stage_err_in = chance(error_pct);
       exec_ready_in = chance(speed);
-      exec_done_offer = chance(speed / 4);
-      exec_max_iter_in = chance(30);
+      for (int unsigned k = 0; k < PIPES; k++) begin
+        exec_done_offer[k]  = chance(core_speed[k]);
+        exec_max_iter_in[k] = chance(30);
+      end
       ret_ready_in = chance(speed);
+      rows_read_offer = chance(speed / 2);
       ret_done_offer = chance(speed / 2);
       ret_err_in = chance(error_pct);
       recycle_in = chance(50);
@@ -195,8 +234,17 @@ module tb_host_fv #(
     $display(
         "tb_host_fv: %0d ring wraps, %0d cycles with a full job table, peak waits %0d retire, %0d fetch",
         wraps, full_table, peak_retire_wait, peak_fetch_wait);
+    $display("tb_host_fv: %0d decodes finished before an older one, %0d of them marked", overtakes,
+             marked_overtakes);
+    $display("tb_host_fv: %0d decodes given behind an output read, %0d beside one",
+             reading_dispatches, beside_dispatches);
+
+    // Fair channels answer every core within two cycles, so with two cores only the free run must
+    // show a later decode that finishes first and a decode given behind an output read
     if (completions == 0 || pairs == 0 || fetch_errors == 0 || cpl_errors == 0 || wraps == 0 ||
-        full_table == 0) begin
+        full_table == 0 || (PIPES > 1 && beside_dispatches == 0) ||
+        ((!FAIR || PIPES == 1) && reading_dispatches == 0) ||
+        (!FAIR && PIPES > 1 && (overtakes == 0 || marked_overtakes == 0))) begin
       $display("tb_host_fv: stimulus did not reach the properties");
       $display("0 passed, 1 failed");
       $fatal(1, "tb_host_fv: vacuous run");

@@ -7,7 +7,8 @@ module tb_host #(
     parameter int unsigned NM = 16,
     parameter int unsigned PMAX = 6,
     parameter int unsigned BUILT_SLOTS = 4,
-    parameter int unsigned SLOT_ENTRIES = 96
+    parameter int unsigned SLOT_ENTRIES = 96,
+    parameter int unsigned PIPES = 1
 );
 
   import nbl_pkg::*;
@@ -22,9 +23,11 @@ module tb_host #(
       LITE_ADDR_W: 12,
       LITE_DATA_W: 32,
       SLOTS: BUILT_SLOTS,
-      SLOT_ENTRIES: SLOT_ENTRIES
+      SLOT_ENTRIES: SLOT_ENTRIES,
+      PIPES: PIPES
   };
-  localparam int unsigned JOBS = 4;
+  localparam int unsigned JOBS = (PIPES > 1) ? 8 : 4;
+  localparam int unsigned CORE_W = (PIPES > 1) ? $clog2(PIPES) : 1;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   // Register offsets
@@ -52,6 +55,7 @@ module tb_host #(
   localparam logic [11:0] LOAD_STATUS = 12'h054;
   localparam logic [11:0] SLOT_ENTRIES_REG = 12'h05C;
   localparam logic [11:0] SLOT_GEOM = 12'h060;
+  localparam logic [11:0] PIPES_REG = 12'h070;
 
   localparam logic [31:0] SQ_ADDR = 32'h0001_0000;
   localparam logic [31:0] CQ_ADDR = 32'h0002_0000;
@@ -93,11 +97,11 @@ module tb_host #(
   logic cpl_done_err;
   logic cpl_cancel;
   geom_t [SLOTS-1:0] slot_geom;
-  logic code_req_valid;
-  logic [SLOT_W-1:0] code_req_slot;
-  logic [CIRC_W-1:0] code_req_index;
-  logic code_rsp_valid;
-  entry_t code_rsp_entry;
+  logic [PIPES-1:0] code_req_valid;
+  logic [PIPES-1:0][SLOT_W-1:0] code_req_slot;
+  logic [PIPES-1:0][CIRC_W-1:0] code_req_index;
+  logic [PIPES-1:0] code_rsp_valid;
+  entry_t [PIPES-1:0] code_rsp_entry;
   logic enc_req_valid;
   logic [SLOT_W-1:0] enc_req_slot;
   logic [CIRC_W-1:0] enc_req_index;
@@ -119,20 +123,22 @@ module tb_host #(
   logic exec_valid;
   logic exec_ready;
   job_t exec_job;
-  logic done_valid;
+  logic [CORE_W-1:0] exec_core;
+  logic [PIPES-1:0] done_valid;
   logic done_ready;
-  status_e done_status;
-  logic [ITER_W-1:0] done_iterations;
+  status_e [PIPES-1:0] done_status;
+  logic [PIPES-1:0][ITER_W-1:0] done_iterations;
   logic ret_valid;
   logic ret_ready;
   job_t ret_job;
+  logic [CORE_W-1:0] ret_core;
+  logic [PIPES-1:0] out_hold;
   logic ret_done_valid;
   logic ret_done_err;
   logic [15:0] ret_done_changed;
 
   nbl_host #(
-      .CFG (CFG),
-      .JOBS(JOBS)
+      .CFG(CFG)
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -187,6 +193,7 @@ module tb_host #(
       .exec_valid          (exec_valid),
       .exec_ready          (exec_ready),
       .exec_job            (exec_job),
+      .exec_core           (exec_core),
       .done_valid          (done_valid),
       .done_ready          (done_ready),
       .done_status         (done_status),
@@ -194,6 +201,8 @@ module tb_host #(
       .ret_valid           (ret_valid),
       .ret_ready           (ret_ready),
       .ret_job             (ret_job),
+      .ret_core            (ret_core),
+      .out_hold            (out_hold),
       .ret_done_valid      (ret_done_valid),
       .ret_done_err        (ret_done_err),
       .ret_done_changed    (ret_done_changed)
@@ -225,6 +234,7 @@ module tb_host #(
   logic [15:0] staged_tags[$];
   logic [15:0] executed_tags[$];
   logic [15:0] retired_tags[$];
+  logic [15:0] finished_tags[$];
   logic [5:0] staged_z[logic [15:0]];
   bit stage_error[logic [15:0]];
   bit retire_error[logic [15:0]];
@@ -235,7 +245,6 @@ module tb_host #(
   int unsigned cq_head_model = 0;
   bit cq_phase_model = 1;
   int unsigned in_stage = 0;
-  int unsigned in_exec = 0;
 
   // Count cycles and stop a hung run
   always @(posedge clk) begin
@@ -580,59 +589,173 @@ module tb_host #(
     return tag ^ 16'h0A5A;
   endfunction
 
-  initial begin
-    exec_ready = 1'b0;
-    done_valid = 1'b0;
-    done_status = STATUS_OK;
-    done_iterations = '0;
-    forever begin
-      @(posedge clk);
-      if (exec_valid && exec_ready) begin
-        job_t job;
-        job = exec_job;
-        check(job.op == OP_DECODE && !job.bad, "execute receives a valid decode");
-        check(retired_tags.size() == executed_tags.size(),
-              "previous decode entered retirement before execute");
-        executed_tags.push_back(job.tag);
-        in_exec++;
-        check(in_exec == 1, "one job in execute");
-        exec_ready <= 1'b0;
-        repeat ($urandom_range(5, 60)) @(posedge clk);
-        in_exec--;
-        done_valid <= 1'b1;
-        done_status <= decode_status(job.tag);
-        done_iterations <= decode_iterations(job.tag);
-        do @(posedge clk); while (!(done_valid && done_ready));
-        done_valid <= 1'b0;
-      end else begin
-        exec_ready <= ($urandom_range(0, 2) != 0);
+  // Decode cores and nbl_out stand-ins. A core finishes a decode only after nbl_out has read the
+  // rows of its previous one, and nbl_out holds those rows from the done report until it has read
+  // them after taking the core. It may then wait long for its write before it reports.
+  bit spread_latency = 0;
+  bit hold_exec = 0;
+  logic [PIPES-1:0] core_busy;
+  logic [PIPES-1:0][15:0] core_tag;
+  int unsigned core_wait[PIPES];
+  logic [PIPES-1:0] rows_unread;
+  logic exec_held;
+  logic [CORE_W-1:0] exec_held_core;
+  logic out_busy;
+  logic [CORE_W-1:0] out_core;
+  logic [15:0] out_tag;
+  logic out_rows_read;
+  int unsigned out_wait;
+  int unsigned finish_queue[$];
+  int unsigned overtakes = 0;
+  int unsigned dispatches_behind = 0;
+  int unsigned dispatches_beside = 0;
+  int unsigned finishes_behind_write = 0;
+
+  assign out_hold = rows_unread | (done_valid & {PIPES{done_ready}});
+
+  function automatic int unsigned core_latency();
+    return spread_latency ? $urandom_range(5, 150) : $urandom_range(5, 60);
+  endfunction
+
+  function automatic int unsigned write_latency();
+    if (spread_latency && $urandom_range(0, 4) == 0) return $urandom_range(100, 300);
+    return $urandom_range(0, 20);
+  endfunction
+
+  // Check the core chosen for a decode against the dispatch rules
+  function automatic void check_dispatch(int unsigned core, job_t job);
+    bit empty_seen;
+    int unsigned empty_first;
+    bit reading;
+    check(job.op == OP_DECODE && !job.bad, "execute receives a valid decode");
+    check(core < PIPES, $sformatf("decode given to core %0d of %0d", core, PIPES));
+    if (core >= PIPES) return;
+    reading = rows_unread[core] && out_busy && !out_rows_read && out_core == CORE_W'(core);
+    check(!core_busy[core] && (!rows_unread[core] || reading), $sformatf(
+          "decode 0x%04x given to core %0d, which is free or read by nbl_out", job.tag, core));
+    empty_seen  = 0;
+    empty_first = 0;
+    for (int k = PIPES - 1; k >= 0; k--) begin
+      if (!core_busy[k] && !rows_unread[k]) begin
+        empty_seen  = 1;
+        empty_first = k;
       end
     end
-  end
+    if (exec_held)
+      check(core == int'(exec_held_core), $sformatf(
+            "decode 0x%04x stays on its offered core", job.tag));
+    else if (empty_seen)
+      check(core == empty_first, $sformatf(
+            "decode 0x%04x given to core %0d while core %0d is empty", job.tag, core, empty_first));
+    if (reading) dispatches_behind++;
+    for (int k = 0; k < PIPES; k++) begin
+      if (k != core && rows_unread[k] && out_busy && !out_rows_read && out_core == CORE_W'(k) &&
+          !rows_unread[core])
+        dispatches_beside++;
+    end
+  endfunction
 
-  // Output stand-in
-  initial begin
-    ret_ready = 1'b0;
-    ret_done_valid = 1'b0;
-    ret_done_err = 1'b0;
-    ret_done_changed = '0;
-    forever begin
-      @(posedge clk);
-      if (ret_valid && ret_ready) begin
-        job_t job;
-        job = ret_job;
-        check(job.op == OP_DECODE, "retire receives a decode");
-        retired_tags.push_back(job.tag);
-        ret_ready <= 1'b0;
-        repeat ($urandom_range(2, 40)) @(posedge clk);
-        ret_done_valid <= 1'b1;
-        ret_done_err <= retire_error.exists(job.tag);
-        ret_done_changed <= decode_changed(job.tag);
-        @(posedge clk);
-        ret_done_valid <= 1'b0;
-        ret_done_err   <= 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_ready <= 1'b0;
+      done_valid <= '0;
+      for (int k = 0; k < PIPES; k++) done_status[k] <= STATUS_OK;
+      done_iterations <= '0;
+      ret_ready <= 1'b0;
+      ret_done_valid <= 1'b0;
+      ret_done_err <= 1'b0;
+      ret_done_changed <= '0;
+      core_busy <= '0;
+      core_tag <= '0;
+      rows_unread <= '0;
+      exec_held <= 1'b0;
+      exec_held_core <= '0;
+      out_busy <= 1'b0;
+      out_core <= '0;
+      out_tag <= '0;
+      out_rows_read <= 1'b0;
+      out_wait <= 0;
+      for (int k = 0; k < PIPES; k++) core_wait[k] <= 0;
+      finish_queue.delete();
+    end else begin
+      // Take a decode on the chosen core
+      exec_held <= exec_valid && !exec_ready;
+      exec_held_core <= exec_core;
+      if (exec_valid && exec_ready) begin
+        check_dispatch(int'(exec_core), exec_job);
+        executed_tags.push_back(exec_job.tag);
+        if (int'(exec_core) < PIPES) begin
+          core_busy[exec_core] <= 1'b1;
+          core_tag[exec_core]  <= exec_job.tag;
+          core_wait[exec_core] <= core_latency();
+        end
+        exec_ready <= 1'b0;
       end else begin
-        ret_ready <= ($urandom_range(0, 2) != 0);
+        exec_ready <= !hold_exec && ($urandom_range(0, 2) != 0);
+      end
+
+      // Finish when the decode is over and the previous rows have been read, the lower core
+      // first in the finish order
+      for (int k = 0; k < PIPES; k++) begin
+        if (done_valid[k] && done_ready) begin
+          done_valid[k]  <= 1'b0;
+          core_busy[k]   <= 1'b0;
+          rows_unread[k] <= 1'b1;
+          finish_queue.push_back(k);
+          finished_tags.push_back(core_tag[k]);
+          if (out_busy && out_rows_read && out_core == CORE_W'(k)) finishes_behind_write++;
+          for (int other = 0; other < PIPES; other++) begin
+            if (other != k && core_busy[other] && !done_valid[other] && core_tag[other] < core_tag[k])
+              overtakes++;
+          end
+        end else if (core_busy[k] && !done_valid[k]) begin
+          if (core_wait[k] != 0) begin
+            core_wait[k] <= core_wait[k] - 1;
+          end else if (!rows_unread[k]) begin
+            done_valid[k] <= 1'b1;
+            done_status[k] <= decode_status(core_tag[k]);
+            done_iterations[k] <= decode_iterations(core_tag[k]);
+          end
+        end
+      end
+
+      // Take the core that finished first, read its rows, then write and report
+      ret_done_valid <= 1'b0;
+      ret_done_err   <= 1'b0;
+      if (ret_valid && ret_ready) begin
+        check(ret_job.op == OP_DECODE, "retire receives a decode");
+        check(finish_queue.size() != 0 && int'(ret_core) == finish_queue[0], $sformatf(
+              "nbl_out takes core %0d, the first that finished", ret_core));
+        check(int'(ret_core) < PIPES && ret_job.tag == core_tag[ret_core] && !core_busy[ret_core],
+              $sformatf(
+              "nbl_out takes the decode 0x%04x that core %0d finished", ret_job.tag, ret_core));
+        if (finish_queue.size() != 0) void'(finish_queue.pop_front());
+        retired_tags.push_back(ret_job.tag);
+        out_busy <= 1'b1;
+        out_core <= ret_core;
+        out_tag <= ret_job.tag;
+        out_rows_read <= 1'b0;
+        out_wait <= $urandom_range(1, 30);
+        ret_ready <= 1'b0;
+      end else if (out_busy && !out_rows_read) begin
+        if (out_wait != 0) begin
+          out_wait <= out_wait - 1;
+        end else begin
+          rows_unread[out_core] <= 1'b0;
+          out_rows_read <= 1'b1;
+          out_wait <= write_latency();
+        end
+      end else if (out_busy) begin
+        if (out_wait != 0) begin
+          out_wait <= out_wait - 1;
+        end else begin
+          ret_done_valid <= 1'b1;
+          ret_done_err <= retire_error.exists(out_tag);
+          ret_done_changed <= decode_changed(out_tag);
+          out_busy <= 1'b0;
+        end
+      end else begin
+        ret_ready <= !ret_done_valid && ($urandom_range(0, 2) != 0);
       end
     end
   end
@@ -650,8 +773,8 @@ module tb_host #(
     end
   end
 
-  // Table readers: the code port and the encoder port read the entries that the firmware
-  // tasks loaded, at random and in sweeps over a whole slot on both ports at once
+  // Table readers: the code port of each core and the encoder port read the entries that the
+  // firmware tasks loaded, at random and in sweeps over a whole slot on every port at once
   typedef struct {
     int unsigned slot;
     int unsigned index;
@@ -660,7 +783,7 @@ module tb_host #(
   logic [31:0] slot_words[SLOTS][$];
   bit slot_readable[SLOTS];
   read_t sweep_reads[$];
-  read_t code_issued[$];
+  read_t code_issued[PIPES][$];
   read_t enc_issued[$];
   bit reads_on = 0;
   int unsigned code_reads = 0;
@@ -703,7 +826,7 @@ module tb_host #(
   endfunction
 
   initial begin
-    code_req_valid = 1'b0;
+    code_req_valid = '0;
     code_req_slot  = '0;
     code_req_index = '0;
     enc_req_valid  = 1'b0;
@@ -712,64 +835,76 @@ module tb_host #(
   end
 
   always @(posedge clk) begin
-    read_t code_read;
+    read_t code_read[PIPES];
     read_t enc_read;
-    bit code_go;
+    bit code_go[PIPES];
     bit enc_go;
+    bit all_go;
 
     // Drop the requests that a reset ends
     if (!rst_n) begin
-      code_issued = {};
-      enc_issued  = {};
+      for (int k = 0; k < PIPES; k++) code_issued[k] = {};
+      enc_issued = {};
     end
 
     // Check the responses of requests two cycles back, in order
-    if (code_rsp_valid) begin
-      if (code_issued.size() == 0) check(0, "code port response without a request");
-      else check_read("code", code_issued.pop_front(), code_rsp_entry);
+    for (int k = 0; k < PIPES; k++) begin
+      if (code_rsp_valid[k]) begin
+        if (code_issued[k].size() == 0)
+          check(0, $sformatf("code port %0d response without a request", k));
+        else check_read($sformatf("code %0d", k), code_issued[k].pop_front(), code_rsp_entry[k]);
+      end
     end
     if (enc_rsp_valid) begin
       if (enc_issued.size() == 0) check(0, "encoder port response without a request");
       else check_read("encoder", enc_issued.pop_front(), enc_rsp_entry);
     end
 
-    // Issue a sweep read on both ports, or random reads on either
-    code_go = 0;
-    enc_go  = 0;
+    // Issue a sweep read on every port, or random reads on any
+    for (int k = 0; k < PIPES; k++) code_go[k] = 0;
+    enc_go = 0;
     if (rst_n && sweep_reads.size() != 0) begin
-      code_read = sweep_reads.pop_front();
-      enc_read = code_read;
-      code_go = 1;
-      enc_go = 1;
+      enc_read = sweep_reads.pop_front();
+      enc_go   = 1;
+      for (int k = 0; k < PIPES; k++) begin
+        code_read[k] = enc_read;
+        code_go[k]   = 1;
+      end
     end else if (rst_n && reads_on) begin
-      if ($urandom_range(0, 1) == 0) code_go = pick_read(code_read);
+      for (int k = 0; k < PIPES; k++) begin
+        if ($urandom_range(0, 1) == 0) code_go[k] = pick_read(code_read[k]);
+      end
       if ($urandom_range(0, 1) == 0) enc_go = pick_read(enc_read);
     end
-    code_req_valid <= code_go;
-    enc_req_valid  <= enc_go;
-    if (code_go) begin
-      code_req_slot  <= SLOT_W'(code_read.slot);
-      code_req_index <= CIRC_W'(code_read.index);
-      code_issued.push_back(code_read);
-      code_reads++;
+    all_go = enc_go;
+    for (int k = 0; k < PIPES; k++) begin
+      code_req_valid[k] <= code_go[k];
+      if (code_go[k]) begin
+        code_req_slot[k]  <= SLOT_W'(code_read[k].slot);
+        code_req_index[k] <= CIRC_W'(code_read[k].index);
+        code_issued[k].push_back(code_read[k]);
+        code_reads++;
+      end
+      all_go &= code_go[k];
     end
+    enc_req_valid <= enc_go;
     if (enc_go) begin
       enc_req_slot  <= SLOT_W'(enc_read.slot);
       enc_req_index <= CIRC_W'(enc_read.index);
       enc_issued.push_back(enc_read);
       enc_reads++;
     end
-    if (code_go && enc_go) paired_reads++;
+    if (all_go) paired_reads++;
   end
 
-  // Read every entry of a slot on both ports in the same cycles and wait for the answers
+  // Read every entry of a slot on every port in the same cycles and wait for the answers
   task automatic sweep_slot(input int unsigned slot);
     int unsigned errors_before = read_errors;
     for (int unsigned i = 0; i < slot_words[slot].size(); i++) sweep_reads.push_back('{slot, i});
     wait (sweep_reads.size() == 0);
     repeat (4) @(posedge clk);
     check(read_errors == errors_before, $sformatf(
-          "slot %0d reads back its %0d entries on both ports", slot, slot_words[slot].size()));
+          "slot %0d reads back its %0d entries on every port", slot, slot_words[slot].size()));
   endtask
 
   // Firmware tasks
@@ -837,6 +972,17 @@ module tb_host #(
     polling = 0;
     check(expected.size() == 0, "every expected completion arrived");
     repeat (40) @(posedge clk);
+  endtask
+
+  // Wait for room in the submission ring, consuming completions meanwhile
+  task automatic wait_ring_room();
+    logic [31:0] head;
+    int unsigned start = cycle;
+    polling = 1;
+    do
+      read_reg(SQ_HEAD, head);
+    while ((sq_tail_model + 1) % SQ_ENTRIES == int'(head[15:0]) && cycle - start < 50000);
+    polling = 0;
   endtask
 
   // Read the load status until the commit is over, consuming completions meanwhile
@@ -989,6 +1135,7 @@ module tb_host #(
     expect_reg(ID, 32'h4E42_4C10);
     expect_reg(CONFIG, {8'(JOBS), 4'(BUILT_SLOTS), 4'(PMAX), 8'(NM), 8'(LANES)});
     expect_reg(SLOT_ENTRIES_REG, SLOT_ENTRIES);
+    expect_reg(PIPES_REG, PIPES);
     expect_reg(CTRL, 0);
     expect_reg(STATUS, 32'h1);
     expect_reg(INT_STATUS, 0);
@@ -1001,9 +1148,11 @@ module tb_host #(
     for (int s = 0; s < SLOTS; s++) expect_reg(SLOT_GEOM + 12'(4 * s), 0);
     check(!irq, "irq low after reset");
 
-    // Read an unmapped offset
+    // Read unmapped offsets
     lite_read(12'h100, data, resp);
     check(resp == AXI_RESP_SLVERR && data == 0, "unmapped read answered SLVERR with 0");
+    lite_read(12'h058, data, resp);
+    check(resp == AXI_RESP_SLVERR && data == 0, "read of offset 0x058 answered SLVERR with 0");
   endtask
 
   task automatic test_refused_writes();
@@ -1266,12 +1415,12 @@ module tb_host #(
     load_code(0, 4, 8, 1, 4, entries, LOAD_BAD, 1);
 
     // Descriptors waiting behind a full table keep the commit busy, then refuse it
-    submit(8'd0, 1, 16'h0402);
-    submit(8'd1, 1, 16'h0403);
-    submit(8'd0, 1, 16'h0404);
-    submit(8'd0, 1, 16'h0405);
+    for (int i = 0; i < JOBS; i++) begin
+      wait_ring_room();
+      submit((i == 1) ? 8'd1 : 8'd0, 1, 16'h0402 + 16'(i));
+    end
     repeat (300) @(posedge clk);
-    expect_reg(STATUS, 32'h400, 32'h700);
+    expect_reg(STATUS, 32'(JOBS) << 8, ((32'h1 << $clog2(JOBS + 1)) - 1) << 8);
     slot_readable[1] = 0;
     write_ok(CODE_COMMIT, 32'h1);
     repeat (50) @(posedge clk);
@@ -1285,7 +1434,7 @@ module tb_host #(
     slot_readable[1] = 1;
     sweep_slot(1);
     drain();
-    check(staged_z[16'h0405] == 6'd16, "late job on slot 1 used the old code");
+    check(staged_z[16'h0401+16'(JOBS)] == 6'd16, "late job on slot 1 used the old code");
 
     // A commit into a slot that no queued job uses succeeds and later jobs see it. The
     // table readers keep reading the other slots meanwhile.
@@ -1354,20 +1503,69 @@ module tb_host #(
     write_ok(INT_STATUS, 32'h7);
   endtask
 
+  // Many decodes of spread lengths, so that cores finish out of job order, among failed jobs and
+  // encodes, with output writes that sometimes wait long after the rows are read and with
+  // completions that wait for a full ring
+  task automatic test_cores();
+    $display("tb_host: decodes of spread lengths on %0d core(s), finishing in any order", PIPES);
+    spread_latency = 1;
+    stage_error[16'h0527] = 1;
+    stage_error[16'h0542] = 1;
+    retire_error[16'h0533] = 1;
+    retire_error[16'h0556] = 1;
+    for (int i = 0; i < 72; i++) begin
+      logic [7:0] op;
+      logic [7:0] max_iter;
+      op = (i % 11 == 5) ? 8'd1 : 8'd0;
+      max_iter = (i % 13 == 9) ? 8'd0 : 8'd10;
+      wait_ring_room();
+      submit(op, 2'($urandom_range(0, 1)), 16'h0520 + 16'(i), max_iter);
+
+      // Let the completion ring fill now and then before consuming it
+      if (i % 16 == 15) begin
+        repeat ($urandom_range(200, 600)) @(posedge clk);
+        drain();
+      end
+    end
+    drain();
+    wait_idle();
+    spread_latency = 0;
+    $display(
+        "tb_host: %0d decodes finished before an older one, %0d dispatches behind an output read, %0d beside one",
+        overtakes, dispatches_behind, dispatches_beside);
+    $display(
+        "tb_host: %0d decodes finished while nbl_out still wrote the previous output of their core",
+        finishes_behind_write);
+    check(dispatches_behind != 0, "a decode went to a core whose output nbl_out was reading");
+    check(finishes_behind_write != 0,
+          "a core finished while nbl_out still wrote the previous output of that core");
+    if (PIPES > 1) begin
+      check(overtakes != 0, "a core finished before a core with an older decode");
+      check(dispatches_beside != 0, "a decode went to an empty core while nbl_out read the other");
+    end
+  endtask
+
   task automatic test_order_logs();
     $display("tb_host: command order");
     for (int i = 1; i < staged_tags.size(); i++)
       check(staged_tags[i] > staged_tags[i-1], $sformatf("stage order at %0d", i));
     for (int i = 1; i < executed_tags.size(); i++)
       check(executed_tags[i] > executed_tags[i-1], $sformatf("execute order at %0d", i));
-    for (int i = 1; i < retired_tags.size(); i++)
+
+    // Output follows the order in which cores finished, which is job order on one core
+    for (int i = 0; i < retired_tags.size(); i++)
+      check(i < finished_tags.size() && retired_tags[i] == finished_tags[i], $sformatf(
+            "retire %0d in finish order", i));
+    if (PIPES == 1) begin
+      for (int i = 1; i < retired_tags.size(); i++)
       check(retired_tags[i] > retired_tags[i-1], $sformatf("retire order at %0d", i));
+    end
     check(executed_tags.size() > 10 && retired_tags.size() > 10, "jobs went through every stage");
   endtask
 
   task automatic test_reset_again();
     $display("tb_host: reset after traffic, with table reads in flight");
-    wait (code_issued.size() != 0 || enc_issued.size() != 0);
+    wait (code_issued[0].size() != 0 || enc_issued.size() != 0);
     rst_n <= 1'b0;
     for (int s = 0; s < SLOTS; s++) slot_readable[s] = 0;
     repeat (3) @(posedge clk);
@@ -1405,15 +1603,19 @@ module tb_host #(
     test_job_errors();
     test_commit_rules();
     test_ring_errors();
+    test_cores();
     test_order_logs();
     test_reset_again();
     reads_on = 0;
     repeat (20) @(posedge clk);
-    $display("tb_host: %0d code port reads, %0d encoder port reads, %0d in the same cycle",
-             code_reads, enc_reads, paired_reads);
-    check(code_reads > 1000 && enc_reads > 1000 && paired_reads > 500,
-          "both table ports read, often in the same cycle");
-    check(code_issued.size() == 0 && enc_issued.size() == 0, "every table read answered");
+    $display(
+        "tb_host: %0d reads of %0d code ports, %0d encoder port reads, %0d on every port at once",
+        code_reads, PIPES, enc_reads, paired_reads);
+    check(code_reads > 1000 * PIPES && enc_reads > 1000 && paired_reads > 500,
+          "every table port read, often in the same cycle");
+    for (int k = 0; k < PIPES; k++)
+    check(code_issued[k].size() == 0, $sformatf("every read of code port %0d answered", k));
+    check(enc_issued.size() == 0, "every encoder port read answered");
     check(split_writes == 0, $sformatf("%0d writes took AW and W apart over the run", split_writes
           ));
     $display("%0d passed, %0d failed", passed, failed);
