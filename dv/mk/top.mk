@@ -1,12 +1,13 @@
 # Top-level testbench, bus models and model replay
 
-TESTS += test_bfm test_top
+TESTS += test_bfm test_top test_top2
 
 TOPTB_BUILD := $(BUILD)/top
 TOPTB_SEED ?= 3
 TOPTB_CASES := dv/tests/cases
 TOPTB_BFM := dv/bfm/nbl_bfm_pkg.sv dv/bfm/nbl_axil_master_bfm.sv dv/bfm/nbl_axi_mem_bfm.sv dv/bfm/nbl_axi_checker.sv
-TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_sb.svh dv/tb/top/tb_top_tests.svh
+TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_sb.svh dv/tb/top/tb_top_tests.svh \
+	dv/tb/top/tb_top_pipes.svh dv/tb/top/tb_top_pipes_err.svh
 
 # Compile the top-level build with every core, because the runs wait for it
 TOPTB_JOBS ?= $(NPROC)
@@ -84,9 +85,16 @@ $(TOPTB_BUILD)/cases/streams.done: dv/tb/top/top_cases.py $(wildcard dv/model/nb
 	    --out $(TOPTB_BUILD)/cases/loop_$$name; \
 	done
 	@$(PYTHON) dv/tb/top/top_cases.py harq --code g64_z21 --pairs 6 --ebn0 4.0 --out $(TOPTB_BUILD)/cases/harq_g64_z21
-	@$(PYTHON) -m nblmodel schedule --code g64_r56 \
-	  | sed -n 's/.*ordering rule:.* = \([0-9]*\) per codeword.*/\1/p' > $(TOPTB_BUILD)/predicted.txt
+	@$(PYTHON) -m nblmodel schedule --code g64_r56 > $(TOPTB_BUILD)/schedule.txt
+	@sed -n 's/^  ordering rule:.* = \([0-9]*\) per codeword.*/\1/p' $(TOPTB_BUILD)/schedule.txt \
+	  > $(TOPTB_BUILD)/predicted.txt
 	@echo "top_cases: model predicts $$(cat $(TOPTB_BUILD)/predicted.txt) cycles per codeword"
+	@sed -n 's/^  two cores, ordering rule:.* = \([0-9]*\) per codeword.*/\1/p' $(TOPTB_BUILD)/schedule.txt \
+	  > $(TOPTB_BUILD)/predicted2.txt
+	@grep -qxE '[0-9]+' $(TOPTB_BUILD)/predicted2.txt \
+	  || { echo "top_cases: FAILED, no two-core line in the model's schedule output"; rm -f $(TOPTB_BUILD)/predicted2.txt; \
+	       exit 1; }
+	@echo "top_cases: model predicts $$(cat $(TOPTB_BUILD)/predicted2.txt) cycles per codeword with two cores"
 	@touch $@
 
 # Build of the default configuration
@@ -141,6 +149,56 @@ test_top: $(TOPTB_RUNS)
 	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB_BUILD) --tests "$(TOPTB_TESTS)" --known "$(TOPTB_KNOWN)"
 
 test_top_wip: test_top
+
+# The build with two decode pipelines runs the tests of dispatch, order, errors, reset and slots, and the tests
+# written for it, on a build of its own
+TOPTB2_BUILD := $(BUILD)/top2
+TOPTB2_TESTS := throughput2 et_alternate dec_enc_dec_dec fields_cpl_full dispatch_beside_output \
+	axi_err_out_cores stage_err_busy reset_busy commit_core1 commit_unused \
+	dec_enc_dec commit_behind_full axi_err_llr axi_err_out axi_err_aw reset_mid cpl_err load_cpl_full bad_code \
+	regs fetch_err early_stop_next handover_bubble bubble_field_change axi_err_wstrb back_to_back mixed_fields
+TOPTB2_RUNS := $(TOPTB2_TESTS:%=top2_run_%)
+TOPTB2_KNOWN ?=
+
+.PHONY: test_top2 top2_build $(TOPTB2_RUNS)
+
+top2_build: $(TOPTB2_BUILD)/obj/tb_top
+
+$(TOPTB2_BUILD)/obj/tb_top: $(TOPTB_DEPS)
+	@mkdir -p $(TOPTB2_BUILD)
+	@echo "test_top2: build with two pipelines, log in $(TOPTB2_BUILD)/build.log"
+	@start=$$(date +%s); rm -rf $(TOPTB2_BUILD)/obj; \
+	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_COVERAGE) $(TOPTB_SPLIT) -GPIPES=2 -f $(RTL_F) $(TOPTB_BFM) \
+	    dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB2_BUILD)/obj -o tb_top \
+	  && dv/tb/top/tb_compile.sh $(TOPTB2_BUILD)/obj Vtb_top $(TOPTB_OPT) $(TOPTB_JOBS); } \
+	  > $(TOPTB2_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(TOPTB2_BUILD)/build.log; echo "test_top2: build failed"; rm -f $@; exit 1; }; \
+	echo "test_top2: build took $$(( $$(date +%s) - start )) s"
+
+$(TOPTB2_RUNS): $(TOPTB2_BUILD)/obj/tb_top top_cases
+
+$(TOPTB2_RUNS): top2_run_%:
+	@rm -f $(TOPTB2_BUILD)/$*.log $(TOPTB2_BUILD)/$*.status $(TOPTB2_BUILD)/$*.time $(TOPTB2_BUILD)/cov/$*.dat
+	@mkdir -p $(TOPTB2_BUILD)/cov
+	@grep -qxE '[0-9]+' $(TOPTB_BUILD)/predicted2.txt 2>/dev/null \
+	  || { echo "test_top2: $* FAILED, $(TOPTB_BUILD)/predicted2.txt holds no two-core prediction"; exit 1; }
+	@echo "test_top2: $* started (seed $(TOPTB_SEED))"
+	@start=$$(date +%s%3N); \
+	timeout $(TOPTB_TIMEOUT) $(TOPTB2_BUILD)/obj/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
+	  +WORK=$(TOPTB_BUILD)/cases +PREDICTED=$$(cat $(TOPTB_BUILD)/predicted.txt) \
+	  +PREDICTED2=$$(cat $(TOPTB_BUILD)/predicted2.txt) \
+	  +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TOPTB2_BUILD)/cov/$*.dat \
+	  > $(TOPTB2_BUILD)/$*.log 2>&1; \
+	echo $$? > $(TOPTB2_BUILD)/$*.status; \
+	end=$$(date +%s%3N); \
+	echo "$$start $$end" > $(TOPTB2_BUILD)/$*.time; \
+	grep -E "FAIL|throughput:|watchdog|Assertion|%Error" $(TOPTB2_BUILD)/$*.log | head -20 | sed "s/^/[2:$*] /"; \
+	tally=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOPTB2_BUILD)/$*.log | tail -n 1); \
+	echo "test_top2: $* finished in $$(( (end - start) / 1000 )) s: $${tally:-no tally, exit status $$(cat $(TOPTB2_BUILD)/$*.status)}"
+
+test_top2: $(TOPTB2_RUNS)
+	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB2_BUILD) --tests "$(TOPTB2_TESTS)" --known "$(TOPTB2_KNOWN)" \
+	  --pipes 2
 
 # Merge the coverage of the top-level runs and compare it with the target
 coverage:

@@ -41,6 +41,9 @@ def main(argv=None):
     schedule.add_argument("--basis", type=int, default=44)
     schedule.add_argument("--iterations", type=int, default=10)
     schedule.add_argument("--orders", action="store_true", help="print the phase orders")
+    schedule.add_argument("--pipes", type=int, default=2,
+                          help="decode cores sharing one front end, for the steady-state line (1 leaves it out)")
+    schedule.add_argument("--read-latency", type=int, default=40, help="read round trip of the LLR staging")
 
     accuracy = commands.add_parser("accuracy", help="fixed-point against floating-point FER")
     accuracy.add_argument("--code", default="g64_r56")
@@ -81,7 +84,7 @@ def main(argv=None):
         from . import schedule as schedule_module
 
         schedule_module.report(args.code, args.lanes, args.p1, args.p2, args.basis, args.iterations,
-                               args.orders, log)
+                               args.orders, log, args.pipes, args.read_latency)
     elif args.command == "accuracy":
         from . import accuracy as accuracy_module
 

@@ -6,6 +6,7 @@ from dataclasses import dataclass
 from . import codes
 
 SLOT = 4
+WORDS = {2: "two", 3: "three", 4: "four"}
 
 
 def group_symbols(z, lanes, group, shift):
@@ -133,7 +134,81 @@ def predict(code, lanes=8, p1=16, p2=20, basis=44, iterations=10, rule=True):
     return Prediction(last_write, per_iteration, boundary_stalls, ideal, init)
 
 
-def report(name="g64_r56", lanes=8, p1=16, p2=20, basis=44, iterations=10, show_orders=False, log=print):
+@dataclass
+class PipesPrediction:
+    per_codeword: int  # steady state, cycles between codewords
+    decode: int  # one core, first phase-1 read to last APP write
+    init: int
+    stage: int
+    output: int
+    period: int  # steady state, cycles between two decodes on one core
+    finish: list  # per job, cycle of the done handshake
+    cores: list  # per job, the core it went to
+
+
+def predict_pipes(code, pipes=2, lanes=8, p1=16, p2=20, basis=44, iterations=10, jobs=12, read_latency=40,
+                  init_latency=17, beat_bytes=16):
+    """Steady state of equal decodes on several cores with one shared front end.
+
+    The staging of a job streams its LLRs at the pace of the rate matcher,
+    one bit LLR per cycle and so one beat in beat_bytes cycles, after a read
+    round trip, and starts once the init of the job before it has emptied the
+    staging RAM. The init goes through the one nbl_symllr, one job at a time,
+    at LANES/4 symbols per cycle plus a pipeline latency of init_latency
+    cycles, 773 cycles in all at the default code. A staged decode
+    goes to the lowest empty core, and when no core is empty to the core whose
+    output nbl_out is reading, where the init holds its last row until that
+    output read ends. Each core decodes for the cycles of the one-core
+    predictor. The one nbl_out reads the finished cores in the order they
+    finish, one APP row per cycle, and a core is empty once its rows are read.
+    Completions are in job order and wait for nothing else, so they are left
+    out."""
+    decode = predict(code, lanes, p1, p2, basis, iterations, True).cycles
+    init = math.ceil(code.n / max(1, lanes // 4)) + init_latency
+    stage = math.ceil(code.n * code.p / beat_bytes) * beat_bytes + read_latency
+    output = math.ceil(code.k / lanes)
+
+    staging_free = 0  # staging RAM emptied by the last init
+    symllr_free = 0
+    out_free = 0  # nbl_out done with the last output
+    out_start = [None] * pipes  # output read of the last job of each core
+    out_end = [0] * pipes
+    finish = []
+    cores = []
+    for _ in range(jobs):
+        staged = staging_free + stage
+        ready = max(staged, symllr_free)
+
+        # Offer to an empty core, else to the core that nbl_out reads
+        def offered(core):
+            return ready if out_start[core] is None else max(ready, out_start[core])
+
+        when = min(offered(core) for core in range(pipes))
+        empty = [core for core in range(pipes) if out_end[core] <= when and offered(core) <= when]
+        core = empty[0] if empty else min(range(pipes), key=offered)
+
+        # Hold the init until the output read of its core ends
+        init_end = max(when + init, out_end[core] + 1)
+        symllr_free = init_end
+        staging_free = init_end
+        done = init_end + decode
+
+        # Read outputs in the order of finishing, which is job order for equal decodes
+        start = max(done, out_free)
+        out_free = start + output
+        out_start[core] = start
+        out_end[core] = out_free
+        finish.append(done)
+        cores.append(core)
+
+    window = pipes * max(1, (jobs // 2) // pipes)
+    per_codeword = math.ceil((finish[-1] - finish[-1 - window]) / window)
+    period = finish[-1] - finish[-1 - pipes]
+    return PipesPrediction(per_codeword, decode, init, stage, output, period, finish, cores)
+
+
+def report(name="g64_r56", lanes=8, p1=16, p2=20, basis=44, iterations=10, show_orders=False, log=print,
+           pipes=2, read_latency=40):
     code = codes.by_name(name)
     log(f"code {name}: Z={code.z}, rows={code.rows}, dc={code.degrees()}, LANES={lanes}, "
         f"P1={p1}, P2={p2}, basis={basis}, {iterations} iterations")
@@ -152,4 +227,11 @@ def report(name="g64_r56", lanes=8, p1=16, p2=20, basis=44, iterations=10, show_
         log(f"  {label}: {prediction.cycles} cycles decode ({prediction.cycles / iterations:.0f} per iteration, "
             f"ideal {prediction.ideal}), boundary stall mean {sum(stalls) / len(stalls):.1f} "
             f"max {max(stalls)}, plus APP init {prediction.init} = {prediction.cycles + prediction.init} per codeword")
+    if pipes > 1:
+        shared = predict_pipes(code, pipes, lanes, p1, p2, basis, iterations, read_latency=read_latency)
+        results["pipes"] = shared
+        log(f"  {WORDS.get(pipes, pipes)} cores, ordering rule: decode {shared.decode} and init {shared.init} "
+            f"per core, {shared.period} between decodes on one core, front end {shared.stage + shared.init} "
+            f"per decode (stage {shared.stage}, init {shared.init}), output {shared.output} "
+            f"= {shared.per_codeword} per codeword")
     return results

@@ -25,6 +25,9 @@ localparam logic [11:0] REG_CODE_COMMIT = 12'h050;
 localparam logic [11:0] REG_LOAD_STATUS = 12'h054;
 localparam logic [11:0] REG_SLOT_GEOM = 12'h060;
 
+// Depth of the job table as the interface chapter gives it for the build
+localparam logic [7:0] JOB_TABLE_DEPTH = (PIPES > 1) ? 8'd8 : 8'd4;
+
 // Firmware state
 int unsigned sq_size = 16;
 int unsigned cq_size = 16;
@@ -61,7 +64,7 @@ task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
   lite.read(addr, data, resp);
   if (resp != expect_resp)
     check(1'b0, $sformatf("read of %h answered %0d, expected %0d", addr, resp, expect_resp));
-  if (addr == REG_STATUS && resp == RESP_OKAY && data[11:8] == ((PIPES > 1) ? 4'd8 : 4'd4))
+  if (addr == REG_STATUS && resp == RESP_OKAY && data[11:8] == JOB_TABLE_DEPTH[3:0])
     table_full_reads++;
 endtask
 
@@ -88,7 +91,7 @@ task automatic nbl_init(input int unsigned sq_entries = 16, input int unsigned c
   reg_read(REG_ID, value);
   if (value != ID_VALUE) check(1'b0, $sformatf("ID reads %h", value));
   reg_read(REG_CONFIG, value);
-  if (value != {8'd4, 4'd4, 4'(PMAX), 8'(NM), 8'(LANES)})
+  if (value != {JOB_TABLE_DEPTH, 4'd4, 4'(PMAX), 8'(NM), 8'(LANES)})
     check(1'b0, $sformatf("CONFIG reads %h", value));
   sq_size = sq_entries;
   cq_size = cq_entries;

@@ -46,13 +46,52 @@ EXPECTED_COVER = {
     "field_change_during_output": ["bubble_field_change", "mixed_fields", "init_slow_output", "small_codes"],
 }
 
+# Cover points that the test plan expects of the build with two pipelines, from its own test list. Points
+# whose tests run only in the one-pipeline build are left out.
+EXPECTED_COVER_PIPES2 = {
+    "multiple_reads_open": ["back_to_back", "throughput2", "et_alternate"],
+    "zero_strobe_beats": ["axi_err_wstrb", "axi_err_aw"],
+    "read_slverr": ["axi_err_llr", "axi_err_aw"],
+    "read_decerr": ["axi_err_llr"],
+    "write_slverr": ["axi_err_out", "axi_err_aw"],
+    "write_decerr": ["axi_err_out"],
+    "fetch_slverr": ["fetch_err"],
+    "fetch_decerr": ["fetch_err"],
+    "completion_slverr": ["cpl_err", "fields_cpl_full"],
+    "completion_decerr": ["cpl_err"],
+    "error_with_writes_open": ["axi_err_aw"],
+    "load_busy_reads": ["commit_behind_full", "load_cpl_full"],
+    "completion_ring_full": ["load_cpl_full", "fields_cpl_full"],
+    "completion_ring_wraps": ["load_cpl_full", "fields_cpl_full"],
+    "job_table_full": ["commit_behind_full", "load_cpl_full"],
+    "wrap_z63": ["throughput2", "back_to_back"],
+    "column_in_consecutive_layers": ["throughput2"],
+    "reload_with_jobs_queued": ["load_cpl_full"],
+    "llr_error_mid_fetch": ["axi_err_llr"],
+    "app_write_at_phase2_read": ["throughput2", "back_to_back"],
+    "one_port_write_between_reads": ["throughput2", "back_to_back"],
+    "output_read_held_by_init": ["back_to_back"],
+    "init_after_max_iter_drain": ["back_to_back", "throughput2", "fields_cpl_full"],
+    "bubble_during_output": ["bubble_field_change", "handover_bubble", "axi_err_llr", "dec_enc_dec", "bad_code"],
+    "field_change_during_output": ["bubble_field_change", "mixed_fields", "fields_cpl_full"],
+    "dispatch_beside_output": ["dispatch_beside_output"],
+}
+
+# Test that measures the throughput of the build with two pipelines, and its target
+THROUGHPUT_PIPES2 = "throughput2"
+TARGET_PIPES2 = 16000
+
 TALLY = re.compile(r"^(\d+) passed, (\d+) failed$")
 COVER = re.compile(r"^cover: (\w+) (\d+)$")
 FIGURE = re.compile(r"^throughput: ([0-9.]+) cycles per codeword")
 
 
+PREFIX = {1: "test_top", 2: "test_top2"}
+prefix = PREFIX[1]
+
+
 def log(text):
-    print(f"test_top: {text}", flush=True)
+    print(f"{prefix}: {text}", flush=True)
 
 
 def read_text(path):
@@ -111,7 +150,11 @@ def main(argv=None):
     parser.add_argument("--dir", required=True)
     parser.add_argument("--tests", required=True)
     parser.add_argument("--known", default="")
+    parser.add_argument("--pipes", type=int, choices=(1, 2), default=1, help="decode pipelines of the build")
     args = parser.parse_args(argv)
+    expected_cover = EXPECTED_COVER_PIPES2 if args.pipes == 2 else EXPECTED_COVER
+    global prefix
+    prefix = PREFIX[args.pipes]
     tests = args.tests.split()
     known = set(args.known.split())
     results = [summarize(args.dir, name) for name in tests]
@@ -153,7 +196,7 @@ def main(argv=None):
                default=0)
     peak_all = max((result["cover"].get("reads_open_peak", 0) for result in results), default=0)
     log(f"cover: reads_open_peak {peak} (highest over the runs that passed, {peak_all} over all runs)")
-    for point, hitters in EXPECTED_COVER.items():
+    for point, hitters in expected_cover.items():
         total = totals.get(point, 0)
         if total > 0:
             log(f"cover: {point} {total}")
@@ -161,6 +204,15 @@ def main(argv=None):
             log(f"known issue: cover point {point} not hit, because {' '.join(hitters)} failed")
         else:
             log(f"cover point {point} never hit (expected from {', '.join(hitters)})")
+            failed += 1
+
+    # Throughput of two pipelines, which a passing run must print
+    if args.pipes == 2 and THROUGHPUT_PIPES2 in tests:
+        result = next(result for result in results if result["name"] == THROUGHPUT_PIPES2)
+        if result["figure"]:
+            log(f"{THROUGHPUT_PIPES2}: {result['figure']} in steady state (target {TARGET_PIPES2})")
+        if result["passed"] and not result["figure"]:
+            log(f"{THROUGHPUT_PIPES2} passed but printed no throughput line")
             failed += 1
 
     # Wall time
