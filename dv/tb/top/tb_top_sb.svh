@@ -63,7 +63,7 @@ task automatic end_checks();
     record[b] = mem.store.read_byte(CQ_ADDR + 32'(16 * cq_head) + b);
   check(record[8][0] != cq_phase, "no record beyond the jobs submitted");
   reg_read(REG_STATUS, value);
-  check(value[0] == 1'b1 && value[1] == 1'b0 && value[10:8] == 0, $sformatf(
+  check(value[0] == 1'b1 && value[1] == 1'b0 && value[11:8] == 0, $sformatf(
         "STATUS reads %h at the end", value));
   check(protocol.idle(), $sformatf("every AXI burst finished: %s", protocol.open_summary()));
   check(mem.open_transfers() == 0, $sformatf("%0d transfers open", mem.open_transfers()));

@@ -394,15 +394,16 @@ task automatic test_commit_behind_full();
   load_case_code(long_case, 1);
   load_case_code(old_case, 2);
   reg_read(REG_SLOT_GEOM + 12'd8, geom_before);
-  for (int unsigned j = 0; j < 4; j++)
+  for (int unsigned j = 0; j < JOB_TABLE_DEPTH; j++)
     batch.push_back(sb.prepare_job(sb.job_of(long_case, j % sb.cases[long_case].jobs), 1));
   for (int unsigned j = 0; j < 2; j++)
     batch.push_back(sb.prepare_job(sb.job_of(old_case, j % sb.cases[old_case].jobs), 2));
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  wait_register(REG_STATUS, 32'h700, 32'h400, 2000, reached);
-  check(reached, "job table fills with four jobs");
+  wait_register(REG_STATUS, 32'hF00, 32'(JOB_TABLE_DEPTH) << 8, 2000, reached);
+  check(reached, $sformatf("job table fills with %0d jobs", JOB_TABLE_DEPTH));
   reg_read(REG_SQ_HEAD, value);
-  check(value == 4, $sformatf("two descriptors wait unfetched (SQ_HEAD %0d)", value));
+  check(value == 32'(JOB_TABLE_DEPTH), $sformatf(
+        "two descriptors wait unfetched (SQ_HEAD %0d)", value));
 
   // Commit a different code into slot 2
   for (int unsigned i = 0; i < sb.cases[new_case].table_count; i++)
@@ -719,17 +720,17 @@ task automatic test_load_cpl_full();
   other = committed("core_g16_z15");
   if (!case_fits(c) || !case_fits(other)) return;
   load_case_code(c, 0);
-  for (int unsigned j = 0; j < 8; j++)
+  // Three records fill the ring, a full job table waits behind it, and one descriptor more
+  for (int unsigned j = 0; j < JOB_TABLE_DEPTH + 4; j++)
     batch.push_back(sb.prepare_job(sb.job_of(c, j % sb.cases[c].jobs), 0));
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
 
-  // Three records fill the ring, then the job table fills behind it
   wait_register(REG_CQ_TAIL, 32'hFFFF, 32'h3, 4000, reached);
   check(reached, "completion ring full with three records");
-  wait_register(REG_STATUS, 32'h700, 32'h400, 4000, reached);
+  wait_register(REG_STATUS, 32'hF00, 32'(JOB_TABLE_DEPTH) << 8, 4000, reached);
   check(reached, "job table full behind the full completion ring");
   reg_read(REG_SQ_HEAD, value);
-  check(value < 8, $sformatf("descriptors wait unfetched (SQ_HEAD %0d)", value));
+  check(value < JOB_TABLE_DEPTH + 4, $sformatf("descriptors wait unfetched (SQ_HEAD %0d)", value));
   for (int unsigned i = 0; i < sb.cases[other].table_count; i++)
     entries.push_back(sb.table_words[sb.cases[other].table_at+i]);
   note("load into slot 1 with the completion ring full");
