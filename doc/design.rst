@@ -150,9 +150,14 @@ has its own ``nbl_code``, ``nbl_ctrl``, ``nbl_app``, ``nbl_perm`` and lanes,
 and its own APP, check-state, edge and channel-decision memories.
 ``nbl_host``, ``nbl_dma``, ``nbl_ratemat``, the staging RAM, ``nbl_symllr``,
 ``nbl_enc`` and ``nbl_out`` are shared. The front end stays one job at a time.
-Staging a default-code decode takes about 600 cycles of bus time and its init
-773 cycles, so one front end keeps two cores of about 30,000 cycles each
-busy. ``CFG.PIPES = 1`` is the release build, with one core at
+The rate matcher stages one beat in 16 cycles (section "DMA buffers"), so
+staging a default-code decode takes about 9,100 cycles and its init 773 more,
+and the front end can start a decode about every 9,900 cycles. Two cores of
+about 30,400 cycles each stay busy, and the steady state measured by the
+top-level test ``throughput2`` (``make test_top2``) is 15,252 cycles per
+codeword. Decodes shorter than about
+19,800 cycles, such as early-terminated ones, are paced by the front end
+rather than by the cores. ``CFG.PIPES = 1`` is the release build, with one core at
 ``gen_core[0].u_core``.
 
 .. code-block:: text
@@ -1297,6 +1302,11 @@ iteration is 4 layers x 8 groups x 22.5 edges on average x 4 cycles = 2,880
 cycles, and 10 iterations take 28,800. The requirement of 32,000 cycles per
 codeword leaves 3,200 cycles for the APP init (756 cycles at LANES/4 = 2
 symbols per cycle), the stalls at 40 layer boundaries and the final drain.
+With two pipelines the target is 16,000 cycles per codeword in steady state.
+Each core still takes about 30,400 cycles from the start of its init to its
+next one, and the cores alternate, so a decode ends about every 15,200
+cycles. ``nblmodel schedule`` predicts 15,185 cycles from the one-core
+prediction, the front end at one beat in 16 cycles and the output read.
 A combining decode with HARQ write-back moves 1,783 beats over AXI (section
 "DMA buffers"), and the staging of the next job ends inside one decode while
 the read round trip stays within 406 cycles.

@@ -23,7 +23,12 @@ slots" (one storage for the slot tables read through two ports) and "DMA
 buffers" (client buffers sized to their traffic, bursts of 2 beats) of the
 design chapter, made on the chapter before the RTL was changed. Row 48 was
 also shown on the RTL by the top-level test ``axi_err_wstrb`` before its fix.
-The README lists which tests fail today.
+Rows 52 to 55 come from the review of the plan's second decoder pipeline, made
+on the plan alone before its design work. Rows 56 to 63 come from a review of
+the same kind of sections "Job pipeline" and "Second decoder pipeline" of the
+design chapter, made on the chapter and the requirements alone after the RTL
+was written. The fix column of these rows says what the RTL does where that
+was read. The README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -488,3 +493,63 @@ The README lists which tests fail today.
      - low
      - Partly answered. The interface chapter gives one AXI ID per client, the completion record after the responses of all write bursts of the job, a job that starts staging only after every HARQ write of the previous job has its response, and the release of reset on the second rising edge after ``rst_n`` rises. The W order, the lead of W over AW, BREADY and the status of a double failure are not yet stated.
      - None.
+   * - 52
+     - Job 4 (GF(64)) finishes on core 0 and starts its output, and job 6 (GF(16)) is given to core 0 under the overlap rule. The output of job 4 is read with the field of job 6, and with the completion ring full the record of job 4 later takes the iterations and status of job 6.
+     - high
+     - The core's status and iterations go into the job's entry at the done handshake, and the symbols changed and an output error when ``nbl_out`` ends the write. Records are built from the entry alone. ``nbl_out`` latches the field and core of its job when it takes it, and each core converts its rows with the field it latched at its own done handshake.
+     - Top-level test ``fields_cpl_full`` at PIPES = 2 (fields alternating on both cores, completion ring full, a failed and retried completion write), and the assertions of ``nbl_top`` that each output row is read with the field of the decode that wrote it, per core.
+   * - 53
+     - Early termination on. Job B on core 1 converges early and then holds core 1 until job A on core 0 retires, while job C waits staged, so alternating hard and easy frames give about 1.3 times one core.
+     - medium
+     - Output follows the order in which cores finish, and a core is free once ``nbl_out`` has read its rows. Only records wait for older jobs. The front end starts a decode about every 9,900 cycles (the rate matcher stages one beat in 16 cycles), so two cores reach nearly twice one core only for decodes longer than about 19,800 cycles, and early-terminated frames are paced by the front end. The README lists this.
+     - Top-level test ``et_alternate`` at PIPES = 2.
+   * - 54
+     - Job 6 is staged while core 0 writes the output of job 4 under AXI backpressure and core 1 is empty. The lowest free core is core 0, where the init of job 6 waits on the output read.
+     - medium
+     - A staged decode goes to an empty core first, and to the core whose output is being read only when no core is empty.
+     - Top-level test ``dispatch_beside_output`` with its cover point ``dispatch_beside_output``, required non-zero by ``make test_top2``, and the assertion of ``nbl_host_jobs`` that no decode goes to a held core while a core is empty.
+   * - 55
+     - The select in front of ``nbl_out`` and the channel-vector fan-out span both cores. Their delay is mostly wire, which synthesis before placement does not show, and the two-pipeline block is never laid out whole.
+     - medium
+     - Each gets one register stage in the PIPES = 2 build.
+     - ``make synth SYN_PIPES=2`` (outside CI) and every test of ``make test_top2``, which runs with both stages.
+   * - 56
+     - Section "Job pipeline" said a finished decode waits until the previous job has "left retirement". Read as its completion record, an early-terminated job 2 on core 1 waits for job 1 on core 0, whose output waits for job 2, and the block deadlocks. Read as the last W beat, a write error of job 2 arriving while ``nbl_out`` works for job 1 fails the wrong job.
+     - high
+     - Wording only. ``nbl_out`` takes its next output only after the write response of the last burst of the current one, so an error of the write client always belongs to the output being written. The chapter now says so.
+     - Top-level tests ``axi_err_out_cores`` and ``et_alternate`` at PIPES = 2, and ``axi_err_out`` at both builds.
+   * - 57
+     - A combining decode is taken by a core while its HARQ write-back still waits for responses, and a SLVERR then arrives. The staging RAM would be released under ``nbl_symllr``, and the chapter has no way to stop a core.
+     - medium
+     - No change. ``nbl_ratemat`` reports a decode staged only once every write-back burst has its response, so a staging error never arrives after the init has started. The chapter now says so.
+     - Top-level tests ``stage_err_busy`` at PIPES = 2 and ``harq``, ``axi_err_wstrb`` at both builds.
+   * - 58
+     - The requirements cap the SRAM at 380 kbit, and the two-pipeline build holds 694,752 bits.
+     - medium
+     - No change to the design. The plan applies the limit to the one-pipeline build, which holds 374,592 bits, and the second core adds exactly its own memories. The README lists the two-pipeline figure against the limit.
+     - ``make synth`` and ``make synth SYN_PIPES=2``, whose ``ram_lib`` line sums the RAM wrappers (outside CI).
+   * - 59
+     - Section "Job pipeline" said at most one job is in execute, which both builds break: two cores decode at once, and an encode passes execute while a decode runs.
+     - low
+     - The chapter now says at most one decode is in each core, and jobs without a core pass execute and wait for their completion.
+     - The assertions of ``nbl_host_jobs`` per core (a decode only to an empty or reading core, done only from a busy core).
+   * - 60
+     - The chapter justified three code ports with a load of 28,800 reads per 30,000 cycles, while a core reads one entry per circulant.
+     - low
+     - The figure was wrong in the other direction from the review's. Each core reads one entry per window of each stream, 14,400 in a default-code decode, which ``make test_core`` counts, so one port shared by two cores would be busy about 95 % of the time. The chapter gives that figure and keeps three ports.
+     - ``make test_core`` (code reads per decode) and ``commit_unused`` at PIPES = 2, which derives edge orders while both cores decode.
+   * - 61
+     - The chapter said an output error releases the core within the row count, but beats of bursts whose address was accepted still wait for WREADY.
+     - low
+     - The chapter now bounds the release by the row reads plus the W stall of the claimed bursts.
+     - Top-level test ``axi_err_out_cores`` at PIPES = 2 with write backpressure.
+   * - 62
+     - The chapter said the output register costs one cycle per beat, which reads as a credit count that was not raised.
+     - low
+     - The credit is kept at one beat of rows, and the chapter now gives the cost, about 95 cycles per default-code output, and why it does not reach the throughput.
+     - Top-level test ``throughput2``.
+   * - 63
+     - The chapter left undefined which core's hold and frontier gate the init in its handshake cycle, whether the row response select follows a tag or ``out_core``, whether the last init row passes the channel register with its data, when an encode frees the stage, whether a commit waits for an empty core, the status precedence of a double failure, and the outcome when two jobs share an output buffer.
+     - low
+     - Partly answered. The chapter now states the first five as built: ``nbl_symllr`` issues its first read four cycles after the handshake, the select follows ``out_core``, which changes only after the last response, the last row carries its flag through the register, an encode frees the stage when its codeword is written, and a commit derives during decodes. The interface chapter now says the order of writes to the buffers of different jobs is free. The status precedence is as the interface chapter gives it for one pipeline and was not restated.
+     - The assertions of ``nbl_symllr`` (no row issued before the output of its core read it) and ``nbl_top`` (output rows only from ``out_core``, channel vectors to one core at a time) in every top-level test at PIPES = 2.

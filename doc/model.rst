@@ -35,7 +35,8 @@ Package
    * - ``floatmm``
      - the floating-point layered Min-max decoder on full vectors
    * - ``schedule``
-     - the phase-1 and phase-2 edge orders and the cycle prediction
+     - the phase-1 and phase-2 edge orders and the cycle predictions of one
+       core and of two cores
    * - ``cases``
      - the writer of ``dv/tests/cases``
    * - ``accuracy``
@@ -53,8 +54,10 @@ Commands
      - regenerates the committed code tables and test cases
    * - ``frames --code g64_r56 --ebn0 3.5 --frames 200 --seed 7 --out DIR``
      - writes replay frames in the case format, with the information symbols of each frame in ``tx_info.hex`` (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
-   * - ``schedule [--p1 16 --p2 20 --basis 44 --lanes 8 --orders]``
-     - prints the edge orders and the predicted cycles of a code
+   * - ``schedule [--p1 16 --p2 20 --basis 44 --lanes 8 --orders] [--pipes 2] [--read-latency 40]``
+     - prints the edge orders and the predicted cycles of a code, on one core
+       and on two cores that share the front end (``--pipes 1`` leaves the
+       two-core line out)
    * - ``accuracy [--ebn0 ...] [--frames 5000] [--models float fixed] [--punct 1] [--short 40] [--max-errors N] [--processes N]``
      - runs the accuracy comparison, on one process per core unless ``--processes`` is given
    * - ``python3 -m pytest dv/model/tests -q``
@@ -1262,3 +1265,59 @@ stalls and the requirement of at most 32,000 per codeword. Run ``schedule``
 with other depths to see their effect. With P1 = 8 and P2 = 10 the ordering
 rule gives 29,914 per codeword, with a basis latency of 40 it gives 30,228,
 and with 60 it gives 30,848.
+
+Two decode cores
+~~~~~~~~~~~~~~~~
+
+``schedule`` also prints a line for the build with two decode cores
+(``--pipes``, 2 by default), and ``predict_pipes`` in ``schedule`` computes
+it. It runs twelve equal decodes through one shared front end and the cores
+and averages the cycles between finishes over the last six. Each core
+decodes for the cycles of the one-core prediction above. The front end
+handles one job at a time. Staging streams the LLRs at the pace of the rate
+matcher, one bit LLR and so one 16-byte beat in 16 cycles, after a read round
+trip of ``--read-latency`` cycles (40 by default), and it starts once the init
+of the job before has emptied the staging RAM. The init goes through the one
+``nbl_symllr`` at LANES/4 symbols per cycle plus a pipeline latency of 17
+cycles, 773 cycles at the default code, which is 17 more than the APP init in
+the one-core table above. A staged decode goes to the lowest empty core.
+When no core is empty, it goes to the core whose output ``nbl_out`` is
+reading, and its init holds its last row until that read ends. ``nbl_out``
+reads the finished cores in the order they finish, one APP row per cycle, and
+a core is empty once its rows are read. Completions are in job order and wait
+for nothing else, so the model leaves them out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - g64_r56, 10 iterations, no early termination, two cores
+     - cycles
+   * - decode on one core
+     - 29,596
+   * - init on one core
+     - 773
+   * - between two decodes on one core
+     - 30,369
+   * - front end per decode (staging 9,112, init 773)
+     - 9,885
+   * - per codeword in steady state
+     - 15,185
+
+The front end needs 9,885 cycles per decode, about a third of a core's
+30,369, so the cores alternate and each codeword takes half a core's period.
+A decode shorter than about twice the front end's time is paced by the front
+end instead, as with one iteration.
+
+``make top_cases`` writes the figure per codeword for the tests and fails
+when the two-core line is missing. The test ``throughput2`` of ``make
+test_top2`` requires the measured steady state within 2 % of it, and the
+design chapter (section "Second decoder pipeline") gives the measured figure.
+
+``dv/model/tests/test_schedule_pipes.py`` checks that the one-core line is
+unchanged and that the two-core line is printed once, and not at all with
+``--pipes 1``. It checks the decode of 29,596 cycles, the init of 773 and the
+staging of 9,112, a core period of decode plus init, and a figure per
+codeword of half that period within 16,000. The decodes must alternate
+between the cores, the second core finishing one staging and one init after
+the first. One core must give the one-core period, and a one-iteration decode
+must be paced by the front end.

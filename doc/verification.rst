@@ -41,6 +41,8 @@ Testbench structure
      - case store and scoreboard
    * - ``dv/tb/top/tb_top_tests.svh``
      - the tests
+   * - ``dv/tb/top/tb_top_pipes.svh``, ``dv/tb/top/tb_top_pipes_err.svh``
+     - the tests of the build with two decode pipelines
    * - ``dv/tb/top/top_cases.py``
      - extra job streams written by the model at test time (encoder
        loopback, HARQ pairs)
@@ -135,6 +137,23 @@ cycle limit of a run) and ``NO_STALLS``.
 Tests
 -----
 
+The top-level tests run on two builds of ``tb_top``. ``make test_top`` runs
+every test of the first table below on the release build (PIPES = 1).
+``make test_top2`` compiles a second build with ``-GPIPES=2`` in
+``build/top2`` and runs on it the tests that ``TOPTB2_TESTS`` in
+``dv/mk/top.mk`` names: the ten tests of the second table below, written for
+two pipelines, and the tests of dispatch, order, errors, reset and code slots
+from the first table. It uses the streams of
+``make top_cases``, which fails when the model's schedule output holds no
+two-core figure. Known issues of this build go in ``TOPTB2_KNOWN`` and are
+reported as those of ``make test_top``, and its summary lines begin with
+``test_top2``.
+
+Tests that depend on the depth of the job table take it from the build.
+``commit_behind_full`` fills the table with as many jobs as it holds (4, or 8
+at PIPES = 2), ``load_cpl_full`` submits that many and four more, and
+``nbl_init`` checks ``CONFIG.JOBS`` against the depth of the build.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 60 12
@@ -192,7 +211,7 @@ Tests
        leaves them in the buffer
      - 14
    * - ``commit_behind_full``
-     - four default-code jobs fill the job table and two jobs on slot 2
+     - default-code jobs fill the job table and two jobs on slot 2
        wait in the ring. A commit of a GF(32) code into slot 2 reads BUSY,
        then BAD_CODE with SLOT_IN_USE, the slot keeps its geometry and the
        two jobs decode with the old code. The jobs end OK after two
@@ -346,6 +365,122 @@ Tests
        the requirement of 32,000 and with the model's prediction
      - 10
 
+The tests written for two pipelines run only in ``make test_top2``, and each
+fails on a build with PIPES = 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 12
+
+   * - test
+     - what it checks
+     - review row
+   * - ``throughput2``
+     - six default-code jobs (more with ``FRAMES``, always an even number)
+       behind one doorbell, 10 iterations, no early termination, no AXI
+       stalls and no AXI4-Lite delays. The cycles from the record of job 1 to
+       the record of the last job, divided by the number of jobs after job 1,
+       are the steady-state cycles per codeword. They are printed and must be at most
+       16,000 and within 2 % of the model's two-core prediction, which leaves
+       out the handshakes around each decode and the two register stages
+     - 62
+   * - ``et_alternate``
+     - eight default-code jobs behind one doorbell, hard and easy in turn. A
+       hard frame runs 10 iterations in the model and an easy one ends OK
+       after at most 3 with early termination. When an easy job must finish
+       before the hard job ahead of it, because its latest finish comes before
+       the hard job could end at 2,880 cycles an iteration, its output must be
+       written before the output of the hard job starts. No core may hold a
+       finished job while a staged decode waits (see below)
+     - 53, 56
+   * - ``dec_enc_dec_dec``
+     - DECODE, ENCODE, DECODE, DECODE behind one doorbell on the default
+       code, the first two decodes with 10 iterations and the last one ending
+       early. The encode writes its codeword before the first decode starts
+       its output, the second decode stages before that output and the third
+       before the output of the second. The second output starts less than
+       773 cycles plus 2,880 cycles an iteration after the first, so the second
+       decode ran beside the first and not behind it on one core. No core
+       holds a finished job while a staged decode waits
+     -
+   * - ``fields_cpl_full``
+     - twelve jobs of a GF(64) code with Z = 21, a GF(16) code with Z = 15
+       and a GF(32) code with Z = 31 in turn, behind one doorbell, with a
+       completion ring of four entries. Once three records fill the ring, the
+       next eight jobs, a full job table, must still decode and write their
+       outputs while ``CQ_TAIL`` stays at 3. A one-shot SLVERR on ring entry
+       1, the record of the sixth job, sets ``ERR_STATUS.COMPLETION``,
+       ``ERR_POSITION.CQ_INDEX`` = 1 and ``STATUS.HALTED``, and no record is
+       written for 2,000 cycles. After the clear the record is written again
+       and all twelve jobs complete in order, every output and record as the
+       model says
+     - 52
+   * - ``dispatch_beside_output``
+     - two early-stopping default-code jobs, no AXI stalls. WREADY is held
+       low, so the output of the first job stops once it has started and
+       holds its core. The second job is submitted then and given the time
+       to stage and decode, and the first output must still be held. After
+       WREADY is released, the second output must
+       start less than 773 cycles after the first output is written, so the
+       second job decoded on the empty core, and the count of the cover point
+       ``dispatch_beside_output`` must be above 0
+     - 54
+   * - ``axi_err_out_cores``
+     - two rounds, each with a default-code decode on each core (the second
+       staged during the first) and two decodes of a one-layer GF(16) code
+       with Z = 8 behind them. In the first round both decodes run ten
+       iterations and the output write of job 0 on core 0 takes SLVERR. In
+       the second the decode on core 1 stops early and its output write
+       takes DECERR. The failed output
+       starts while the other core still decodes, both small decodes write
+       their outputs on the core of the failed job before the other core's
+       output starts, and the failed job issues no output AW more than 16
+       cycles after its error response
+     - 56, 61
+   * - ``stage_err_busy``
+     - two ten-iteration default-code decodes fill both cores. Job 2 then
+       takes SLVERR at LLR beat 300 and job 3, a combining decode, DECERR at
+       HARQ beat 100, and two GF(64) decodes with Z = 21 follow. Both errors
+       are taken before either core starts an output, the failed jobs end
+       AXI_ERR without an output write, and job 4 stages before either core
+       finishes, so the failed jobs took no core
+     - 57
+   * - ``reset_busy``
+     - reset of the block and both bus models together while four
+       ten-iteration default-code decodes with HARQ write-back run, jobs 0
+       and 1 on the two cores and job 2 staging, with transfers open (reads
+       and writes where the traffic allows). Open transfers are discarded,
+       a read of ``PIPES`` presented in the first cycle after reset returns 2,
+       a write right after reset takes effect, ``CONFIG.JOBS`` reads 8, and
+       ``STATUS``, ``CQ_TAIL``, ``SQ_HEAD``, ``LOAD_STATUS`` and ``SLOT_GEOM``
+       read their reset values. An early-stopping decode and a GF(32) decode
+       then run one on each core, and no job from before the reset writes
+       its output
+     -
+   * - ``commit_core1``
+     - ten-iteration default-code decodes on slots 0 and 2, the second
+       staged during the first and so on core 1. Once job 0 has completed
+       and ``STATUS.JOBS`` reads 1, core 0 is idle, and a commit of a GF(32)
+       code into slot 2 is refused with BAD_CODE and SLOT_IN_USE while job 1
+       still decodes. Slot 2 keeps its code. After job 1 completes the same
+       commit succeeds, and two decodes of the new code follow
+     -
+   * - ``commit_unused``
+     - two ten-iteration default-code decodes on slot 0 take both cores and
+       a GF(64) decode with Z = 21 on slot 1 stages behind them. A commit of
+       a GF(32) code into slot 3, which no queued job uses, succeeds before
+       either core writes its output, and ``SLOT_GEOM[3]`` reads the new
+       geometry. Two decodes of the new code then queue behind the running
+       ones, and two more start from empty cores
+     - 60
+
+``et_alternate`` and ``dec_enc_dec_dec`` check from the bus that no core
+holds a finished job while a staged decode waits. A core counts as free for a
+decode once at most one older decode has not started its output. The output
+of each decode must then start within its init (773 cycles), its iterations
+at the model's one-core cycles per iteration and 2,000 cycles for bus stalls
+and handshakes, counted from the later of its staging and the free core.
+
 Checks in every test
 --------------------
 
@@ -400,7 +535,7 @@ table, and the testbench prints their counts. The six rows from
 shared lane's rules on the one-port RAMs, the drain and the end of the init,
 and the last two the cases of the output's field, whose assertions are named
 in the design review. A ``cover property`` counts only in a build
-with ``--coverage-user``, which both top-level builds have, so a build
+with ``--coverage-user``, which every top-level build has, so a build
 without it reports 0 and fails the run. The runs also print the peak
 number of outstanding reads and the write beats sent ahead of their
 address, which no test is required to reach. A read is outstanding from the
@@ -451,7 +586,8 @@ and over all runs.
      - the completion ring full, and wrapping to index 0
      - ``load_cpl_full``
    * - ``job_table_full``
-     - ``STATUS.JOBS`` read as 4
+     - ``STATUS.JOBS`` read as the depth of the job table (4, or 8 at
+       PIPES = 2)
      - ``commit_behind_full``, ``load_cpl_full``
    * - ``four_slots_in_flight``
      - jobs on all four slots in the block at once
@@ -524,6 +660,28 @@ and over all runs.
        another field (``nbl_top``)
      - ``bubble_field_change``, ``mixed_fields``, ``init_slow_output`` and
        most tests that change the field
+   * - ``dispatch_beside_output``
+     - a decode given to an empty core while ``nbl_out`` reads the output
+       rows of the other core (``nbl_host_jobs``), printed by the
+       two-pipeline build only
+     - ``dispatch_beside_output``
+
+The cover points of the decode core (``rank_below_p``, ``wrap_z63``,
+``column_in_consecutive_layers``, the five from ``app_write_at_phase2_read``
+to ``decode_read_after_init``, and ``phase1_held_by_check_nodes``) are
+counted by each core, and ``tb_top`` prints their sum over the cores of the
+build. ``make test_top2`` sums the points over its own runs that passed and
+checks them against its own list, ``EXPECTED_COVER_PIPES2`` in
+``dv/tb/top/top_summary.py`` (run with ``--pipes 2``). That list requires
+``dispatch_beside_output`` and the points of the table above that the tests
+of ``TOPTB2_TESTS`` are expected to hit. It leaves out ``reads_at_limit``,
+``interleaved_read_beats``, ``four_slots_in_flight``, the five points from
+``punctured_decodes`` to ``eight_layer_decodes``, ``rank_below_p``,
+``decode_read_after_init`` and ``phase1_held_by_check_nodes``, because the
+tests that the script names for them run only in ``make test_top``. The
+two-pipeline build still prints these points, but a count of 0 does not fail
+it. The summary of ``make test_top2`` also fails when ``throughput2`` passes
+without printing its figure.
 
 DMA unit test
 -------------
@@ -636,19 +794,54 @@ Unit tests of the code slots
 ----------------------------
 
 ``make test_host`` builds ``nbl_host`` at 8-16-6 and 2-8-5 with four slots of
-96 entries, and at 8-16-6 with two slots of 48 entries (``HOST_CONFIGS``
-gives a build as LANES-NM-GF_PMAX or LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES).
+96 entries, at 8-16-6 with two slots of 48 entries, and at 8-16-6 with two
+decode cores, once with four slots of 96 entries and once with two slots of
+32 entries, the build that is laid out (``HOST_CONFIGS`` gives a build as
+LANES-NM-GF_PMAX, LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES or
+LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES-PIPES, here 8-16-6-4-96-2 and
+8-16-6-2-32-2). A code of more than 32 entries is refused with ``ENTRIES``
+in the second, and the test expects that. The
+parameter ``PIPES`` of ``tb_host`` sets the cores of the build and with them
+the depth of the job table, 8 at PIPES = 2, which the test expects in
+``CONFIG.JOBS``. It also reads the ``PIPES`` register.
 Its expected values come from what the testbench's firmware tasks wrote and
-from the interface chapter, never from the design. Two readers stand in for
-``nbl_code`` and ``nbl_enc``. While the tests run they read random entries of
-every slot that holds a code, on either port or on both in the same cycle,
-and check each entry two cycles later against the table that was loaded.
-They leave alone only the slot that a commit is writing. After every commit
-that succeeds, both ports read the whole slot in the same cycles. A run
-prints its reads (3,845 to 3,995 a port and 1,951 to 2,027 in the same cycle
-in the three builds at seed 1) and fails below 1,000 a port or 500 in the
-same cycle. The reset test asserts reset with reads in flight, and every
-request must be answered or ended by the reset.
+from the interface chapter, never from the design. Readers stand in for
+the code port of each core and for the encoder port. While the tests run they
+read random entries of every slot that holds a code, on any port or on several
+in the same cycle, and check each entry two cycles later against the table
+that was loaded. They leave alone only the slot that a commit is writing.
+After every commit that succeeds, every port reads the whole slot in the same
+cycles. A run prints its reads and fails below 1,000 a port (averaged over
+the code ports) or 500 on every port at once. At seed 1 the one-core builds
+read 7,574 to 7,821 entries a port and 3,823 to 3,923 on both ports at once,
+and the two-core build 13,220 on its two code ports, 6,551 on the encoder
+port and 1,670 on all three at once. The reset test asserts reset with reads
+in flight, and every request must be answered or ended by the reset.
+
+A model of each decode core and one of ``nbl_out`` take the place of the
+datapath. Each core model takes the decodes that ``nbl_host_jobs`` gives its
+core and reports done after a random time, but only once ``nbl_out`` has read
+the rows of its previous decode. The ``nbl_out`` model holds the rows of a core
+(``out_hold``) from its done handshake until it has read them after taking
+that core, and it may then wait long for its write before it reports the end.
+Every dispatch is checked against the rules of the design chapter (section
+"Second decoder pipeline"). A decode goes only to a core that is empty or
+whose rows ``nbl_out`` is reading, to the lowest empty core when there is
+one, and it stays on the core it was offered until it is taken. ``nbl_out``
+must take the cores in the order they finished, each with the job it
+finished, and with one core that is job order.
+
+The test ``test_cores`` submits 72 jobs on two slots: decodes that take 5 to
+150 cycles, so that cores finish out of job order, with encodes, jobs with
+``max_iter`` of 0, two jobs that fail in stage and two whose output write
+fails among them. Output writes now and then wait 100 to 300 cycles after the
+rows are read, and the completion ring is left to fill after every 16 jobs.
+The test fails unless a decode went to a core whose output was being read and
+a core finished while ``nbl_out`` still wrote the previous output of that
+core. At PIPES = 2 it also fails unless a core finished before a core with an
+older decode and a decode went to an empty core while ``nbl_out`` read the
+other. At seed 1 the two-core build saw 10 decodes finish before an older one
+and 2 dispatches to an empty core beside an output read.
 
 The build with two slots also checks what a smaller build refuses: a commit
 into slot 2 or 3 (reason SLOT), a table of 49 entries (reason ENTRIES, also
@@ -675,11 +868,13 @@ run writes its own coverage file. ``make coverage``
 merges them and reports, for the files under ``rtl/``, the share of lines and
 of branches (each arm of an ``if`` or ``case``) that the runs executed, and it
 fails when either is below the requirement of 90%. The per-file table goes to
-``build/coverage/report.txt``. Nothing is excluded. The counts of the cover
-properties, which the same files hold, are left out of the line and branch
-figures. The unit testbenches are not merged into the figure, so logic that
-only they reach counts as not covered, and the figure holds for the default
-build only.
+``build/coverage/report.txt``. It then does the same for the runs of ``make
+test_top2`` on the build with two pipelines, into
+``build/coverage2/report.txt``, with the same requirement. Nothing is
+excluded. The counts of the cover properties, which the same files hold, are
+left out of the line and branch figures. The unit testbenches are not merged
+into the figures, so logic that only they reach counts as not covered, and
+each figure holds for its own build.
 
 Formal proofs
 -------------
@@ -737,14 +932,14 @@ harness run alone with ``make test_host_fv``.
    * - ``host`` ``order``
      - the submission ring is read at ``SQ_HEAD``, which advances by one
        entry for each job accepted after a fetch without error. Every
-       accepted job completes exactly once and in order, through stage,
-       execute and retire in order, with the status its work earned.
-       Completion records go to ``CQ_TAIL`` with its phase bit, never into
-       a full ring
-     - job table of 4 as built, rings of 2 to 7 entries
+       accepted job completes exactly once and in order, staged and executed
+       in order and output in the order its core finished, with the status
+       its work earned. Completion records go to ``CQ_TAIL`` with its phase
+       bit, never into a full ring
+     - one core, job table of 4 as built, rings of 2 to 7 entries
      - unbounded (k-induction)
      - 3
-     - 105
+     - 36
    * - ``host`` ``progress``
      - with every bus and unit answering within 2 stall cycles, the oldest
        job completes within 32 cycles and a waiting descriptor is accepted
@@ -753,14 +948,39 @@ harness run alone with ``make test_host_fv``.
      - same sizes
      - unbounded (k-induction)
      - 32
-     - 173
+     - 77
+   * - ``host`` ``order2``
+     - the properties of ``order`` with two cores that finish in any
+       order. A decode goes to an empty core first, and to the core whose
+       output is being read only when no core is empty
+     - two cores, job table of 4 (8 as built), rings of 2 to 7 entries
+     - unbounded (k-induction)
+     - 3
+     - 188
+   * - ``host`` ``progress2``
+     - the bounds of ``progress`` with two cores, the oldest job completing
+       within 40 cycles
+     - same sizes as ``order2``
+     - unbounded (k-induction)
+     - 40
+     - 289
 
 The depth of a k-induction task is the induction length, and a bounded task
-holds for every trace of that many cycles from reset. The times come from one
-run of ``make -j3 formal`` on a shared machine, which took 894 seconds in all,
-with the proofs running side by side. The two bounded DMA tasks set that
-time. In an earlier run on the same machine under heavier load they took
-about 39 minutes, so the time depends strongly on the load.
+holds for every trace of that many cycles from reset. The times of the basis
+and DMA rows come from one run of ``make -j3 formal`` on a shared machine,
+which took 894 seconds in all, with the proofs running side by side. The two
+bounded DMA tasks set that time. In an earlier run on the same machine under
+heavier load they took about 39 minutes, so the time depends strongly on the
+load.
+
+The host rows come from a separate run of ``make formal`` limited to
+``formal_host``, with ``HOST_FV_JOBS=1``, and ``test_host_fv``, on the same
+machine at a load average of about 8 to 11. It took 405 seconds. With one
+job SymbiYosys runs the solvers of one task at a time, but the time that it
+reports for a task counts from the start of the run, so each host figure
+includes the tasks before it. The four tasks ended 289 seconds after the
+start, and order2 and progress2 took about 110 and 100 seconds of that
+themselves.
 
 The DMA proof sets the read limit ``MAX_RD_OUT`` to 3, not the 8 of the
 block, to keep each bounded task near 15 minutes. The read engine uses the
@@ -800,11 +1020,12 @@ Every proved property also runs in Verilator as a concurrent assertion:
      - two ``cover property`` statements
      - the same two in the harness run of ``make test_dma``, which counts
        them (section "DMA unit test")
-   * - ``host`` ``order``, ``progress``
+   * - ``host`` ``order``, ``progress``, ``order2``, ``progress2``
      - every ``NBL_FV_CHECK`` property and the progress bounds of
        ``formal/host/nbl_host_fv.sv``
-     - ``make test_host_fv``, with fair and with free channels (the progress
-       bounds with fair channels only)
+     - ``make test_host_fv``, with one core and a table of 4 and with two
+       cores and a table of 8, each with fair and with free channels (the
+       progress bounds with fair channels only)
 
 The host harness, ``formal/host/nbl_host_fv.sv``, connects the register file,
 the descriptor fetch and the job table as ``nbl_host`` connects them. The
@@ -813,8 +1034,18 @@ stop fetching only while no descriptor is in flight, and by slot geometries
 whose valid bits are free. A small AXI4-Lite master writes the ring, control
 and error registers with free values of up to three bits, and it frees only
 completion records that the block has written. Descriptor reads, completion
-writes and the stage, execute and retire units are models that answer at free
-times and return free errors and statuses.
+writes and the stage unit are models that answer at free times and return
+free errors and statuses.
+
+The parameter ``PIPES`` of the harness sets the number of decode cores, and
+each core has a done channel of its own. A core reports done at a free time
+with a free status, but only after ``nbl_out`` has read the rows of its
+previous decode and dropped its hold for a cycle. The model of ``nbl_out``
+sets ``out_hold`` of a core in the cycle of its done handshake, takes the
+finished cores as ``nbl_host_jobs`` offers them, and clears the hold when it
+has read the rows, a free number of cycles after it took that core. It may
+then take any time before it reports the end of the output, with a free
+error.
 
 Order is checked with two marked jobs. The harness gives the first job that
 it chooses the tag 1 and a later one the tag 2, and every other job the tag
@@ -823,23 +1054,57 @@ two marked jobs covers every pair of jobs. Reference counters of accepted and
 completed jobs, of the consumer index and of the producer index and phase are
 compared with the block.
 
+Dispatch and output are checked against the model of the cores. Property
+``exec_core_free`` requires that a decode goes only to an empty core or to
+the core whose rows ``nbl_out`` is reading, ``exec_core_empty_first`` that a
+new offer goes to the lowest empty core whenever one is empty, and
+``exec_core_held`` that a decode that waits stays on the core it was offered.
+``ret_finished_core`` requires that ``nbl_out`` is offered only a core that
+has finished and whose rows are unread, ``ret_job_of_core`` that it takes
+the job that the core ran, and ``ret_order`` that it takes the cores in the
+order they finished, the lower core first when both finish in one cycle. The
+harness of the release build checked that the first marked job leaves
+retirement before the second. With two cores a later decode can finish and
+be written out first, so that check does not hold, and ``ret_order``
+replaced it. The order of the completions is still checked by
+``order_second_after_first``.
+
 The order task proves the properties by k-induction of depth 3. The harness
 carries invariants (the assertions whose labels begin with ``inv_``) that tie
 the block's state to the harness models, so that the induction closes. The
 progress task takes every property of the order task as an assumption. This
 is sound because every behaviour with fair channels is also a behaviour of
-the order task's free channels.
+the order task's free channels. Tasks ``order2`` and ``progress2`` do the
+same at PIPES = 2, where the oldest job must complete within 40 cycles.
+
+The two-core tasks prove a job table of 4 entries, not the 8 that the block
+builds at PIPES = 2. The harness gives the reason. Table sizes differ only in
+their index widths, and 4 entries already hold the most that the cores, the
+finish queue and ``nbl_out`` can hold at once (a decode in each core and one
+more being output) next to a job in stage. This is an argument, not a proof.
+Task ``order2`` with a table of 8 did not finish its induction in 20 minutes
+and was stopped, so the table of 8 is checked by simulation only, in the
+host unit test 8-16-6-4-96-2 and the two-core runs of ``make test_host_fv``.
 
 ``make test_host_fv`` builds the same harness with every property, invariant
 and progress bound as a concurrent assertion and drives it with random
-stimulus for 200,000 cycles, once with fair and once with free channels. It
-fails when the run does not complete a marked pair, wrap the completion
-ring, fill the job table, or see a descriptor and a completion error.
+stimulus for 200,000 cycles. It runs four builds, given as PIPES-JOBS-FAIR:
+1-4-1, 1-4-0, 2-8-1 and 2-8-0, so the two-core runs have the table of 8 of
+the block. The done channel of each core runs at a speed of its own, which
+changes every 10,000 cycles. A run fails when it does not complete a marked
+pair, wrap the completion ring, fill the job table, or see a descriptor and
+a completion error. A two-core run also fails without a decode given to an
+empty core while ``nbl_out`` reads the other. The runs with free channels,
+and the one-core run with fair channels, fail without a decode given to a
+core whose output is being read, and the two-core run with free channels
+fails unless a decode finishes before an older one, and the second marked
+job before the first at least once.
 
 The reset input of the host harness is free after the first cycle, so the
 proof includes resets during traffic, with the harness models reset together
 with the block. The host proof leaves out the code-slot unit, register reads,
-the interrupt, ring sizes above 7 and ring bases above a few entries.
+the interrupt, ring sizes above 7, ring bases above a few entries and the job
+table of 8 of the two-core build.
 ``SQ_TAIL`` may be written with any value that the register accepts, but
 ``CQ_HEAD`` only with a legal one, because a record overwritten by an illegal
 ``CQ_HEAD`` is the firmware's fault.
@@ -1162,7 +1427,10 @@ Continuous integration
 
 ``make ci`` runs the steps of ``CI_STEPS`` (``test coverage mutants``) in
 turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
-and it fails when any step fails. Every job count follows the number of cores that ``nproc`` reports, so the same command suits a machine of 2
+and it fails when any step fails. The test step runs every target of ``make
+test``, which includes ``make test_top2`` beside ``make test_top``, so CI
+runs the top-level tests on both builds. Every job count follows the number
+of cores that ``nproc`` reports, so the same command suits a machine of 2
 cores and one of 8:
 
 .. list-table::
@@ -1179,7 +1447,7 @@ cores and one of 8:
      - Verilator ``-j`` of the unit builds
    * - ``TOPTB_JOBS``
      - the core count
-     - Verilator ``-j`` of the two top-level builds, which the longest runs
+     - Verilator ``-j`` of the top-level builds, which the longest runs
        wait for
    * - ``CORE_PARALLEL``
      - half of the cores, at least 1

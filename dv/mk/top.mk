@@ -200,10 +200,12 @@ test_top2: $(TOPTB2_RUNS)
 	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB2_BUILD) --tests "$(TOPTB2_TESTS)" --known "$(TOPTB2_KNOWN)" \
 	  --pipes 2
 
-# Merge the coverage of the top-level runs and compare it with the target
+# Merge the coverage of the top-level runs of each build and compare it with the target
 coverage:
 	@echo "coverage: RTL lines and branches over the top-level runs in $(TOPTB_BUILD)/cov"
 	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB_BUILD)/cov --out $(BUILD)/coverage
+	@echo "coverage: RTL lines and branches over the runs with two pipelines in $(TOPTB2_BUILD)/cov"
+	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB2_BUILD)/cov --out $(BUILD)/coverage2
 
 # Replay frames that the model makes, for example
 # make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
