@@ -70,7 +70,7 @@ EXPECTED_COVER_PIPES2 = {
     "llr_error_mid_fetch": ["axi_err_llr"],
     "app_write_at_phase2_read": ["throughput2", "back_to_back"],
     "one_port_write_between_reads": ["throughput2", "back_to_back"],
-    "output_read_held_by_init": ["back_to_back"],
+    "output_read_held_by_init": ["cpl_err", "init_slow_output", "layer_hazard"],
     "init_after_max_iter_drain": ["back_to_back", "throughput2", "fields_cpl_full"],
     "bubble_during_output": ["bubble_field_change", "handover_bubble", "axi_err_llr", "dec_enc_dec", "bad_code"],
     "field_change_during_output": ["bubble_field_change", "mixed_fields", "fields_cpl_full"],

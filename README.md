@@ -4,7 +4,9 @@ Kamsack-LDPC is a non-binary quasi-cyclic LDPC codec over GF(16), GF(32) and
 GF(64) in SystemVerilog. It pairs a layered relaxed Min-max decoder with a
 systematic encoder, takes descriptors from rings in host memory, moves data
 over a 128-bit AXI4 master and has AXI4-Lite registers. Codes of up to 1,512
-symbols are loaded at run time into four code slots.
+symbols are loaded at run time into four code slots. A build with a second
+decode pipeline (`CFG.PIPES = 2`) decodes two codewords at once behind the
+same front end, output writer and DMA.
 
 ```
  AXI4-Lite --> nbl_host --- registers, rings, job table, code slots, irq
@@ -15,7 +17,7 @@ symbols are loaded at run time into four code slots.
                  v  |                             | codewords, completions
              nbl_ratemat --> staging RAM --+--> nbl_symllr --> channel vectors
                                            +--> nbl_enc --> codeword stream
- decode core (nbl_core):
+ decode core (nbl_core), one or two (CFG.PIPES):
    channel vectors --> nbl_vnu x LANES --> APP init rows
    nbl_code --> nbl_ctrl --> nbl_app (LANES banks) <--> nbl_perm
                                 <--> nbl_vnu x LANES <--> nbl_cnu x LANES
@@ -52,6 +54,18 @@ corners: `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`,
 that the tests run. One of the layouts (`nbl_cnu`) was run on earlier RTL
 (see Known issues). `make gatesim` simulates the netlist of the whole block, and its
 reset check and its decode and encode pass on the release RTL.
+
+The build with two decode pipelines (`CFG.PIPES = 2`) is built and tested
+but is not yet a release. Each core has its own code port, memories and
+lanes, and the host, DMA, rate matcher, staging RAM, `nbl_symllr`, `nbl_enc`
+and `nbl_out` are shared. A staged decode goes to an empty core, output
+follows the order in which the cores finish, and completions stay in job
+order. It decodes the default code in 15,252 cycles per codeword in steady
+state against the target of 16,000, and its whole block meets 400 MHz at the
+slow corner in synthesis. The one-pipeline build keeps every figure of
+release 1.0. The `PIPES` register (0x070) tells firmware which build it
+talks to. The layouts, gate-level checks and mutants of release 1.1 are not
+yet done (see Known issues).
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -94,16 +108,17 @@ counts from `nproc`. Other targets:
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX) and 8-16-6-2-48 (two slots of 48 entries), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
-| `make test` | every unit test, the top-level tests and the tests of the model |
+| `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX), 8-16-6-2-48 (two slots of 48 entries) and 8-16-6-4-96-2 and 4-12-5-4-96-2 (two decode pipelines), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
+| `make test` | every unit test, the top-level tests of both builds and the tests of the model |
 | `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
-| `make coverage` | line and branch coverage of the RTL over the top-level runs, after `make test_top` |
-| `make elab` | Yosys `read_slang`, no latch, loop, undriven or multiply driven net |
+| `make test_top2` | the top-level tests of the build with two decode pipelines (`TOPTB2_TESTS`, see Known issues for the tests that run there outside CI), on a build of its own with line coverage |
+| `make coverage` | line and branch coverage of the RTL over the top-level runs of each build, after `make test_top` and `make test_top2` |
+| `make elab` | Yosys `read_slang` on the units and on `nbl_top` with one and with two pipelines, no latch, loop, undriven or multiply driven net |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
 | `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it |
 | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, split into runs that go at once (`SIM_JOBS`, `SIM_RUN_FRAMES`), on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, the FER of the RTL and of the model, and their undetected errors (OK with a word other than the one sent) |
-| `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner, outside CI |
-| `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX`, `PNR_SLOTS`, `PNR_SLOT_ENTRIES` and `PNR_PARAMS` set a reduced build), outside CI |
+| `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner (`SYN_PIPES=2` for the whole block with two pipelines), outside CI |
+| `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX`, `PNR_SLOTS`, `PNR_SLOT_ENTRIES`, `PNR_PIPES` and `PNR_PARAMS` set a reduced build), outside CI |
 | `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, with the same variables and into the folder that `make pnr` resumes from, printing the standard cells, macros and area from the flow's report, outside CI |
 | `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays, outside CI |
 | `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus (`make gate_reset`) and one decode and encode in Verilator (`make gate_test`), compared line by line with the same test on the RTL (`make gate_rtl`), after `make synth`, outside CI |
