@@ -268,6 +268,23 @@ The second core adds its own memories, 320,160 bits, and no other memory
 grows, so the two-pipeline build holds 694,752 bits of SRAM. The limit of
 380,000 bits applies to the one-pipeline build.
 
+Synthesis of the two-pipeline build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYN_PIPES=2`` synthesizes the whole block with two pipelines.
+On the RTL of 5fa41d6 it gave 1,671,556 cells, 208,808 um2 of standard
+cells, 164,732 flop bits and 23 RAM macros holding 694,752 bits, and a worst
+setup slack of +0.637 ns at 400 MHz at the slow corner. The longest stages
+hold 1.660 ns of logic in ``nbl_perm`` and 1.619 ns in ``nbl_vnu``. ``make
+synth`` of the one-pipeline build of the same RTL gave 896,738 cells,
+112,839 um2, 91,909 flop bits, 12 RAM macros holding 374,592 bits and
++0.662 ns, with 1.618 ns of logic in ``nbl_vnu`` and 1.616 ns in
+``nbl_perm``, against 901,616 cells and 113,219 um2 on the release RTL. The run
+merges the lanes of both cores into one module before mapping
+(``syn/dedup.tcl``) and took 49 minutes for Yosys. The register stages of
+the channel vectors and the output rows are in the glue of ``nbl_top``,
+which holds 8,854 um2 with the glue of both cores.
+
 Changes in the one-pipeline build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,7 +1,10 @@
 # Gate-level simulation of the synthesized top, outside CI
 
-GATE_WORK := $(BUILD)/gate
-GATE_SYN := $(BUILD)/syn/nbl_top
+# GATE_PIPES=2 takes the netlist of make synth SYN_PIPES=2 and builds the testbench for it
+GATE_PIPES ?= 1
+GATE_SUFFIX := $(if $(filter-out 1,$(GATE_PIPES)),_pipes_$(GATE_PIPES))
+GATE_WORK := $(BUILD)/gate$(GATE_SUFFIX)
+GATE_SYN := $(BUILD)/syn/nbl_top$(GATE_SUFFIX)
 GATE_NETLIST ?= $(GATE_SYN)/results/asap7/nbl_top/base/1_2_yosys.v
 GATE_RAM_LIST ?= $(GATE_SYN)/objects/asap7/nbl_top/base/rams.json
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
@@ -17,7 +20,8 @@ GATE_JOBS ?= 3
 
 # Unit delays and timing checks are off, so the cells act as zero-delay logic
 GATE_VFLAGS := --binary --timing --timescale 1ns/1ps --build-jobs $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	-Wno-MULTIDRIVEN -Irtl -Idv/tb/top -Idv/tb/gate -DNBL_GATE --x-assign unique --x-initial unique -CFLAGS -O0
+	-Wno-MULTIDRIVEN -Irtl -Idv/tb/top -Idv/tb/gate -DNBL_GATE --x-assign unique --x-initial unique -CFLAGS -O0 \
+	-GPIPES=$(GATE_PIPES)
 
 .PHONY: gatesim gate_check gate_reset gate_test gate_rtl
 
@@ -86,7 +90,7 @@ gate_rtl: top_cases
 	@mkdir -p $(GATE_WORK)
 	@echo "gate_rtl: verilator build, log in $(GATE_WORK)/rtl.build.log"
 	@rm -rf $(GATE_WORK)/obj_rtl
-	@{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) -Idv/tb/gate -DNBL_GATE -f $(RTL_F) $(TOPTB_BFM) \
+	@{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) -Idv/tb/gate -DNBL_GATE -GPIPES=$(GATE_PIPES) -f $(RTL_F) $(TOPTB_BFM) \
 	    dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(GATE_WORK)/obj_rtl -o tb_rtl \
 	  && dv/tb/top/tb_compile.sh $(GATE_WORK)/obj_rtl Vtb_top $(TOPTB_OPT) $(TOPTB_JOBS); } \
 	  > $(GATE_WORK)/rtl.build.log 2>&1 \

@@ -64,8 +64,8 @@ order. It decodes the default code in 15,252 cycles per codeword in steady
 state against the target of 16,000, and its whole block meets 400 MHz at the
 slow corner in synthesis. The one-pipeline build keeps every figure of
 release 1.0. The `PIPES` register (0x070) tells firmware which build it
-talks to. The layouts, gate-level checks and mutants of release 1.1 are not
-yet done (see Known issues).
+talks to. Its gate-level checks, new mutant rows and part of its layouts are
+not yet done, so it is not release 1.1 (see Known issues).
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -149,7 +149,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `nbl_code` | 18,700 cells, 2,436 um2, 2,440 flop bits (before: 63,371 cells, 7,234 um2, 5,535 flop bits) | | `make synth SYN_TOP=nbl_code` |
 | `nbl_dma` | 48,028 cells, 6,342 um2, 6,669 flop bits (before the buffers were sized: 78,077 cells, 10,449 um2, 12,121 flop bits) | | `make synth SYN_TOP=nbl_dma` |
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| whole block `nbl_top` at 400 MHz, slow corner | 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the release RTL, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
+| whole block `nbl_top` at 400 MHz, slow corner | 896,738 cells, 112,839 um2, 91,909 flop bits and 12 RAM macros on 5fa41d6 (the RTL with the second pipeline as a build option), worst setup slack +0.662 ns, longest stage 1.618 ns of logic (`nbl_vnu`); 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the release RTL, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
 | layout of one unit, WC and BC | passed by every unit: at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` (one lane), `nbl_app` and `nbl_code`, and at reduced builds by `nbl_vnu` (one lane), `nbl_perm`, `nbl_dma` and `nbl_host`; 0 DRC, 0 unrouted nets, worst setup +341.0 ps (`nbl_vnu` at WC), worst hold +10.0 ps (`nbl_ratemat` at BC); the layout of `nbl_cnu` was run on earlier RTL (see Known issues) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` with the builds of the design chapter (sections Layout and Reduced builds) |
 | whole-block netlist at gate level, release RTL | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all, the same 32 lines of events, bus cover counts and cycle count as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` (which runs `make gate_rtl` and compares) |
@@ -164,8 +164,8 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | replay of 200 frames of the default code at 3.5 dB, seed 7 | 200 bit-exact with the model, FER 0.68 for the RTL and the model (136 of 200, counting every frame not OK or not the word sent), 0 undetected errors for both | RTL bit-exact with the model on every frame | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` |
 | wall time of that replay on a clean build folder, 8 cores shared at a load average of 10 to 13 | 10 minutes (619 s: 40 s for the frames, 176 s for the build, 403 s for 8 runs of 25 frames at once, 1,397 s of CPU), against 110 minutes as one run on a loaded machine before | | the same `make sim` command, which prints each step's time |
 | wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
-| RTL line coverage over the top-level runs | 98.0% (3,365 of 3,432) | 90% | `make coverage` |
-| RTL branch coverage over the same runs | 98.2% (1,275 of 1,298) | 90% | `make coverage` |
+| RTL line coverage over the top-level runs | 98.0% (3,409 of 3,478) on the RTL with the second pipeline as a build option (98.0%, 3,365 of 3,432, on the release RTL) | 90% | `make coverage` |
+| RTL branch coverage over the same runs | 98.1% (1,297 of 1,322) on the same RTL (98.2%, 1,275 of 1,298, on the release RTL) | 90% | `make coverage` |
 | mutant rows killed | 30 of 30 run, 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the release RTL and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 18 minutes (1,078 s), of which the test step 15 minutes and the mutant step 3, on be02785 (the release RTL and tests), while layouts of `nbl_out` and `nbl_symllr` with 6 threads ran on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
@@ -194,6 +194,27 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 | glue of `nbl_core` and `nbl_top` | not synthesized alone | 4,174 | +1.099 |
 | total | 117,687 without the glue | 113,219 | +0.669 |
 
+## Build with two decode pipelines
+
+Build `CFG.PIPES = 2`, otherwise the default build, on the default code
+g64_r56. The top-level figures come from one run of every test of the suite
+and of the ten tests written for this build at seed 3, on the RTL of 5fa41d6
+(later commits change tests and documents only). Synthesis ran on 5fa41d6.
+
+| figure | result | requirement | measured by |
+|---|---|---|---|
+| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 15,251.5 (steady state, jobs 1 to 5 of 6) | at most 16,000 | top-level test `throughput2` (`make test_top2`) |
+| model prediction | 15,185 per codeword (29,596 decode and 773 init per core, a staged decode about every 9,885 cycles), which `throughput2` requires within 2% of the measurement | | `nblmodel schedule` (line "two cores") |
+| whole block `nbl_top` at 400 MHz, slow corner | 1,671,556 cells, 208,808 um2, 164,732 flop bits and 23 RAM macros, worst setup slack +0.637 ns, longest stage 1.660 ns of logic (`nbl_perm`), against 896,738 cells, 112,839 um2, 91,909 flop bits, 12 RAM macros and +0.662 ns for the one-pipeline build of the same RTL | slack 0 or more | `make synth SYN_PIPES=2`, `make synth` |
+| SRAM | 694,752 bits in 23 RAM wrappers (the one-pipeline build plus one core's 320,160) | the 380,000 bits of the requirements apply to the one-pipeline build (see Known issues) | `make synth SYN_PIPES=2` (its `ram_lib` line) |
+| top-level tests | 37 of 37 pass: the 27 of the suite and the 10 written for this build, of which `make test_top2` runs 25 in CI | every test passes | `make test_top2 TOPTB2_TESTS="..."` |
+| RTL line and branch coverage over the 25 runs of `make test_top2` | 98.1% of lines (3,426 of 3,493), 98.2% of branches (1,303 of 1,327) | 90% | `make coverage` |
+| job table | 8 jobs (`CONFIG.JOBS`), at least PIPES + 3 | | `make test_host` (8-16-6-4-96-2) |
+| host proof with two cores finishing in any order | `order2` and `progress2` pass (unbounded, k-induction at depth 3 and 40), with a job table of 4 | | `make formal` |
+| layout of `nbl_out` at PIPES = 2 | 2,163 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and hold +33.0 / +17.7 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2` |
+| layout of `nbl_cnu` (one lane) on the present RTL, whose `nbl_cnu` is that of release 1.0 | 31,039 cells, 0 DRC, 0 unrouted nets, setup +1,107.1 / +1,287.6 ps and hold +40.9 / +22.6 ps at WC / BC | the same | `make pnr PNR_TOP=nbl_cnu` (on 589dfcb) |
+| `nbl_host` build for layout | 35,873 cells at two slots of 32 entries, which `make test_host` runs (44,141 at two slots of 48, 103,577 inside the whole block) | below 40,000 cells | `make pnr_synth PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2` |
+
 ## Memory
 
 | memory | organization | bits |
@@ -205,7 +226,9 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 | channel decisions | 189 words x 8 x 6 bits | 9,072 |
 | total SRAM | | 374,592 |
 
-The target is 380,000 bits. `make synth` prints the total from the arrays of
+The target is 380,000 bits. The build with two decode pipelines adds one
+core's APP, check-state, edge and channel-decision RAMs (320,160 bits), for
+694,752 bits in all. `make synth` prints the total from the arrays of
 the RAM wrappers in the netlist. Arrays of 4,096 bits or fewer are flops, and so
 is the code-slot storage (7,680 bits), which has two read ports where an
 ASAP7 register file has one. The largest flop arrays are that storage and the
@@ -217,6 +240,49 @@ edge-order bits of `nbl_code` (768).
 
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
+
+- The build with two decode pipelines is not yet release 1.1. Not done for
+  it: the gate-level reset check and decode and encode on its netlist, the
+  mutant rows on the new and changed lines, and the layout of `nbl_host` at
+  its reduced build. `nbl_out` was laid out at PIPES = 2 only, and the other
+  units with changed RTL (`nbl_host_jobs`, `nbl_host_table`, `nbl_host_regs`
+  inside `nbl_host`) were not laid out at PIPES = 1 again. The `ID` register
+  still reads revision 1.0 in both builds.
+- With two pipelines, 12 tests of the suite run outside CI, because the
+  whole suite at both builds would take `.ci/run` near its limit on 2 cores:
+  `make test_top2 TOPTB2_TESTS="mixed_fields init_slow_output init_lengths
+  small_codes layer_hazard awgn_decode back_to_back throughput encode
+  short_after_long read_limit harq"`. All 12 passed at seed 3 on the RTL of
+  5fa41d6, about 1,700 s of CPU time together.
+- The front end of the two-pipeline build stages one beat in 16 cycles, so
+  it starts a decode only about every 9,900 cycles. Decodes shorter than
+  about 19,800 cycles, such as early-terminated ones, are paced by the front
+  end, and two pipelines then give less than twice one pipeline.
+- The two-pipeline build holds 694,752 bits of SRAM, above the 380,000 bits
+  of the requirements, which the plan applies to the one-pipeline build.
+  Each core keeps its own APP, check-state, edge and channel-decision RAMs.
+- With two pipelines the longest stage has 1.660 ns of logic in `nbl_perm`
+  and 1.619 ns in `nbl_vnu`, over the budget of about 1.6 ns, with +0.637 ns
+  of slack in `make synth SYN_PIPES=2`.
+- The host proof at PIPES = 2 runs with a job table of 4, not the 8 that the
+  block builds, and the harness argues why that covers the logic. A proof at
+  8 did not close its induction in 20 minutes and was stopped, so the depth
+  of 8 is checked by `make test_host` and `make test_host_fv` only. The
+  progress bound is 40 cycles at PIPES = 2 against 32 at PIPES = 1, because
+  the induction failed at 32, and that failure was not traced.
+- `dispatch_beside_output` (a decode sent to an empty core while the other
+  core's output is read) is hit twice over the runs of `make test_top2`
+  and 2 to 5 times in `make test_host` at PIPES = 2. The fair random run of
+  `make test_host_fv` at PIPES = 2 never finishes the later core first.
+- A failed job taking no core is shown at the ports only indirectly (no
+  output write, the next job stages at once, records in order). The test
+  `commit_core1` does not check that the two decodes after its commit run on
+  different cores. No top-level test reads the `PIPES` register in the
+  one-pipeline build, which `make test_host` checks.
+- In the one-pipeline build a job that takes no core (an encode or a failed
+  job) now passes execute as soon as it is staged rather than after the
+  decode ahead of it finishes. Its completion still waits for every older
+  job, and the figures of release 1.0 are unchanged.
 
 - A review of the shared lane on the design chapter alone found six faults
   and nine undefined rules (rows 26 to 32 of the design review). All are now
