@@ -19,12 +19,14 @@ def main():
     with open(args.netlist) as handle:
         text = handle.read()
 
-    # Name each unit module after its unit
+    # Name each unit module after its unit, and after its core past the first
     renames = {}
     for match in UNIT_MODULE.finditer(text):
         unit, path = match.group(1), match.group(2)
+        core = re.search(r"gen_core\[(\d+)\]", path)
+        suffix = f"_core{core.group(1)}" if core and core.group(1) != "0" else ""
         old = f"\\{unit}${path} "
-        new = f"gate_{unit} "
+        new = f"gate_{unit}{suffix} "
         if new in renames.values():
             sys.exit(f"gate_blocks: two modules of unit {unit}")
         renames[old] = new
