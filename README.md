@@ -64,8 +64,9 @@ order. It decodes the default code in 15,252 cycles per codeword in steady
 state against the target of 16,000, and its whole block meets 400 MHz at the
 slow corner in synthesis. The one-pipeline build keeps every figure of
 release 1.0. The `PIPES` register (0x070) tells firmware which build it
-talks to. Its gate-level checks, new mutant rows and part of its layouts are
-not yet done, so it is not release 1.1 (see Known issues).
+talks to. Its netlist leaves reset from X with every control output known,
+but its gate-level decode and encode, new mutant rows and the layout of
+`nbl_host` are not yet done, so it is not release 1.1 (see Known issues).
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -211,7 +212,8 @@ and of the ten tests written for this build at seed 3, on the RTL of 5fa41d6
 | RTL line and branch coverage over the 25 runs of `make test_top2` | 98.1% of lines (3,426 of 3,493), 98.2% of branches (1,303 of 1,327) | 90% | `make coverage` |
 | job table | 8 jobs (`CONFIG.JOBS`), at least PIPES + 3 | | `make test_host` (8-16-6-4-96-2) |
 | host proof with two cores finishing in any order | `order2` and `progress2` pass (unbounded, k-induction at depth 3 and 40), with a job table of 4 | | `make formal` |
-| layout of `nbl_out` at PIPES = 2 | 2,163 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and hold +33.0 / +17.7 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2` |
+| layout of `nbl_out` at PIPES = 2 and at PIPES = 1 | 2,163 and 2,142 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and +1,202.4 / +1,360.7 ps, hold +33.0 / +17.7 ps and +43.5 / +17.8 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2`, `make pnr PNR_TOP=nbl_out` (on c079144 and 7d645f5) |
+| whole-block netlist from X in Icarus | every valid, ready and `irq` output known from the first checked reset cycle, 225 data output bits unknown after 200 cycles, as in the one-pipeline build | control outputs known | `make gate_reset` on the netlist of `make synth SYN_PIPES=2` (`GATE_NETLIST` and `GATE_RAM_LIST` given, before `GATE_PIPES` existed) |
 | layout of `nbl_cnu` (one lane) on the present RTL, whose `nbl_cnu` is that of release 1.0 | 31,039 cells, 0 DRC, 0 unrouted nets, setup +1,107.1 / +1,287.6 ps and hold +40.9 / +22.6 ps at WC / BC | the same | `make pnr PNR_TOP=nbl_cnu` (on 589dfcb) |
 | `nbl_host` build for layout | 35,873 cells at two slots of 32 entries, which `make test_host` runs (44,141 at two slots of 48, 103,577 inside the whole block) | below 40,000 cells | `make pnr_synth PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2` |
 
@@ -242,12 +244,12 @@ Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
 - The build with two decode pipelines is not yet release 1.1. Not done for
-  it: the gate-level reset check and decode and encode on its netlist, the
-  mutant rows on the new and changed lines, and the layout of `nbl_host` at
-  its reduced build. `nbl_out` was laid out at PIPES = 2 only, and the other
-  units with changed RTL (`nbl_host_jobs`, `nbl_host_table`, `nbl_host_regs`
-  inside `nbl_host`) were not laid out at PIPES = 1 again. The `ID` register
-  still reads revision 1.0 in both builds.
+  it: the gate-level decode and encode on its netlist (`make gate_test
+  GATE_PIPES=2`, whose first build was stopped because it took 18 GB beside
+  CI and a layout), the mutant rows on the new and changed lines, and the
+  layout of `nbl_host` at its reduced build. `nbl_host` was not laid out
+  again at PIPES = 1 either, and its whole-block figures come from synthesis
+  only. The `ID` register still reads revision 1.0 in both builds.
 - With two pipelines, 12 tests of the suite run outside CI, because the
   whole suite at both builds would take `.ci/run` near its limit on 2 cores:
   `make test_top2 TOPTB2_TESTS="mixed_fields init_slow_output init_lengths
