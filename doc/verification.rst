@@ -1429,7 +1429,12 @@ Continuous integration
 turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
 and it fails when any step fails. The test step runs every target of ``make
 test``, which includes ``make test_top2`` beside ``make test_top``, so CI
-runs the top-level tests on both builds. Every job count follows the number
+runs the top-level tests on both builds. With two pipelines it runs the 25
+tests of ``TOPTB2_TESTS``, the ten written for that build and those of
+dispatch, order, errors, reset and slots. The other 12 tests of the suite
+also pass on that build, and the README gives the command that runs them,
+because the whole suite on both builds would take ``.ci/run`` near its
+limit on 2 cores. Every job count follows the number
 of cores that ``nproc`` reports, so the same command suits a machine of 2
 cores and one of 8:
 
