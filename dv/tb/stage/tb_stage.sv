@@ -367,6 +367,7 @@ module tb_stage #(
       .ret_valid(ret_valid),
       .ret_ready(ret_ready),
       .ret_job(ret_job),
+      .ret_core('0),
       .ret_done_valid(ret_done_valid),
       .ret_done_err(ret_done_err),
       .ret_done_changed(ret_done_changed),
@@ -389,7 +390,8 @@ module tb_stage #(
       .wr_done_err(wr_done_err[1]),
       .wr_cancel(out_cancel),
       .out_hold(out_hold),
-      .out_frontier(out_frontier)
+      .out_frontier(out_frontier),
+      .out_core()
   );
 
   // Share read client 1 between the LLR and the information reads
