@@ -247,7 +247,8 @@ or a weakness found by a probe.
   it: the gate-level decode and encode on its netlist (`make gate_test
   GATE_PIPES=2`, whose first build was stopped because it took 18 GB beside
   CI and a layout), the mutant rows on the new and changed lines, and the
-  layout of `nbl_host` at its reduced build. `nbl_host` was not laid out
+  layout of `nbl_host` at its reduced build (a run reached detailed routing
+  and was stopped to free memory for the CI runs). `nbl_host` was not laid out
   again at PIPES = 1 either, and its whole-block figures come from synthesis
   only. The `ID` register still reads revision 1.0 in both builds.
 - With two pipelines, 12 tests of the suite run outside CI, because the
