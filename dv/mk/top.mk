@@ -150,14 +150,14 @@ test_top: $(TOPTB_RUNS)
 
 test_top_wip: test_top
 
-# The build with two decode pipelines runs the tests written for it and the tests of dispatch, order, errors,
-# reset and slots, the longest first, on a build of its own. The rest of the suite passes on it too but runs
-# there only when named (TOPTB2_TESTS="..."), because all of it would take CI past its time on two cores.
+# The build with two decode pipelines runs the whole suite and the tests written for it, the longest first, on
+# a build of its own
 TOPTB2_BUILD := $(BUILD)/top2
-TOPTB2_TESTS := throughput2 et_alternate axi_err_out_cores commit_behind_full commit_unused commit_core1 \
-	dec_enc_dec_dec early_stop_next stage_err_busy dec_enc_dec reset_busy fields_cpl_full axi_err_wstrb \
-	bubble_field_change axi_err_llr dispatch_beside_output handover_bubble axi_err_out reset_mid load_cpl_full \
-	fetch_err cpl_err bad_code axi_err_aw regs
+TOPTB2_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_codes awgn_decode back_to_back \
+	throughput2 et_alternate axi_err_out_cores commit_behind_full commit_unused commit_core1 dec_enc_dec_dec \
+	early_stop_next throughput encode short_after_long stage_err_busy dec_enc_dec reset_busy fields_cpl_full \
+	axi_err_wstrb bubble_field_change axi_err_llr dispatch_beside_output handover_bubble axi_err_out reset_mid \
+	load_cpl_full fetch_err cpl_err read_limit bad_code axi_err_aw harq regs
 TOPTB2_RUNS := $(TOPTB2_TESTS:%=top2_run_%)
 TOPTB2_KNOWN ?=
 
