@@ -140,10 +140,9 @@ Tests
 The top-level tests run on two builds of ``tb_top``. ``make test_top`` runs
 every test of the first table below on the release build (PIPES = 1).
 ``make test_top2`` compiles a second build with ``-GPIPES=2`` in
-``build/top2`` and runs on it the tests that ``TOPTB2_TESTS`` in
-``dv/mk/top.mk`` names: the ten tests of the second table below, written for
-two pipelines, and the tests of dispatch, order, errors, reset and code slots
-from the first table. It uses the streams of
+``build/top2`` and runs on it every test of both tables below, the 27 of the
+first and the ten of the second, written for two pipelines
+(``TOPTB2_TESTS`` in ``dv/mk/top.mk``). It uses the streams of
 ``make top_cases``, which fails when the model's schedule output holds no
 two-core figure. Known issues of this build go in ``TOPTB2_KNOWN`` and are
 reported as those of ``make test_top``, and its summary lines begin with
@@ -1429,12 +1428,8 @@ Continuous integration
 turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
 and it fails when any step fails. The test step runs every target of ``make
 test``, which includes ``make test_top2`` beside ``make test_top``, so CI
-runs the top-level tests on both builds. With two pipelines it runs the 25
-tests of ``TOPTB2_TESTS``, the ten written for that build and those of
-dispatch, order, errors, reset and slots. The other 12 tests of the suite
-also pass on that build, and the README gives the command that runs them,
-because the whole suite on both builds would take ``.ci/run`` near its
-limit on 2 cores. Every job count follows the number
+runs the whole top-level suite on both builds, 27 tests with one pipeline
+and 37 with two. Every job count follows the number
 of cores that ``nproc`` reports, so the same command suits a machine of 2
 cores and one of 8:
 

@@ -112,7 +112,7 @@ counts from `nproc`. Other targets:
 | `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX), 8-16-6-2-48 (two slots of 48 entries) and 8-16-6-4-96-2 and 4-12-5-4-96-2 (two decode pipelines), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
 | `make test` | every unit test, the top-level tests of both builds and the tests of the model |
 | `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
-| `make test_top2` | the top-level tests of the build with two decode pipelines (`TOPTB2_TESTS`, see Known issues for the tests that run there outside CI), on a build of its own with line coverage |
+| `make test_top2` | every top-level test on the build with two decode pipelines, the 27 of the suite and the 10 written for it (`TOPTB2_TESTS`), on a build of its own with line coverage |
 | `make coverage` | line and branch coverage of the RTL over the top-level runs of each build, after `make test_top` and `make test_top2` |
 | `make elab` | Yosys `read_slang` on the units and on `nbl_top` with one and with two pipelines, no latch, loop, undriven or multiply driven net |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
@@ -251,12 +251,6 @@ or a weakness found by a probe.
   and was stopped to free memory for the CI runs). `nbl_host` was not laid out
   again at PIPES = 1 either, and its whole-block figures come from synthesis
   only. The `ID` register still reads revision 1.0 in both builds.
-- With two pipelines, 12 tests of the suite run outside CI, because the
-  whole suite at both builds would take `.ci/run` near its limit on 2 cores:
-  `make test_top2 TOPTB2_TESTS="mixed_fields init_slow_output init_lengths
-  small_codes layer_hazard awgn_decode back_to_back throughput encode
-  short_after_long read_limit harq"`. All 12 passed at seed 3 on the RTL of
-  5fa41d6, about 1,700 s of CPU time together.
 - The front end of the two-pipeline build stages one beat in 16 cycles, so
   it starts a decode only about every 9,900 cycles. Decodes shorter than
   about 19,800 cycles, such as early-terminated ones, are paced by the front
