@@ -35,6 +35,10 @@ module tb_stage #(
   localparam int unsigned LANE_SIDE_W = SYM_W + 1;
   localparam int unsigned MAX_JOBS = 32;
   localparam int unsigned CASE_CYCLES = 2_000_000;
+  // About ten times the longest wait in make test_stage (9798 cycles, the channel vectors of a
+  // 1512-symbol job held behind the output of the job before) and five times the longest retire
+  // hold-back (18144 cycles)
+  localparam int unsigned WATCHDOG_CYCLES = 100_000;
 
   // Error kinds
   localparam int ERR_NONE = 0;
@@ -485,6 +489,69 @@ module tb_stage #(
     end
   endfunction
 
+  // Cycle watchdog on every wait of the test on a unit, from the output back
+  typedef enum int {
+    WAIT_RETIRER,
+    WAIT_INIT,
+    WAIT_EXECUTOR,
+    WAIT_STAGER,
+    WAITERS
+  } waiter_e;
+
+  string case_name = "";
+  int unsigned epoch = 0;
+  bit waiting[WAITERS];
+  string wait_step[WAITERS];
+  int unsigned wait_since[WAITERS];
+  int unsigned wait_epoch[WAITERS];
+  int unsigned longest_wait = 0;
+  string longest_step = "";
+
+  function automatic void wait_begin(waiter_e waiter, int unsigned my_epoch, string step);
+    waiting[waiter]    = 1'b1;
+    wait_step[waiter]  = step;
+    wait_since[waiter] = cycle;
+    wait_epoch[waiter] = my_epoch;
+  endfunction
+
+  function automatic void wait_end(waiter_e waiter);
+    if (waiting[waiter] && cycle - wait_since[waiter] > longest_wait) begin
+      longest_wait = cycle - wait_since[waiter];
+      longest_step = $sformatf("%s in %s", wait_step[waiter], case_name);
+    end
+    waiting[waiter] = 1'b0;
+  endfunction
+
+  function automatic bit wait_open(int waiter, int unsigned age);
+    return waiting[waiter] && wait_epoch[waiter] == epoch && cycle - wait_since[waiter] > age;
+  endfunction
+
+  // Fail the run once a wait outlasts the bound. A unit that stops also stops the units that feed
+  // it (the output holds the init, the init the staging RAM), so the stage named is the one
+  // furthest down the flow that has waited half the bound. Waits of an earlier epoch belong to
+  // processes that a reset or the end of a case stopped, and are ignored.
+  always @(posedge clk) begin
+    bit expired;
+    int stopped;
+    expired = 1'b0;
+    stopped = -1;
+    for (int w = 0; w < WAITERS; w++) begin
+      if (wait_open(w, WATCHDOG_CYCLES)) expired = 1'b1;
+      if (stopped < 0 && wait_open(w, WATCHDOG_CYCLES / 2)) stopped = w;
+    end
+    if (expired) begin
+      $display("FAIL: %s: watchdog, waited %0d cycles for %s", case_name,
+               cycle - wait_since[stopped], wait_step[stopped]);
+      for (int w = 0; w < WAITERS; w++) begin
+        if (w != stopped && wait_open(w, 0))
+          $display("stage: also waiting %0d cycles for %s", cycle - wait_since[w], wait_step[w]);
+      end
+      failed++;
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "stage: watchdog");
+    end
+  end
+
   // Case data
   typedef logic [159:0] word_t;
   word_t code_words[$];
@@ -838,6 +905,7 @@ module tb_stage #(
         core_out_rsp_valid <= 1'b0;
         out_queue_row = {};
         out_queue_due = {};
+        waiting[WAIT_INIT] = 1'b0;
         for (int r = 0; r < ROWS_MAX; r++) row_unread[r] = 1'b0;
         continue;
       end
@@ -861,8 +929,11 @@ module tb_stage #(
           init_done_next = 1'b0;
           core_job_index = job_tag;
           init_start[job_tag] = cycle;
+          wait_begin(WAIT_INIT, epoch, $sformatf(
+                     "channel vectors of job %0d from symbol LLR", job_tag));
         end
         if (last_fire) begin
+          wait_end(WAIT_INIT);
           init_done_next = 1'b1;
           timer_next = $urandom_range(40);
           init_end[core_job_index] = cycle;
@@ -1068,7 +1139,6 @@ module tb_stage #(
 
   // Stage every job in order
   int unsigned exec_queue[$];
-  int unsigned epoch = 0;
   int unsigned processes_done;
 
   task automatic stager(int unsigned my_epoch);
@@ -1080,34 +1150,42 @@ module tb_stage #(
       if (is_decode) begin
         rm_stage_valid <= 1'b1;
         rm_stage_job   <= jobs[j];
+        wait_begin(WAIT_STAGER, my_epoch, $sformatf("rate matching to take job %0d", j));
         do begin
           @(negedge clk);
           if (epoch != my_epoch) return;
         end while (!rm_stage_ready);
+        wait_end(WAIT_STAGER);
         @(posedge clk);
         rm_start[j] = cycle;
         rm_stage_valid <= 1'b0;
+        wait_begin(WAIT_STAGER, my_epoch, $sformatf("rate matching of job %0d to finish", j));
         do begin
           @(negedge clk);
           if (epoch != my_epoch) return;
         end while (!rm_done_valid);
+        wait_end(WAIT_STAGER);
         err = rm_done_err;
         @(posedge clk);
         rm_end[j] = cycle;
       end else begin
         enc_stage_valid <= 1'b1;
         enc_stage_job   <= jobs[j];
+        wait_begin(WAIT_STAGER, my_epoch, $sformatf("encoder to take job %0d", j));
         do begin
           @(negedge clk);
           if (epoch != my_epoch) return;
         end while (!enc_stage_ready);
+        wait_end(WAIT_STAGER);
         @(posedge clk);
         enc_start[j] = cycle;
         enc_stage_valid <= 1'b0;
+        wait_begin(WAIT_STAGER, my_epoch, $sformatf("encode of job %0d to finish", j));
         do begin
           @(negedge clk);
           if (epoch != my_epoch) return;
         end while (!enc_done_valid);
+        wait_end(WAIT_STAGER);
         err = enc_done_err;
         @(posedge clk);
         enc_end[j] = cycle;
@@ -1162,10 +1240,12 @@ module tb_stage #(
       j = exec_queue.pop_front();
       exec_valid <= 1'b1;
       exec_job   <= jobs[j];
+      wait_begin(WAIT_EXECUTOR, my_epoch, $sformatf("symbol LLR to take job %0d", j));
       do begin
         @(negedge clk);
         if (epoch != my_epoch) return;
       end while (!exec_ready);
+      wait_end(WAIT_EXECUTOR);
       @(posedge clk);
       exec_valid <= 1'b0;
       @(posedge clk);
@@ -1204,16 +1284,20 @@ module tb_stage #(
       arm_error(j, 1);
       ret_valid <= 1'b1;
       ret_job   <= jobs[j];
+      wait_begin(WAIT_RETIRER, my_epoch, $sformatf("output unit to take the retire of job %0d", j));
       do begin
         @(negedge clk);
         if (epoch != my_epoch) return;
       end while (!ret_ready);
+      wait_end(WAIT_RETIRER);
       @(posedge clk);
       ret_valid <= 1'b0;
+      wait_begin(WAIT_RETIRER, my_epoch, $sformatf("output write of job %0d to finish", j));
       do begin
         @(negedge clk);
         if (epoch != my_epoch) return;
       end while (!ret_done_valid);
+      wait_end(WAIT_RETIRER);
       got_err = ret_done_err;
       got_changed = int'(ret_done_changed);
       @(posedge clk);
@@ -1273,6 +1357,7 @@ module tb_stage #(
         check(0, $sformatf("%s: field GF(2^%0d) is outside this build", dir, code_p));
         return;
       end
+      case_name = dir;
       retire_queue = {};
       exec_queue = {};
       overwrites = 0;
@@ -1391,6 +1476,8 @@ module tb_stage #(
       number++;
     end
     $fclose(fd);
+    $display("stage: longest wait %0d cycles, %s (watchdog at %0d)", longest_wait, longest_step,
+             WATCHDOG_CYCLES);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "stage: failures");
     $finish;
