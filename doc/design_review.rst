@@ -28,7 +28,9 @@ on the plan alone before its design work. Rows 56 to 63 come from a review of
 the same kind of sections "Job pipeline" and "Second decoder pipeline" of the
 design chapter, made on the chapter and the requirements alone after the RTL
 was written. The fix column of these rows says what the RTL does where that
-was read. The README lists which tests fail today.
+was read. Rows 64 onwards come from a read of the two-pipeline RTL and its
+tests as they landed, which found gaps in the tests and the proof rather than
+in the design. The README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -553,3 +555,8 @@ was read. The README lists which tests fail today.
      - low
      - Partly answered. The chapter now states the first five as built: ``nbl_symllr`` issues its first read four cycles after the handshake, the select follows ``out_core``, which changes only after the last response, the last row carries its flag through the register, an encode frees the stage when its codeword is written, and a commit derives during decodes. The interface chapter now says the order of writes to the buffers of different jobs is free. The status precedence is as the interface chapter gives it for one pipeline and was not restated.
      - The assertions of ``nbl_symllr`` (no row issued before the output of its core read it) and ``nbl_top`` (output rows only from ``out_core``, channel vectors to one core at a time) in every top-level test at PIPES = 2.
+   * - 64
+     - A unit of the staging path stops answering (rate matching, encoder, symbol LLR or the output write). The stage testbench waits for its case limit of 2,000,000 cycles, about five minutes a case on the 8-16-6 build, and again in every later case. While the testbench left the retire-core input of ``nbl_out`` unconnected, its runs hung for 15 minutes.
+     - low
+     - The stage testbench times every wait on a unit and fails the run after 100,000 cycles, naming the case and the stage that stopped. Every other testbench already ended on a cycle bound of its own.
+     - ``make test_stage`` (8,879 checks, longest wait 9,798 cycles). Hangs planted in copies of ``nbl_out``, ``nbl_symllr``, ``nbl_ratemat`` and ``nbl_enc`` were each ended by the watchdog with the stopped stage named, and mutant M11 is now killed by it.

@@ -69,6 +69,38 @@ master presents AW and W at different times only in ``regs``, which checks
 that the slave accepts them in the same cycle, and presents them together in
 the other tests.
 
+Every testbench ends on a cycle bound of its own, so a unit that stops
+fails its run with a message instead of waiting for a wall-clock time-out.
+The staging testbench times each wait on a unit and names the case and the
+stage that stopped (rate matching, encoder, symbol LLR or output write).
+Where a unit that stops also holds the units ahead of it, it names the
+furthest downstream wait that has lasted at least half the bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - bound
+   * - ``tb_top`` (top level and gate level)
+     - 100,000 cycles without completion progress, 20,000,000 in all
+   * - ``tb_stage``
+     - 100,000 cycles on any wait for a unit (longest wait in ``make
+       test_stage`` 9,798 cycles), 2,000,000 a case
+   * - ``tb_core``
+     - 400,000 cycles a wait, 10,000 for the end of a commit
+   * - ``tb_dma``
+     - 100,000 cycles without progress, 4,000,000 in all
+   * - ``tb_host``, ``tb_vnu``, ``tb_app``
+     - 400,000, 400,000 and 2,000,000 cycles in all
+   * - ``tb_rsel``
+     - 100,000 cycles in all
+   * - ``tb_cnu``
+     - 4,000 cycles with no input or output taken out of reset
+   * - ``tb_bfm``
+     - 2 ms of simulated time (800,000 cycles)
+   * - ``tb_host_fv``, ``tb_dma_fv``, ``tb_gate_reset``, RAM macro checks
+     - fixed cycle counts that never wait on the design
+
 Running the tests
 -----------------
 
@@ -1174,9 +1206,10 @@ The other unit tests group the generated files by the job count, so their
 mutant builds find only the objects that earlier rows of the same unit
 compiled. Their rows compile the model without optimization
 (``OPT_FAST=-O0``, which the variable-node test sets itself), because their
-runs end within seconds. M11 stops the encoder from taking a job, so only
-the case limit of 2,000,000 cycles in the staging testbench kills it, and its
-build is compiled at ``-O1`` because that run takes longer than the compile.
+runs end within seconds. M11 stops the encoder from taking a job, and the
+cycle watchdog of the staging testbench kills it after 100,000 cycles. Its
+build is compiled at ``-O1``, which was chosen while only the case limit of
+2,000,000 cycles ended that run.
 
 .. list-table::
    :header-rows: 1
@@ -1251,9 +1284,9 @@ build is compiled at ``-O1`` because that run takes longer than the compile.
    * - M11
      - stage
      - ``test_stage`` 2-12-5, ``stage_encode.txt``
-     - case limit of 2,000,000 cycles
-     - 116
-     - 95
+     - watchdog, 100,000 cycles waiting for the encoder to take job 0
+     - 40
+     - 37
    * - M12
      - core
      - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``

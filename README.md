@@ -276,10 +276,6 @@ or a weakness found by a probe.
   `commit_core1` does not check that the two decodes after its commit run on
   different cores. No top-level test reads the `PIPES` register in the
   one-pipeline build, which `make test_host` checks.
-- The stage testbench `tb_stage` has no cycle watchdog. While it left the
-  new retire-core input of `nbl_out` unconnected, its runs hung without
-  output for 15 minutes until they were stopped. Only the time-out of the
-  mutant script ends such a run.
 - In the one-pipeline build a job that takes no core (an encode or a failed
   job) now passes execute as soon as it is staged rather than after the
   decode ahead of it finishes. Its completion still waits for every older
