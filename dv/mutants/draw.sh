@@ -2,7 +2,9 @@
 # Draw mutant lines across units
 #
 # Usage: dv/mutants/draw.sh SEED COUNT UNIT... appends COUNT rows to the table, half of them on control
-# lines unless DRAW_CONTROL sets the number of control rows.
+# lines unless DRAW_CONTROL sets the number of control rows. DRAW_SINCE=COMMIT keeps only the lines added or
+# changed since that commit, as git diff -U0 COMMIT lists them. For example, DRAW_SINCE=589dfcb
+# dv/mutants/draw.sh 10 8 host stage draws 8 rows on the lines of those units changed after 589dfcb.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -38,14 +40,32 @@ unit_test() {
   esac
 }
 
+# List the line numbers that a file added or changed since DRAW_SINCE, from the hunk headers of git diff
+changed_lines() {
+  git diff -U0 "$DRAW_SINCE" -- "$1" | awk '
+    /^@@/ {
+      split($3, added, ",")
+      first = substr(added[1], 2) + 0
+      count = (2 in added) ? added[2] + 0 : 1
+      for (n = first; n < first + count; n++) printf "%d ", n
+    }'
+}
+
 # List candidate lines: statements inside always blocks and assigns, no assertions
 candidates() {
   for unit in "$@"; do
     for file in $(unit_files "$unit"); do
-      awk -v f="$file" -v u="$unit" '
+      local keep=all
+      if [ -n "${DRAW_SINCE:-}" ]; then
+        keep=$(changed_lines "$file")
+        [ -n "$keep" ] || continue
+      fi
+      awk -v f="$file" -v u="$unit" -v keep="$keep" '
+        BEGIN { if (keep != "all") { n = split(keep, list, " "); for (i = 1; i <= n; i++) wanted[list[i]] = 1 } }
         /ifndef SYNTHESIS/ { skip = 1 }
         /endif/ { if (skip) { skip = 0; next } }
         skip { next }
+        keep != "all" && !(FNR in wanted) { next }
         /^\s*\/\// { next }
         /(<=|=|if \(|\?)/ && !/localparam|parameter|typedef|input|output|logic \[|function|import/ {
           printf "%s\t%s:%d:%s\n", u, f, NR, $0
@@ -53,6 +73,10 @@ candidates() {
     done
   done
 }
+
+if [ -n "${DRAW_SINCE:-}" ]; then
+  git rev-parse --verify -q "$DRAW_SINCE^{commit}" >/dev/null || { echo "draw: DRAW_SINCE $DRAW_SINCE is no commit" >&2; exit 1; }
+fi
 
 if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is a one-line fault that dv/mutants/run.sh plants in a copy of the RTL" > "$table"
@@ -64,7 +88,7 @@ next_id=$(sed -E 's/^# removed (M[0-9]+).*/\1/' "$table" | grep -E '^M[0-9]+' |
   awk -F'\t' '{ n = substr($1, 2) + 0; if (n >= top) top = n + 1 } END { print top + 0 }')
 
 # Record the draw, shuffle with a fixed seed, then let the operator list pick the faults
-echo "# draw: seed $seed, $count rows, units $*" >> "$table"
+echo "# draw: seed $seed, $count rows, units $*${DRAW_SINCE:+, lines changed since $DRAW_SINCE}" >> "$table"
 candidates "$@" \
   | shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null) \
   | python3 dv/mutants/mutate.py draw "$count" "$next_id" "${DRAW_CONTROL:-}" "$table" \
