@@ -610,6 +610,7 @@ module tb_host #(
   int unsigned dispatches_behind = 0;
   int unsigned dispatches_beside = 0;
   int unsigned finishes_behind_write = 0;
+  int unsigned offers_checked = 0;
 
   assign out_hold = rows_unread | (done_valid & {PIPES{done_ready}});
 
@@ -655,6 +656,38 @@ module tb_host #(
     end
   endfunction
 
+  // Check that a decode waiting at execute is offered whenever a core may take it, and only then,
+  // to the first empty core or else to the core whose rows nbl_out reads. Whether a decode waits is
+  // read from the job table, because the stage and bubble timing ahead of execute is not modelled.
+  function automatic void check_offer();
+    bit may_take;
+    int unsigned first;
+    may_take = 0;
+    first = 0;
+    for (int k = PIPES - 1; k >= 0; k--) begin
+      if (!core_busy[k] && rows_unread[k] && out_busy && !out_rows_read && out_core == CORE_W'(k))
+      begin
+        may_take = 1;
+        first = k;
+      end
+    end
+    for (int k = PIPES - 1; k >= 0; k--) begin
+      if (!core_busy[k] && !rows_unread[k]) begin
+        may_take = 1;
+        first = k;
+      end
+    end
+    offers_checked++;
+    if (exec_valid != may_take || (may_take && int'(exec_core) != first))
+      check(0, $sformatf(
+            "decode at execute offered %0d to core %0d, expected %0d to core %0d",
+            exec_valid,
+            exec_core,
+            may_take,
+            first
+            ));
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_ready <= 1'b0;
@@ -679,6 +712,7 @@ module tb_host #(
       finish_queue.delete();
     end else begin
       // Take a decode on the chosen core
+      if (dut.u_jobs.exec_runs && !exec_held) check_offer();
       exec_held <= exec_valid && !exec_ready;
       exec_held_core <= exec_core;
       if (exec_valid && exec_ready) begin
@@ -1536,6 +1570,8 @@ module tb_host #(
     $display(
         "tb_host: %0d decodes finished while nbl_out still wrote the previous output of their core",
         finishes_behind_write);
+    $display("tb_host: offer of a waiting decode checked in %0d cycles", offers_checked);
+    check(offers_checked != 0, "the offer of a waiting decode was checked");
     check(dispatches_behind != 0, "a decode went to a core whose output nbl_out was reading");
     check(finishes_behind_write != 0,
           "a core finished while nbl_out still wrote the previous output of that core");
