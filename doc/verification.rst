@@ -862,6 +862,16 @@ one, and it stays on the core it was offered until it is taken. ``nbl_out``
 must take the cores in the order they finished, each with the job it
 finished, and with one core that is job order.
 
+The offer itself is checked in every cycle in which the job table holds a
+decode at execute and no offer is held. A decode must be offered when a core
+is empty or ``nbl_out`` is reading its rows, and only then, to the lowest
+empty core or else to the core being read. The testbench reads
+``exec_runs`` of ``nbl_host_jobs`` to know that a decode waits, because it
+does not model the stage and bubble timing ahead of execute. At seed 1 the
+offer was checked in 2,975 to 5,369 cycles a build. Before this check, the
+two-pipeline builds passed with M50, which holds a decode back from the core
+being read.
+
 The test ``test_cores`` submits 72 jobs on two slots: decodes that take 5 to
 150 cycles, so that cores finish out of job order, with encodes, jobs with
 ``max_iter`` of 0, two jobs that fail in stage and two whose output write
@@ -1155,6 +1165,14 @@ stays behind as a comment with the reason. Later draws only add rows. At most
 two rows may be waived, each as an equivalent mutant with its reason in the
 waiver column.
 
+Rows M43 to M52 were drawn later, on the lines that the second decode
+pipeline changed. With ``DRAW_SINCE=589dfcb`` (release 1.0),
+``dv/mutants/draw.sh`` keeps only the lines that ``git diff -U0`` from that
+commit lists as added or changed. Two of them (M47 and M51) did not build,
+because slang refuses the out-of-range index or select, and stay as
+comments. The changed lines of ``nbl_top`` carry no row, because no unit
+test reaches them and a top-level build takes about 12 minutes of CPU.
+
 ``make mutants`` runs every row that is not waived, ``MUTANT_JOBS`` at a
 time, and you run single rows with::
 
@@ -1210,6 +1228,14 @@ runs end within seconds. M11 stops the encoder from taking a job, and the
 cycle watchdog of the staging testbench kills it after 100,000 cycles. Its
 build is compiled at ``-O1``, which was chosen while only the case limit of
 2,000,000 cycles ended that run.
+
+The host rows M43 to M52 use the 2-8-5 build too. Every line drawn for the
+second pipeline also acts in the one-pipeline build, so none of them needs a
+build with two pipelines. The three output rows (M45, M48 and M49) replay the
+one decode case of ``dv/mutants/stage_decode.txt`` on the 2-12-5 build. M48
+and M49 keep ``out_hold`` asserted, so ``nbl_symllr`` never starts the init
+and only the case limit of 2,000,000 cycles kills them. Like M11, their
+builds are compiled at ``-O1``.
 
 .. list-table::
    :header-rows: 1
@@ -1408,6 +1434,54 @@ build is compiled at ``-O1``, which was chosen while only the case limit of
      - assertion in ``nbl_ctrl_lock``, write to unmarked variables
      - 101
      - not run
+   * - M43
+     - host
+     - ``test_host`` 2-8-5
+     - check of the offer of a waiting decode
+     - not run
+     - 35
+   * - M44
+     - host
+     - ``test_host`` 2-8-5
+     - check of a completion status
+     - not run
+     - 28
+   * - M45
+     - stage
+     - ``test_stage`` 2-12-5, ``stage_decode.txt``
+     - assertion in ``nbl_out``, retire without a finished decode
+     - not run
+     - 39
+   * - M46
+     - host
+     - ``test_host`` 2-8-5
+     - assertion in ``nbl_host``, command issued with an empty job table
+     - not run
+     - 33
+   * - M48
+     - stage
+     - ``test_stage`` 2-12-5, ``stage_decode.txt``
+     - case limit of 2,000,000 cycles
+     - not run
+     - 82
+   * - M49
+     - stage
+     - ``test_stage`` 2-12-5, ``stage_decode.txt``
+     - case limit of 2,000,000 cycles
+     - not run
+     - 90
+   * - M50
+     - host
+     - ``test_host`` 2-8-5
+     - check of the offer of a waiting decode
+     - not run
+     - 34
+   * - M52
+     - host
+     - ``test_host`` 2-8-5
+     - assertion in ``nbl_host_jobs``, core offered to ``nbl_out`` without a finished decode
+     - not run
+     - 32
 
 
 The two time columns are the wall seconds of each row in two runs of ``make
@@ -1434,6 +1508,14 @@ M17 waived, the mutant step of ``.ci/run`` killed all 30 in 346 seconds on
 2 cores (``taskset -c 0,1``) and in 126 seconds on 6. ``MUTANT_TIMEOUT`` also leaves
 room for a core row that finds nothing in the cache, because M03 with an
 empty cache took 623 seconds.
+
+The eight rows M43 to M52 were run alone with ``taskset -c 6,7 env
+MUTANT_IDS="M43 M44 M45 M46 M48 M49 M50 M52" MUTANT_JOBS=2 VERILATOR_JOBS=1
+dv/mutants/run.sh`` and an empty compiler cache, on a shared 8-core machine
+at a load average of 7 to 9. They took 193 seconds and 286 seconds of CPU,
+so they add about 3 minutes to the mutant step on 2 cores. The seven earlier
+host rows were run again after the offer check was added to the host
+testbench, and each was killed by the check listed.
 
 A survivor that no test can kill is checked with::
 

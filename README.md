@@ -167,7 +167,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
 | RTL line coverage over the top-level runs | 98.0% (3,409 of 3,478) on the RTL with the second pipeline as a build option (98.0%, 3,365 of 3,432, on the release RTL) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 98.1% (1,297 of 1,322) on the same RTL (98.2%, 1,275 of 1,298, on the release RTL) | 90% | `make coverage` |
-| mutant rows killed | 30 of 30 run, 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
+| mutant rows killed | 38 of 38 run (8 of them, M43 to M52, drawn on the lines changed for the second pipeline and run alone), 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the release RTL and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 18 minutes (1,078 s), of which the test step 15 minutes and the mutant step 3, on be02785 (the release RTL and tests), while layouts of `nbl_out` and `nbl_symllr` with 6 threads ran on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
 
@@ -396,7 +396,20 @@ or a weakness found by a probe.
   proved equivalent by `dv/mutants/equiv.sh`, so M36 and M38 replace them. M39
   was drawn when M14 was taken for a row whose line had gone, and stays as a
   later draw after M14 was followed to its renamed line. Each row's test is
-  the shortest test found to kill it.
+  the shortest test found to kill it. M43 to M52 were drawn on the lines of
+  the host and output units that the second pipeline changed, and M47 and M51
+  did not build and stay as comments. Every line drawn also acts with one
+  pipeline, so each row is killed by a one-pipeline build.
+- The changed lines of `nbl_top` (core select, init core and output rows)
+  carry no mutant row, because no unit test reaches them and a top-level
+  build costs about 12 minutes of CPU. A probe changed the core compare of
+  the hold release in `nbl_out` and was killed by the top-level test
+  `dispatch_beside_output` at PIPES = 2. `nbl_out` is unit-tested at
+  PIPES = 1 only, so its hold for each core is checked by the top-level
+  tests of the two-pipeline build alone.
+- The host testbench reads `exec_runs` inside `nbl_host_jobs` to know that
+  a decode waits at execute, because it does not model the timing ahead of
+  execute. Its check of the offer is therefore white-box.
 - `axi_err_wstrb` holds W from the AR of the failing read, or the last beat
   of the failing write, until 4 cycles after the error, with responses at
   least 100 cycles late, so that every write client has a claimed burst
