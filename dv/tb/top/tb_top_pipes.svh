@@ -11,6 +11,9 @@ localparam real PREDICTED2_TOLERANCE = 2.0;
 // architecture's throughput budget. No decode of that code runs faster.
 localparam int unsigned IDEAL_ITERATION = 2880;
 
+// Cycles in which a lane takes one truncated vector, from the architecture's throughput budget
+localparam int unsigned VECTOR_CYCLES = 4;
+
 // APP init of the default code, and the cycles that a decode may lose to bus stalls and handshakes on top of
 // the model's figures before a check calls it held
 localparam int unsigned INIT_CYCLES = 773;
@@ -47,6 +50,14 @@ endfunction
 function automatic longint unsigned decode_bound(expect_t entry);
   return longint'(INIT_CYCLES) + longint'(entry.iterations) * longint'(predicted_cycles) / 10 +
       longint'(HOLD_SLACK);
+endfunction
+
+// Fewest cycles of one iteration of a case's code: each circulant passes the lanes in groups of LANES
+// vectors, a partial last group included, at one vector every VECTOR_CYCLES. The default code gives
+// IDEAL_ITERATION.
+function automatic longint unsigned ideal_iteration(int c);
+  return longint'(sb.cases[c].table_count) * longint'((sb.cases[c].z + LANES - 1) / LANES) *
+      longint'(VECTOR_CYCLES);
 endfunction
 
 // Launched jobs with their tags, in job order, from the records taken last

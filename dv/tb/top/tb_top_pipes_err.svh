@@ -375,6 +375,10 @@ task automatic test_commit_core1();
   logic [31:0] value;
   logic [31:0] geom_before;
   bit reached;
+  longint first_output;
+  longint second_output;
+  longint second_staged;
+  longint bound;
   if (!two_pipes("commit_core1")) return;
   nbl_init();
   long_case = committed("awgn_g64_r56_3p5");
@@ -421,9 +425,37 @@ task automatic test_commit_core1();
   batch.push_back(sb.prepare_job(sb.job_of(new_case, 0), 2));
   batch.push_back(sb.prepare_job(sb.job_of(new_case, 1), 2));
   note("two decodes with the new code, one on each core");
+  foreach (batch[j])
+    check(batch[j].iterations == batch[j].max_iter, $sformatf(
+          "decode %0d of the new code runs all %0d iterations in the model (%0d)",
+          j,
+          batch[j].max_iter,
+          batch[j].iterations
+          ));
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
   nbl_drain();
   note_timeline("commit_core1", batch);
+
+  // Both decodes must have run at once. On one core the second decode would start only after the first
+  // finished, so its output would follow the first output by at least its ideal iterations.
+  first_output = output_start(batch[0]);
+  second_output = output_start(batch[1]);
+  second_staged = input_done(batch[1]);
+  bound = first_output + longint'(batch[1].iterations) * longint'(ideal_iteration(new_case));
+  note($sformatf(
+       "new code: second decode staged by %0d, outputs from %0d and %0d (bound %0d)",
+       second_staged,
+       first_output,
+       second_output,
+       bound
+       ));
+  check(second_staged > 0 && first_output > 0 && second_staged < first_output,
+        "the second decode of the new code staged while the first decoded");
+  check(second_output > 0 && first_output > 0 && second_output < bound, $sformatf(
+        "the new code ran on both cores (second output %0d cycles after the first, bound %0d)",
+        second_output - first_output,
+        bound - first_output
+        ));
   end_checks();
 endtask
 
