@@ -423,14 +423,48 @@ task automatic test_fields_cpl_full();
   end_checks();
 endtask
 
-// A staged decode while one core writes its output under backpressure and the other core is empty
+// Rounds of the dispatch test, and the fewest dispatches beside an output that the RTL must count in it
+localparam int unsigned DISPATCH_ROUNDS = 5;
+localparam int unsigned DISPATCH_HITS_MIN = 4;
+
+// Bus time of the response to the burst that holds the last output byte of a job, -1 before it. The beats of
+// one output go in order, so the whole output is written by then. The memory model logs a response at the
+// start address of its burst, which lies in the first beat of the burst that its AW logs.
+function automatic longint output_done(expect_t entry);
+  localparam int unsigned BEAT_BYTES = 16;
+  logic [31:0] last_byte;
+  logic [31:0] burst_low;
+  longint issued;
+  longint answered;
+  last_byte = entry.out_addr + entry.out_bytes - 1;
+  issued = -1;
+  for (int i = mem.store.events.size() - 1; i >= 0 && issued < 0; i--) begin
+    if (mem.store.events[i].kind == nbl_bfm_pkg::EVENT_AW && mem.store.events[i].low <= last_byte &&
+        last_byte <= mem.store.events[i].high) begin
+      burst_low = mem.store.events[i].low;
+      issued = mem.store.events[i].cycle;
+    end
+  end
+  if (issued < 0) return -1;
+  answered = mem.store.last_event(nbl_bfm_pkg::EVENT_B, burst_low, burst_low + BEAT_BYTES - 1);
+  return answered > issued ? answered : -1;
+endfunction
+
+// Wait for the address of a job's output, which WREADY low does not hold
+task automatic wait_output_started(input expect_t entry);
+  for (int unsigned i = 0; i < 200 && output_started(entry) < 0; i++) wait_cycles(1000);
+endtask
+
+// Staged decodes while one core writes its output under backpressure and the other core is empty, the cores
+// taking turns
 task automatic test_dispatch_beside_output();
   int c;
-  expect_t first;
-  expect_t second;
+  expect_t jobs[$];
+  expect_t held;
+  expect_t next;
   longint released;
-  longint first_written;
-  longint second_output;
+  longint held_done;
+  longint next_output;
   longint unsigned hits;
   read_pipes_options();
   mem.set_stalls(1'b0);
@@ -439,50 +473,72 @@ task automatic test_dispatch_beside_output();
   if (!case_fits(c)) return;
   load_case_code(c, 0);
   check(predicted_cycles > 0, "PREDICTED gives the one-core model figure");
+  for (int unsigned j = 0; j <= DISPATCH_ROUNDS; j++)
+    jobs.push_back(sb.prepare_job(sb.job_of(c, j % sb.cases[c].jobs), 0));
 
   // Hold every write beat, so the first output stops with its rows half read
   mem.w_ready_pct = 0;
-  first = sb.prepare_job(sb.job_of(c, 0), 0);
-  second = sb.prepare_job(sb.job_of(c, 1), 0);
-  launch(first);
-  for (int unsigned i = 0; i < 200 && output_started(first) < 0; i++) wait_cycles(1000);
-  check(output_started(first) > 0, "the first job starts its output");
-  note("first output held by WREADY low, second job submitted");
+  launch(jobs[0]);
+  wait_output_started(jobs[0]);
+  check(output_started(jobs[0]) > 0, "job 0 starts its output");
 
-  // Give the second job time to stage and decode on the empty core
-  launch(second);
-  for (int unsigned i = 0; i < 50 && last_byte_read(second) < 0; i++) wait_cycles(1000);
-  check(last_byte_read(second) > 0, "the second job is staged");
-  note($sformatf("second job staged by %0d", staged_at(second)));
-  wait_cycles(decode_bound(second));
-  check(output_written(first) < 0, "the first output is still held");
+  for (int unsigned k = 0; k < DISPATCH_ROUNDS; k++) begin
+    held = jobs[k];
+    next = jobs[k+1];
+    note($sformatf("round %0d: job %0d output held by WREADY low, job %0d submitted", k, k, k + 1));
 
-  // Release the writes
-  released = longint'(mem.store.cycle);
+    // Give the next job time to stage and decode on the empty core
+    launch(next);
+    for (int unsigned i = 0; i < 50 && last_byte_read(next) < 0; i++) wait_cycles(1000);
+    check(last_byte_read(next) > 0, $sformatf("job %0d is staged", k + 1));
+    note($sformatf("job %0d staged by %0d", k + 1, staged_at(next)));
+    wait_cycles(decode_bound(next));
+    check(output_done(held) < 0, $sformatf("the output of job %0d is still held", k));
+
+    // Release the writes until the held output is written, then hold them again, so the next output stops
+    // after a few beats. The last round leaves them released.
+    released = longint'(mem.store.cycle);
+    mem.w_ready_pct = 100;
+    for (int unsigned i = 0; i < 20000 && output_done(held) < 0; i++) @(posedge clk);
+    if (k + 1 < DISPATCH_ROUNDS) mem.w_ready_pct = 0;
+    last_progress = cycle;
+    held_done = output_done(held);
+    check(held_done > 0, $sformatf("the output of job %0d is written once WREADY is released", k));
+    wait_output_started(next);
+    next_output = output_started(next);
+    note($sformatf(
+         "writes released at %0d, output of job %0d written by %0d, output of job %0d from %0d",
+         released,
+         k,
+         held_done,
+         k + 1,
+         next_output
+         ));
+
+    // Output of the next job follows at once, because it decoded while the held output waited
+    check(next_output > 0 && held_done > 0 && next_output < held_done + longint'(INIT_CYCLES),
+          $sformatf(
+          "job %0d decoded beside the held output (its output %0d cycles after the one of job %0d)",
+          k + 1,
+          next_output - held_done,
+          k
+          ));
+  end
   mem.set_stalls(1'b0);
-  note("WREADY released");
   nbl_drain();
-  first_written = output_written(first);
-  second_output = output_started(second);
-  note($sformatf(
-       "writes released at %0d, first output written by %0d, second output from %0d",
-       released,
-       first_written,
-       second_output
-       ));
-
-  // Output of the second job follows the first at once, because it decoded while the first output was held
-  check(
-      second_output > 0 && first_written > 0 &&
-        second_output < first_written + longint'(INIT_CYCLES),
-      $sformatf(
-      "the second job decoded beside the held output (its output %0d cycles after the first)",
-      second_output - first_written
-      ));
 `ifndef NBL_GATE
   hits = dut.u_host.u_jobs.dispatch_beside_output_hits;
-  note($sformatf("dispatch_beside_output counted %0d", hits));
-  check(hits > 0, "a dispatch went to the empty core while the other core wrote its output");
+  note($sformatf(
+       "dispatch_beside_output counted %0d in %0d rounds (at least %0d required)",
+       hits,
+       DISPATCH_ROUNDS,
+       DISPATCH_HITS_MIN
+       ));
+  check(hits >= DISPATCH_HITS_MIN, $sformatf(
+        "%0d dispatches to the empty core while the other core wrote its output, at least %0d",
+        hits,
+        DISPATCH_HITS_MIN
+        ));
 `endif
   end_checks();
 endtask

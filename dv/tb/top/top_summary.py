@@ -77,6 +77,11 @@ EXPECTED_COVER_PIPES2 = {
     "dispatch_beside_output": ["dispatch_beside_output"],
 }
 
+# Fewest hits of a cover point that one test of the build with two pipelines must reach in its own run
+COVER_MINIMUM_PIPES2 = {
+    ("dispatch_beside_output", "dispatch_beside_output"): 4,
+}
+
 # Test that measures the throughput of the build with two pipelines, and its target
 THROUGHPUT_PIPES2 = "throughput2"
 TARGET_PIPES2 = 16000
@@ -153,6 +158,7 @@ def main(argv=None):
     parser.add_argument("--pipes", type=int, choices=(1, 2), default=1, help="decode pipelines of the build")
     args = parser.parse_args(argv)
     expected_cover = EXPECTED_COVER_PIPES2 if args.pipes == 2 else EXPECTED_COVER
+    cover_minimum = COVER_MINIMUM_PIPES2 if args.pipes == 2 else {}
     global prefix
     prefix = PREFIX[args.pipes]
     tests = args.tests.split()
@@ -200,11 +206,31 @@ def main(argv=None):
         total = totals.get(point, 0)
         if total > 0:
             log(f"cover: {point} {total}")
+        elif not set(hitters) & set(tests):
+            log(f"cover point {point} not checked, because none of {', '.join(hitters)} ran")
         elif set(hitters) <= failed_known:
             log(f"known issue: cover point {point} not hit, because {' '.join(hitters)} failed")
         else:
             log(f"cover point {point} never hit (expected from {', '.join(hitters)})")
             failed += 1
+
+    # Per-test minimum of a cover point, checked on the runs that passed
+    for (name, point), minimum in cover_minimum.items():
+        result = next((result for result in results if result["name"] == name), None)
+        if result is None:
+            log(f"minimum of {point} in {name} not checked, because {name} did not run")
+            continue
+        if not result["passed"]:
+            continue
+        count = result["cover"].get(point)
+        if count is None:
+            log(f"{name} passed but printed no count of {point}")
+            failed += 1
+        elif count < minimum:
+            log(f"cover point {point} hit {count} times in {name}, below its minimum of {minimum}")
+            failed += 1
+        else:
+            log(f"cover: {point} {count} in {name} (at least {minimum})")
 
     # Throughput of two pipelines, which a passing run must print
     if args.pipes == 2 and THROUGHPUT_PIPES2 in tests:
