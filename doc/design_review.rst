@@ -509,7 +509,7 @@ in the design. The README lists which tests fail today.
      - Job 6 is staged while core 0 writes the output of job 4 under AXI backpressure and core 1 is empty. The lowest free core is core 0, where the init of job 6 waits on the output read.
      - medium
      - A staged decode goes to an empty core first, and to the core whose output is being read only when no core is empty.
-     - Top-level test ``dispatch_beside_output`` with its cover point ``dispatch_beside_output``, required non-zero by ``make test_top2``, and the assertion of ``nbl_host_jobs`` that no decode goes to a held core while a core is empty.
+     - Top-level test ``dispatch_beside_output``, whose five rounds each give a staged decode to the empty core while the other core's output is held by backpressure. Its cover point ``dispatch_beside_output`` must count at least 4 in that run, which the test and ``make test_top2`` check (5 at seeds 3 and 5). The assertion of ``nbl_host_jobs`` that no decode goes to a held core while a core is empty also covers it.
    * - 55
      - The select in front of ``nbl_out`` and the channel-vector fan-out span both cores. Their delay is mostly wire, which synthesis before placement does not show, and the two-pipeline block is never laid out whole.
      - medium
@@ -534,7 +534,7 @@ in the design. The README lists which tests fail today.
      - Section "Job pipeline" said at most one job is in execute, which both builds break: two cores decode at once, and an encode passes execute while a decode runs.
      - low
      - The chapter now says at most one decode is in each core, and jobs without a core pass execute and wait for their completion.
-     - The assertions of ``nbl_host_jobs`` per core (a decode only to an empty or reading core, done only from a busy core).
+     - The assertions of ``nbl_host_jobs`` per core (a decode only to an empty or reading core, done only from a busy core), and the top-level tests ``commit_core1`` and ``dec_enc_dec_dec`` at PIPES = 2, which show from the bus that two decodes run at once.
    * - 60
      - The chapter justified three code ports with a load of 28,800 reads per 30,000 cycles, while a core reads one entry per circulant.
      - low

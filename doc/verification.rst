@@ -447,14 +447,16 @@ fails on a build with PIPES = 1.
        model says
      - 52
    * - ``dispatch_beside_output``
-     - two early-stopping default-code jobs, no AXI stalls. WREADY is held
-       low, so the output of the first job stops once it has started and
-       holds its core. The second job is submitted then and given the time
-       to stage and decode, and the first output must still be held. After
-       WREADY is released, the second output must
-       start less than 773 cycles after the first output is written, so the
-       second job decoded on the empty core, and the count of the cover point
-       ``dispatch_beside_output`` must be above 0
+     - five rounds of early-stopping default-code jobs, one job submitted in
+       each, no AXI stalls. WREADY is held low, so the output of the job
+       before stops once it has started and holds its core. The next job is
+       given the time to stage and decode, and the held output must still
+       lack its last write response. WREADY is then released until that
+       response arrives and held low again, so the next output stops after a
+       few beats and the cores take turns. Each next output must start less
+       than 773 cycles after the held output is written, so each job decoded
+       on the empty core, and the cover point ``dispatch_beside_output`` must
+       count at least 4 in this run
      - 54
    * - ``axi_err_out_cores``
      - two rounds, each with a default-code decode on each core (the second
@@ -494,7 +496,13 @@ fails on a build with PIPES = 1.
        and ``STATUS.JOBS`` reads 1, core 0 is idle, and a commit of a GF(32)
        code into slot 2 is refused with BAD_CODE and SLOT_IN_USE while job 1
        still decodes. Slot 2 keeps its code. After job 1 completes the same
-       commit succeeds, and two decodes of the new code follow
+       commit succeeds, and two ten-iteration decodes of the new code follow
+       behind one doorbell. The second must stage before the first output
+       starts, and its output must start sooner after the first output than
+       its iterations take at the fewest cycles an iteration of the code can
+       take, every circulant passing the lanes at one vector every four
+       cycles (384 cycles for this code). Both decodes therefore ran at once,
+       one on each core, and both outputs and records match the model
      -
    * - ``commit_unused``
      - two ten-iteration default-code decodes on slot 0 take both cores and
@@ -511,6 +519,10 @@ decode once at most one older decode has not started its output. The output
 of each decode must then start within its init (773 cycles), its iterations
 at the model's one-core cycles per iteration and 2,000 cycles for bus stalls
 and handshakes, counted from the later of its staging and the free core.
+``commit_core1`` and ``dec_enc_dec_dec`` show from the bus that two decodes
+ran at once. A decode whose output starts sooner after the output of the
+decode ahead of it than its own iterations take at the lane rate cannot have
+waited for the core of that decode.
 
 Checks in every test
 --------------------
@@ -695,7 +707,7 @@ and over all runs.
      - a decode given to an empty core while ``nbl_out`` reads the output
        rows of the other core (``nbl_host_jobs``), printed by the
        two-pipeline build only
-     - ``dispatch_beside_output``
+     - ``dispatch_beside_output``, at least 4 times in its own run
 
 The cover points of the decode core (``rank_below_p``, ``wrap_z63``,
 ``column_in_consecutive_layers``, the five from ``app_write_at_phase2_read``
@@ -703,15 +715,15 @@ to ``decode_read_after_init``, and ``phase1_held_by_check_nodes``) are
 counted by each core, and ``tb_top`` prints their sum over the cores of the
 build. ``make test_top2`` sums the points over its own runs that passed and
 checks them against its own list, ``EXPECTED_COVER_PIPES2`` in
-``dv/tb/top/top_summary.py`` (run with ``--pipes 2``). That list requires
-``dispatch_beside_output`` and the points of the table above that the tests
-of ``TOPTB2_TESTS`` are expected to hit. It leaves out ``reads_at_limit``,
-``interleaved_read_beats``, ``four_slots_in_flight``, the five points from
-``punctured_decodes`` to ``eight_layer_decodes``, ``rank_below_p``,
-``decode_read_after_init`` and ``phase1_held_by_check_nodes``, because the
-tests that the script names for them run only in ``make test_top``. The
-two-pipeline build still prints these points, but a count of 0 does not fail
-it. The summary of ``make test_top2`` also fails when ``throughput2`` passes
+``dv/tb/top/top_summary.py`` (run with ``--pipes 2``). That list holds every
+point of the table above and ``dispatch_beside_output``, with the tests of
+the suite and those written for two pipelines that are expected to hit them.
+``COVER_MINIMUM_PIPES2`` in the same script sets the fewest hits of a point
+in the run of one test: at least 4 of ``dispatch_beside_output`` in the test
+of that name, which the test also checks itself. At seeds 3 and 5 that run
+counts 5. When you run a subset of the tests, a point none of whose tests is
+in the subset is printed as not checked and does not fail the summary. The
+summary of ``make test_top2`` also fails when ``throughput2`` passes
 without printing its figure.
 
 DMA unit test

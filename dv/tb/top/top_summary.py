@@ -46,10 +46,20 @@ EXPECTED_COVER = {
     "field_change_during_output": ["bubble_field_change", "mixed_fields", "init_slow_output", "small_codes"],
 }
 
-# Cover points that the test plan expects of the build with two pipelines, from its own test list. Points
-# whose tests run only in the one-pipeline build are left out.
+# Cover points that the test plan expects of the build with two pipelines, which runs the whole suite too
 EXPECTED_COVER_PIPES2 = {
     "multiple_reads_open": ["back_to_back", "throughput2", "et_alternate"],
+    "reads_at_limit": ["read_limit"],
+    "interleaved_read_beats": ["awgn_decode", "harq", "small_codes"],
+    "four_slots_in_flight": ["small_codes"],
+    "punctured_decodes": ["small_codes", "encode"],
+    "shortened_decodes": ["small_codes", "encode"],
+    "tied_decodes": ["small_codes"],
+    "lanes_wide_decodes": ["small_codes"],
+    "eight_layer_decodes": ["small_codes"],
+    "rank_below_p": ["small_codes"],
+    "decode_read_after_init": ["init_lengths", "short_after_long"],
+    "phase1_held_by_check_nodes": ["small_codes", "init_lengths", "short_after_long"],
     "zero_strobe_beats": ["axi_err_wstrb", "axi_err_aw"],
     "read_slverr": ["axi_err_llr", "axi_err_aw"],
     "read_decerr": ["axi_err_llr"],

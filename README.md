@@ -267,14 +267,8 @@ or a weakness found by a probe.
   of 8 is checked by `make test_host` and `make test_host_fv` only. The
   progress bound is 40 cycles at PIPES = 2 against 32 at PIPES = 1, because
   the induction failed at 32, and that failure was not traced.
-- `dispatch_beside_output` (a decode sent to an empty core while the other
-  core's output is read) is hit twice over the runs of `make test_top2`
-  and 2 to 5 times in `make test_host` at PIPES = 2. The fair random run of
-  `make test_host_fv` at PIPES = 2 never finishes the later core first.
 - A failed job taking no core is shown at the ports only indirectly (no
-  output write, the next job stages at once, records in order). The test
-  `commit_core1` does not check that the two decodes after its commit run on
-  different cores. No top-level test reads the `PIPES` register in the
+  output write, the next job stages at once, records in order). No top-level test reads the `PIPES` register in the
   one-pipeline build, which `make test_host` checks.
 - In the one-pipeline build a job that takes no core (an encode or a failed
   job) now passes execute as soon as it is staged rather than after the
