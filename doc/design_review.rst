@@ -560,3 +560,23 @@ in the design. The README lists which tests fail today.
      - low
      - The stage testbench times every wait on a unit and fails the run after 100,000 cycles, naming the case and the stage that stopped. Every other testbench already ended on a cycle bound of its own.
      - ``make test_stage`` (8,879 checks, longest wait 9,798 cycles). Hangs planted in copies of ``nbl_out``, ``nbl_symllr``, ``nbl_ratemat`` and ``nbl_enc`` were each ended by the watchdog with the stopped stage named, and mutant M11 is now killed by it.
+   * - 65
+     - ``commit_core1`` passed with the two decodes after its commit on one core, so a build that served a new code from one core only, or ran the decodes one after the other, would have passed it.
+     - low
+     - No change to the design. The test now requires the second decode to stage before the first output starts and its output to follow the first sooner than its iterations take at the lane rate, and both outputs are compared with the model.
+     - Top-level test ``commit_core1`` at PIPES = 2 (the second output 1,583 cycles after the first at seed 3, against a bound of 3,840 and about 6,480 on one core).
+   * - 66
+     - ``dispatch_beside_output`` was hit about twice over the whole of ``make test_top2``, so a change that broke the dispatch beside an output read could pass by missing it.
+     - low
+     - No change to the design. The directed test runs five rounds, each holding the output of one core by write backpressure while the other core's decode is staged and run.
+     - Top-level test ``dispatch_beside_output`` at PIPES = 2, which fails below 4 hits in its own run (5 at seeds 1, 3, 5 and 7).
+   * - 67
+     - The host unit test at PIPES = 2 checked only the decodes that were taken and counted dispatches beside an output read, so a job table that held a decode back from the core whose output ``nbl_out`` read still passed. Mutant M50 showed it.
+     - low
+     - No change to the design. The host testbench checks the offer in every cycle in which a decode waits at execute with no offer held: it must be made exactly when a core may take it, to the lowest empty core or else to the core being read.
+     - ``make test_host`` at every build (the offer checked in 2,975 to 5,369 cycles a build at seed 1), and mutants M43 and M50.
+   * - 68
+     - With two pipelines CI ran 25 of the 37 top-level tests, and the other 12 ran only when named.
+     - low
+     - ``make test_top2`` runs the whole suite and the tests written for two pipelines, and ``EXPECTED_COVER_PIPES2`` requires every cover point of the suite.
+     - ``make test_top2`` in ``make test`` and ``.ci/run`` on 2 cores.
