@@ -992,7 +992,7 @@ harness run alone with ``make test_host_fv``.
      - one core, job table of 4 as built, rings of 2 to 7 entries
      - unbounded (k-induction)
      - 3
-     - 36
+     - 20
    * - ``host`` ``progress``
      - with every bus and unit answering within 2 stall cycles, the oldest
        job completes within 32 cycles and a waiting descriptor is accepted
@@ -1001,7 +1001,7 @@ harness run alone with ``make test_host_fv``.
      - same sizes
      - unbounded (k-induction)
      - 32
-     - 77
+     - 31
    * - ``host`` ``order2``
      - the properties of ``order`` with two cores that finish in any
        order. A decode goes to an empty core first, and to the core whose
@@ -1009,14 +1009,13 @@ harness run alone with ``make test_host_fv``.
      - two cores, job table of 4 (8 as built), rings of 2 to 7 entries
      - unbounded (k-induction)
      - 3
-     - 188
+     - 108
    * - ``host`` ``progress2``
-     - the bounds of ``progress`` with two cores, the oldest job completing
-       within 40 cycles
+     - the bounds of ``progress`` with two cores
      - same sizes as ``order2``
      - unbounded (k-induction)
-     - 40
-     - 289
+     - 32
+     - 128
 
 The depth of a k-induction task is the induction length, and a bounded task
 holds for every trace of that many cycles from reset. The times of the basis
@@ -1026,14 +1025,13 @@ bounded DMA tasks set that time. In an earlier run on the same machine under
 heavier load they took about 39 minutes, so the time depends strongly on the
 load.
 
-The host rows come from a separate run of ``make formal`` limited to
-``formal_host``, with ``HOST_FV_JOBS=1``, and ``test_host_fv``, on the same
-machine at a load average of about 8 to 11. It took 405 seconds. With one
-job SymbiYosys runs the solvers of one task at a time, but the time that it
-reports for a task counts from the start of the run, so each host figure
-includes the tasks before it. The four tasks ended 289 seconds after the
-start, and order2 and progress2 took about 110 and 100 seconds of that
-themselves.
+The host rows come from a separate run of ``make formal_host`` with
+``HOST_FV_JOBS=2`` on the same machine at a load average of about 7 to 9,
+which took 129 seconds. SymbiYosys ran two tasks at a time, and the time
+that it reports for a task counts from the start of the run, so a figure
+includes the wait for an earlier task. Order2 started when order ended, at
+20 seconds, and progress2 when progress ended, at 31 seconds, so they took
+about 90 and 97 seconds themselves.
 
 The DMA proof sets the read limit ``MAX_RD_OUT`` to 3, not the 8 of the
 block, to keep each bounded task near 15 minutes. The read engine uses the
@@ -1074,11 +1072,12 @@ Every proved property also runs in Verilator as a concurrent assertion:
      - the same two in the harness run of ``make test_dma``, which counts
        them (section "DMA unit test")
    * - ``host`` ``order``, ``progress``, ``order2``, ``progress2``
-     - every ``NBL_FV_CHECK`` property and the progress bounds of
-       ``formal/host/nbl_host_fv.sv``
+     - every ``NBL_FV_CHECK`` property, the progress bounds and the
+       invariants of fair channels of ``formal/host/nbl_host_fv.sv``
      - ``make test_host_fv``, with one core and a table of 4 and with two
        cores and a table of 8, each with fair and with free channels (the
-       progress bounds with fair channels only)
+       progress bounds and the invariants of fair channels with fair
+       channels only)
 
 The host harness, ``formal/host/nbl_host_fv.sv``, connects the register file,
 the descriptor fetch and the job table as ``nbl_host`` connects them. The
@@ -1128,7 +1127,67 @@ the block's state to the harness models, so that the induction closes. The
 progress task takes every property of the order task as an assumption. This
 is sound because every behaviour with fair channels is also a behaviour of
 the order task's free channels. Tasks ``order2`` and ``progress2`` do the
-same at PIPES = 2, where the oldest job must complete within 40 cycles.
+same at PIPES = 2, with the same bounds.
+
+With fair channels the two cores never hold running decodes at once. The
+descriptor fetch needs at least 9 cycles from one insertion to the next
+(request, two beats, the done report, sizing, check and insertion), while the
+stage unit takes a job within 2 stall cycles and reports it done within 2
+more. A staged decode therefore finds an empty core, or the core whose output
+is being read, and finishes before the next decode reaches a core. Task
+``progress2`` proves this with three invariants of its own, which hold only
+with fair channels and so are asserted there and not assumed from
+``order2``:
+
+* ``fair_stage_idle``: at most one job waits for the stage unit, and then
+  the unit is idle.
+* ``fair_one_running``: at most one core runs a decode.
+* ``fair_finished_older``: every decode that waits for ``nbl_out`` or is
+  being output is older than the decode that runs.
+
+Without them the induction fails at a bound of 32, and also at 33, 34, 36
+and 38. Each counterexample starts from a state that breaks
+``fair_stage_idle``, which no run from reset reaches. At 32 the trace
+starts with three jobs that wait for the stage unit, the oldest one a
+decode, and with the wait counter of the oldest job at 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - event
+   * - 0 to 5
+     - The oldest job is staged (taken at 0, done at 3 after two stall
+       cycles) and given to core 0 at 5. The next decode is staged from
+       cycle 4 to 5. With fair channels that job could not enter the table
+       before cycle 6, 9 cycles after the oldest job at the earliest.
+   * - 6 to 8
+     - The younger decode goes to core 1 at 6 and finishes at 7. Core 0
+       finishes at 8, after two stall cycles, so the finish queue holds
+       core 1 ahead of core 0.
+   * - 8 to 14
+     - ``nbl_out`` takes core 1 at 8, reads its rows at 11 and reports the
+       retire at 14, the last two after two stall cycles. Meanwhile
+       ``ret_valid`` stays low for core 0, because ``ret_busy`` is set.
+   * - 15 to 21
+     - ``nbl_out`` is offered core 0 at 15 and takes it at 17, and reports
+       the retire at 21.
+   * - 22 to 31
+     - The completion record of the oldest job is written, with two stall
+       cycles on the request, the data and the response. The response comes
+       at cycle 31, when the wait counter reads 32, and the bound fails.
+
+The second core adds cycles 9 to 14 of this trace: with one core the oldest
+decode would be offered to ``nbl_out`` at cycle 9 and taken by cycle 11,
+not at 17. That happens only when a younger decode finishes first, which the
+three invariants show to be unreachable with fair channels, and with them
+``progress2`` proves the bound of 32. A bounded check from reset of the same
+task, 80 cycles deep, also found no wait of 32 cycles before the invariants
+were added. Because fair channels never run two decodes at once, the progress
+bounds are not proved for a decode that finishes before an older one. That
+order is proved safe by ``order2`` and runs in the free two-core run of
+``make test_host_fv``, but no bound on its wait is proved.
 
 The two-core tasks prove a job table of 4 entries, not the 8 that the block
 builds at PIPES = 2. The harness gives the reason. Table sizes differ only in

@@ -1354,4 +1354,34 @@ module nbl_host_fv #(
     assert property (@(posedge clk) disable iff (!rst_n) 32'(fetch_wait) < FETCH_BOUND);
   end
 
+  // With fair channels the fetch inserts at most one job in 9 cycles and the stage clears a job
+  // within 6, so no job waits behind another for the stage, and a decode reaches a core only after
+  // every older decode has finished. These invariants keep the progress induction at two cores to
+  // such states, and are proved with it.
+  if (FAIR && PIPES > 1) begin : g_fair_order
+    logic finished_older;
+
+    // Check that every decode that waits for nbl_out or is being output is older than a running one
+    always_comb begin
+      finished_older = 1'b1;
+      for (int unsigned k = 0; k < PIPES; k++) begin
+        for (int unsigned j = 0; j < JOBS; j++) begin
+          if (u_jobs.core_busy[k] && (entry_queued[j] || entry_in_ret[j]) &&
+              entry_position[j] > entry_position[u_jobs.core_owner[k]])
+            finished_older = 1'b0;
+        end
+      end
+    end
+
+    fair_stage_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_jobs.tail_ptr == u_jobs.stage_ptr ||
+        (!u_jobs.stage_busy && table_distance == stage_distance + 1'b1));
+    fair_one_running :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (core_running & (core_running - 1'b1)) == '0);
+    fair_finished_older :
+    assert property (@(posedge clk) disable iff (!rst_n) finished_older);
+  end
+
 endmodule
