@@ -1208,9 +1208,18 @@ pair, wrap the completion ring, fill the job table, or see a descriptor and
 a completion error. A two-core run also fails without a decode given to an
 empty core while ``nbl_out`` reads the other. The runs with free channels,
 and the one-core run with fair channels, fail without a decode given to a
-core whose output is being read, and the two-core run with free channels
-fails unless a decode finishes before an older one, and the second marked
-job before the first at least once.
+core whose output is being read. A run ends after its cycles, and a cycle
+watchdog fails it at 201,000 cycles if it has not ended by then.
+
+The two-core run with free channels spends about two in five of its
+stretches of 10,000 cycles in a mode in which the stage unit and ``nbl_out``
+answer in most cycles, and a core that runs a younger decode than the other
+core finishes at once while the other core is held. It counts
+the done reports of a core while the other core runs a decode, in the normal
+order (the older decode first), the other order (the younger decode first)
+and in one cycle. It fails unless both orders occur and the second marked
+job finishes while the first still runs. The run with fair channels prints
+the same counts, which stay at zero because ``fair_one_running`` holds.
 
 The reset input of the host harness is free after the first cycle, so the
 proof includes resets during traffic, with the harness models reset together

@@ -4,7 +4,8 @@ module tb_host_fv #(
     parameter bit FAIR = 1'b1,
     parameter int unsigned PIPES = 1,
     parameter int unsigned JOBS = 4,
-    parameter longint unsigned CYCLES = 200_000
+    parameter longint unsigned CYCLES = 200_000,
+    parameter longint unsigned WATCHDOG = CYCLES + 1_000
 );
 
   localparam int unsigned RING_W = 3;
@@ -126,7 +127,6 @@ module tb_host_fv #(
   longint unsigned full_table = 0;
   longint unsigned peak_retire_wait = 0;
   longint unsigned peak_fetch_wait = 0;
-  longint unsigned overtakes = 0;
   longint unsigned marked_overtakes = 0;
   longint unsigned reading_dispatches = 0;
   longint unsigned beside_dispatches = 0;
@@ -138,6 +138,37 @@ module tb_host_fv #(
     for (int unsigned k = 0; k < PIPES; k++) first_cores[k] = (u_fv.core_code[k] == 2'd1);
   end
 
+  // Tell whether core k runs a decode younger than the decode of another running core. Functions
+  // read the harness at the sampling edge, where a combinational copy in this module could lag.
+  function automatic bit runs_younger(int unsigned k);
+    for (int unsigned other = 0; other < PIPES; other++) begin
+      if (other != k && u_fv.core_running[k] && u_fv.core_running[other] &&
+          u_fv.entry_position[u_fv.u_jobs.core_owner[other]] <
+          u_fv.entry_position[u_fv.u_jobs.core_owner[k]])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Count both finish orders of two running decodes, and finishes in one cycle
+  longint unsigned earlier_first = 0;
+  longint unsigned later_first = 0;
+  longint unsigned together = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned k = 0; k < PIPES; k++) begin
+        for (int unsigned other = 0; other < PIPES; other++) begin
+          if (other != k && u_fv.done_valid[k] && u_fv.core_running[other]) begin
+            if (u_fv.done_valid[other]) together++;
+            else if (runs_younger(k)) later_first++;
+            else earlier_first++;
+          end
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_fv.cpl_ok) completions++;
@@ -146,14 +177,6 @@ module tb_host_fv #(
         if (u_fv.done_valid[k] && u_fv.core_code[k] == 2'd2 && u_fv.in_exec[1] &&
             !(u_fv.done_valid & first_cores))
           marked_overtakes++;
-      end
-      for (int unsigned k = 0; k < PIPES; k++) begin
-        for (int unsigned other = 0; other < PIPES; other++) begin
-          if (u_fv.done_valid[k] && u_fv.core_running[other] && !u_fv.done_valid[other] &&
-              u_fv.entry_position[u_fv.u_jobs.core_owner[other]] <
-              u_fv.entry_position[u_fv.u_jobs.core_owner[k]])
-            overtakes++;
-        end
       end
       if (u_fv.exec_take && u_fv.core_reading[u_fv.exec_core]) reading_dispatches++;
       if (u_fv.exec_take && u_fv.core_empty[u_fv.exec_core] && u_fv.core_reading != '0)
@@ -168,13 +191,22 @@ module tb_host_fv #(
     end
   end
 
+  // Fail a run whose stimulus has not ended within its cycle budget
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("tb_host_fv: cycle watchdog expired after %0d cycles", WATCHDOG);
+    $display("0 passed, 1 failed");
+    $fatal(1, "tb_host_fv: cycle watchdog");
+  end
+
   initial begin
     int unsigned error_pct;
     int unsigned speed;
     int unsigned core_speed[PIPES];
+    bit race;
     $display(
-        "tb_host_fv: %0d cycles of random stimulus on the proof harness, PIPES=%0d JOBS=%0d FAIR=%0d",
-        CYCLES, PIPES, JOBS, FAIR);
+        "tb_host_fv: %0d cycles of random stimulus on the proof harness, PIPES=%0d JOBS=%0d FAIR=%0d, watchdog at %0d cycles",
+        CYCLES, PIPES, JOBS, FAIR, WATCHDOG);
     slot_valid_in = '1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -188,6 +220,7 @@ module tb_host_fv #(
         for (int unsigned k = 0; k < PIPES; k++) begin
           core_speed[k] = chance(30) ? 0 : chance(30) ? 100 : $urandom_range(speed / 2, 1);
         end
+        race = !FAIR && (PIPES > 1) && chance(40);
         if (cycle % 20000 == 0)
           $display("tb_host_fv: cycle %0d, %0d completions so far", cycle, completions);
       end
@@ -218,6 +251,20 @@ module tb_host_fv #(
       ret_ready_in = chance(speed);
       rows_read_offer = chance(speed / 2);
       ret_done_offer = chance(speed / 2);
+
+      // Let a younger decode overtake: stage fast, finish the younger decode at once and hold the
+      // oldest running one
+      if (race) begin
+        stage_ready_in = chance(90);
+        stage_done_offer = chance(90);
+        exec_ready_in = chance(50);
+        for (int unsigned k = 0; k < PIPES; k++) begin
+          exec_done_offer[k] = runs_younger(k) || chance(10);
+        end
+        mark_in = chance(80);
+        ret_ready_in = chance(90);
+        ret_done_offer = chance(90);
+      end
       ret_err_in = chance(error_pct);
       recycle_in = chance(50);
 
@@ -234,17 +281,20 @@ module tb_host_fv #(
     $display(
         "tb_host_fv: %0d ring wraps, %0d cycles with a full job table, peak waits %0d retire, %0d fetch",
         wraps, full_table, peak_retire_wait, peak_fetch_wait);
-    $display("tb_host_fv: %0d decodes finished before an older one, %0d of them marked", overtakes,
+    $display(
+        "tb_host_fv: finish order of two running decodes: %0d earlier first, %0d later first, %0d together",
+        earlier_first, later_first, together / 2);
+    $display("tb_host_fv: %0d marked second decodes finished while the first ran",
              marked_overtakes);
     $display("tb_host_fv: %0d decodes given behind an output read, %0d beside one",
              reading_dispatches, beside_dispatches);
 
-    // Fair channels answer every core within two cycles, so with two cores only the free run must
-    // show a later decode that finishes first and a decode given behind an output read
+    // Fair channels never run two decodes at once (fair_one_running), so with two cores only the
+    // free run must show both finish orders and a decode given behind an output read
     if (completions == 0 || pairs == 0 || fetch_errors == 0 || cpl_errors == 0 || wraps == 0 ||
         full_table == 0 || (PIPES > 1 && beside_dispatches == 0) ||
         ((!FAIR || PIPES == 1) && reading_dispatches == 0) ||
-        (!FAIR && PIPES > 1 && (overtakes == 0 || marked_overtakes == 0))) begin
+        (!FAIR && PIPES > 1 && (earlier_first == 0 || later_first == 0 || marked_overtakes == 0))) begin
       $display("tb_host_fv: stimulus did not reach the properties");
       $display("0 passed, 1 failed");
       $fatal(1, "tb_host_fv: vacuous run");
