@@ -992,7 +992,7 @@ harness run alone with ``make test_host_fv``.
      - one core, job table of 4 as built, rings of 2 to 7 entries
      - unbounded (k-induction)
      - 3
-     - 20
+     - 28
    * - ``host`` ``progress``
      - with every bus and unit answering within 2 stall cycles, the oldest
        job completes within 32 cycles and a waiting descriptor is accepted
@@ -1001,7 +1001,7 @@ harness run alone with ``make test_host_fv``.
      - same sizes
      - unbounded (k-induction)
      - 32
-     - 31
+     - 27
    * - ``host`` ``order2``
      - the properties of ``order`` with two cores that finish in any
        order. A decode goes to an empty core first, and to the core whose
@@ -1009,13 +1009,20 @@ harness run alone with ``make test_host_fv``.
      - two cores, job table of 4 (8 as built), rings of 2 to 7 entries
      - unbounded (k-induction)
      - 3
-     - 108
+     - 113
    * - ``host`` ``progress2``
      - the bounds of ``progress`` with two cores
      - same sizes as ``order2``
      - unbounded (k-induction)
      - 32
-     - 128
+     - 112
+   * - ``host`` ``progress2slow``
+     - the bounds of ``progress2``, with a core that may stall its done
+       report for 10 cycles and the oldest job completing within 47 cycles
+     - same sizes as ``order2``
+     - unbounded (k-induction)
+     - 47
+     - 242
 
 The depth of a k-induction task is the induction length, and a bounded task
 holds for every trace of that many cycles from reset. The times of the basis
@@ -1026,12 +1033,13 @@ heavier load they took about 39 minutes, so the time depends strongly on the
 load.
 
 The host rows come from a separate run of ``make formal_host`` with
-``HOST_FV_JOBS=2`` on the same machine at a load average of about 7 to 9,
-which took 129 seconds. SymbiYosys ran two tasks at a time, and the time
-that it reports for a task counts from the start of the run, so a figure
-includes the wait for an earlier task. Order2 started when order ended, at
-20 seconds, and progress2 when progress ended, at 31 seconds, so they took
-about 90 and 97 seconds themselves.
+``HOST_FV_JOBS=2`` on the same machine at a load average of about 12 to 17,
+with ``make test_host_fv`` running beside it for its first minute. It took
+243 seconds. SymbiYosys ran two tasks at a time, and the time that it
+reports for a task counts from the start of the run, so a figure includes
+the wait for earlier tasks. Order2 and progress2 started at 28 seconds, when
+order and progress had ended, and took about 85 seconds each. Progress2slow
+started at 113 seconds and took about 130.
 
 The DMA proof sets the read limit ``MAX_RD_OUT`` to 3, not the 8 of the
 block, to keep each bounded task near 15 minutes. The read engine uses the
@@ -1135,18 +1143,24 @@ descriptor fetch needs at least 9 cycles from one insertion to the next
 stage unit takes a job within 2 stall cycles and reports it done within 2
 more. A staged decode therefore finds an empty core, or the core whose output
 is being read, and finishes before the next decode reaches a core. Task
-``progress2`` proves this with three invariants of its own, which hold only
-with fair channels and so are asserted there and not assumed from
-``order2``:
+``progress2`` proves this with invariants of its own, which hold only with
+fair channels and so are asserted there and not assumed from ``order2``.
+The harness counts the cycles since the last insertion for them:
 
-* ``fair_stage_idle``: at most one job waits for the stage unit, and then
-  the unit is idle.
+* ``fair_insert_gap``: a job is inserted at least 9 cycles after the one
+  before.
+* ``fair_stage_idle``: at most one job waits for the stage unit, the unit is
+  then idle, and the job was inserted at most 2 cycles ago.
+* ``fair_stage_busy``: the stage unit is busy only up to 5 cycles after the
+  last insertion.
+* ``fair_head_wait``: while the oldest job waits for the stage unit, its
+  wait counter is no larger than the cycles since its insertion.
 * ``fair_one_running``: at most one core runs a decode.
 * ``fair_finished_older``: every decode that waits for ``nbl_out`` or is
   being output is older than the decode that runs.
 
-Without them the induction fails at a bound of 32, and also at 33, 34, 36
-and 38. Each counterexample starts from a state that breaks
+Without these invariants the induction fails at a bound of 32, and also at
+33, 34, 36 and 38. Each counterexample starts from a state that breaks
 ``fair_stage_idle``, which no run from reset reaches. At 32 the trace
 starts with three jobs that wait for the stage unit, the oldest one a
 decode, and with the wait counter of the oldest job at 1:
@@ -1181,13 +1195,51 @@ decode, and with the wait counter of the oldest job at 1:
 The second core adds cycles 9 to 14 of this trace: with one core the oldest
 decode would be offered to ``nbl_out`` at cycle 9 and taken by cycle 11,
 not at 17. That happens only when a younger decode finishes first, which the
-three invariants show to be unreachable with fair channels, and with them
+invariants show to be unreachable with fair channels, and with them
 ``progress2`` proves the bound of 32. A bounded check from reset of the same
 task, 80 cycles deep, also found no wait of 32 cycles before the invariants
-were added. Because fair channels never run two decodes at once, the progress
-bounds are not proved for a decode that finishes before an older one. That
-order is proved safe by ``order2`` and runs in the free two-core run of
-``make test_host_fv``, but no bound on its wait is proved.
+were added.
+
+Because ``progress2`` never runs two decodes at once, task ``progress2slow``
+proves the bounds with cores that may hold their done reports for up to 10
+stall cycles (parameter ``CORE_WAIT`` of the harness), while every other
+channel still answers within 2. A younger decode can then finish first, and
+the oldest job completes within 47 cycles. The first four invariants above
+hold here too, and the last two, which do not, are left out. The induction
+fails at 46 with a trace whose start is consistent with a run from reset: an
+otherwise idle block into which the oldest job, a decode, was inserted two
+cycles before the trace, so that its wait counter reads 1 at cycle 0. No
+bounded check from reset was run for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - event
+   * - 1 to 7
+     - The oldest job is taken by the stage unit at 1 and staged at 4, and
+       core 0 takes it at 7, each after two stall cycles.
+   * - 7 to 17
+     - A younger decode, inserted at 7, 9 cycles after the oldest, is staged
+       from 8 to 9 and given to core 1 at 10. Core 1 finishes it at 17.
+   * - 18
+     - Core 0 finishes the oldest decode after 10 stall cycles. The finish
+       queue holds core 1 ahead of core 0.
+   * - 18 to 26
+     - ``nbl_out`` is offered core 1 at 18, takes it at 20, reads its rows at
+       23 and reports the retire at 26, each after two stall cycles.
+   * - 27 to 35
+     - ``nbl_out`` is offered core 0 at 27, takes it at 29, reads its rows at
+       32 and reports the retire at 35.
+   * - 36 to 45
+     - The completion record is written with two stall cycles on the
+       request, the data and the response, which comes at cycle 45, when
+       the wait counter reads 46.
+
+Here the second core adds cycles 19 to 26: with one core the oldest decode
+would be offered to ``nbl_out`` at 19 and taken by 21, not at 29. The slower
+core adds 8 more stall cycles to the decode itself (10 against 2).
 
 The two-core tasks prove a job table of 4 entries, not the 8 that the block
 builds at PIPES = 2. The harness gives the reason. Table sizes differ only in
@@ -1200,26 +1252,29 @@ host unit test 8-16-6-4-96-2 and the two-core runs of ``make test_host_fv``.
 
 ``make test_host_fv`` builds the same harness with every property, invariant
 and progress bound as a concurrent assertion and drives it with random
-stimulus for 200,000 cycles. It runs four builds, given as PIPES-JOBS-FAIR:
-1-4-1, 1-4-0, 2-8-1 and 2-8-0, so the two-core runs have the table of 8 of
-the block. The done channel of each core runs at a speed of its own, which
-changes every 10,000 cycles. A run fails when it does not complete a marked
-pair, wrap the completion ring, fill the job table, or see a descriptor and
-a completion error. A two-core run also fails without a decode given to an
+stimulus for 200,000 cycles. It runs five builds, given as
+PIPES-JOBS-FAIR and for slower cores CORE_WAIT-RETIRE_BOUND: 1-4-1, 1-4-0,
+2-8-1, 2-8-0 and 2-8-1-10-47, so the two-core runs have the table of 8 of
+the block, and the last one has the cores and the retire bound of
+``progress2slow``. The done channel of each core runs at a speed of its
+own, which changes every 10,000 cycles. A run fails when it does not
+complete a marked pair, wrap the completion ring, fill the job table, or
+see a descriptor and a completion error. A two-core run also fails without a decode given to an
 empty core while ``nbl_out`` reads the other. The runs with free channels,
 and the one-core run with fair channels, fail without a decode given to a
 core whose output is being read. A run ends after its cycles, and a cycle
 watchdog fails it at 201,000 cycles if it has not ended by then.
 
-The two-core run with free channels spends about two in five of its
-stretches of 10,000 cycles in a mode in which the stage unit and ``nbl_out``
-answer in most cycles, and a core that runs a younger decode than the other
-core finishes at once while the other core is held. It counts
-the done reports of a core while the other core runs a decode, in the normal
-order (the older decode first), the other order (the younger decode first)
-and in one cycle. It fails unless both orders occur and the second marked
-job finishes while the first still runs. The run with fair channels prints
-the same counts, which stay at zero because ``fair_one_running`` holds.
+The two-core runs with free channels and with slower cores spend about two
+in five of their stretches of 10,000 cycles in a mode in which the stage
+unit and ``nbl_out`` answer in most cycles, and a core that runs a younger
+decode than the other core finishes at once while the other core is held.
+Every run counts the done reports of a core while the other core runs a
+decode, in the normal order (the older decode first), the other order (the
+younger decode first) and in one cycle. These two runs fail unless both
+orders occur and the second marked job finishes while the first still runs.
+In the two-core run with fair channels and cores as fast as the rest the
+counts stay at zero, because ``fair_one_running`` holds.
 
 The reset input of the host harness is free after the first cycle, so the
 proof includes resets during traffic, with the harness models reset together

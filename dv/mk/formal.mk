@@ -1,7 +1,7 @@
 # Formal proofs and the random run of the host proof harness
 
 HOST_FV_BUILD := $(BUILD)/host_fv
-HOST_FV_TASKS := order progress order2 progress2
+HOST_FV_TASKS := order progress order2 progress2 progress2slow
 HOST_FV_TIMEOUT ?= 1500
 HOST_FV_JOBS ?= 3
 HOST_FV_SRC := rtl/nbl_pkg.sv rtl/nbl_host_regs.sv rtl/nbl_host_fetch.sv rtl/nbl_host_jobs.sv \
@@ -17,12 +17,13 @@ FORMAL_RUNS := basis:prove:$(BUILD)/cnu/formal_basis \
 	host:order:$(HOST_FV_BUILD)/host_order \
 	host:progress:$(HOST_FV_BUILD)/host_progress \
 	host:order2:$(HOST_FV_BUILD)/host_order2 \
-	host:progress2:$(HOST_FV_BUILD)/host_progress2
+	host:progress2:$(HOST_FV_BUILD)/host_progress2 \
+	host:progress2slow:$(HOST_FV_BUILD)/host_progress2slow
 
 .PHONY: formal formal_host test_host_fv
 
 # Prove job ordering in the host with one decode core (tasks order, progress) and with two (order2,
-# progress2)
+# progress2, and progress2slow with cores that may stall their done reports for 10 cycles)
 formal_host:
 	@command -v sby > /dev/null || { echo "formal_host: sby not found"; echo "formal_host: 0 passed, 1 failed"; exit 1; }
 	@mkdir -p $(HOST_FV_BUILD)
@@ -42,22 +43,23 @@ formal_host:
 	echo "formal_host: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# Run every property of the host harness in Verilator with random stimulus, as PIPES-JOBS-FAIR
-HOST_FV_RUNS := 1-4-1 1-4-0 2-8-1 2-8-0
+# Run every property of the host harness in Verilator with random stimulus, as PIPES-JOBS-FAIR, and
+# for slower cores -CORE_WAIT-RETIRE_BOUND as in task progress2slow
+HOST_FV_RUNS := 1-4-1 1-4-0 2-8-1 2-8-0 2-8-1-10-47
 
 test_host_fv:
 	@mkdir -p $(HOST_FV_BUILD)
 	@set -e; for run in $(HOST_FV_RUNS); do \
 	  set -- $$(echo $$run | tr - ' '); \
-	  echo "test_host_fv: build PIPES=$$1 JOBS=$$2 FAIR=$$3"; \
+	  echo "test_host_fv: build PIPES=$$1 JOBS=$$2 FAIR=$$3 CORE_WAIT=$${4:-2} RETIRE_BOUND=$${5:-32}"; \
 	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) -Irtl $(HOST_FV_SRC) \
-	    --top-module tb_host_fv -GPIPES=$$1 -GJOBS=$$2 -GFAIR=$$3 -Mdir $(HOST_FV_BUILD)/obj_$$run -o sim \
+	    --top-module tb_host_fv -GPIPES=$$1 -GJOBS=$$2 -GFAIR=$$3 -GCORE_WAIT=$${4:-2} -GRETIRE_BOUND=$${5:-32} -Mdir $(HOST_FV_BUILD)/obj_$$run -o sim \
 	    > $(HOST_FV_BUILD)/build_$$run.log 2>&1 \
 	    || { tail -20 $(HOST_FV_BUILD)/build_$$run.log; echo "test_host_fv: build failed"; echo "0 passed, 1 failed"; exit 1; }; \
 	done
 	@passed=0; failed=0; \
 	for run in $(HOST_FV_RUNS); do \
-	  echo "test_host_fv: run PIPES-JOBS-FAIR $$run, seed $(HOST_FV_SEED)"; \
+	  echo "test_host_fv: run PIPES-JOBS-FAIR[-CORE_WAIT-RETIRE_BOUND] $$run, seed $(HOST_FV_SEED)"; \
 	  set -o pipefail; \
 	  $(HOST_FV_BUILD)/obj_$$run/sim +verilator+seed+$(HOST_FV_SEED) 2>&1 | tee $(HOST_FV_BUILD)/run_$$run.log; \
 	  status=$$?; \

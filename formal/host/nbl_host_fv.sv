@@ -10,6 +10,9 @@ module nbl_host_fv #(
     parameter int unsigned RING_W = 3,
     parameter bit FAIR = 1'b0,
     parameter int unsigned WAIT = 2,
+    // A fair core may hold its done report for CORE_WAIT cycles. Above WAIT, a later decode can
+    // then finish before an older one.
+    parameter int unsigned CORE_WAIT = WAIT,
     parameter int unsigned RETIRE_BOUND = 32,
     parameter int unsigned FETCH_BOUND = 20,
     localparam int unsigned CORE_W = (PIPES > 1) ? $clog2(PIPES) : 1
@@ -64,7 +67,7 @@ module nbl_host_fv #(
   import nbl_pkg::SLOTS;
 
   localparam int unsigned JOB_COUNT_W = $clog2(JOBS + 1);
-  localparam int unsigned WAIT_W = $clog2(WAIT + 1);
+  localparam int unsigned WAIT_W = $clog2(((CORE_WAIT > WAIT) ? CORE_WAIT : WAIT) + 1);
   localparam int unsigned RETIRE_W = $clog2(RETIRE_BOUND + 1);
   localparam int unsigned FETCH_W = $clog2(FETCH_BOUND + 1);
   localparam int unsigned BEAT_W = 128;
@@ -384,7 +387,7 @@ module nbl_host_fv #(
     return (tag[15:2] == '0) ? tag[1:0] : CODE_STRAY;
   endfunction
 
-  // Answer each channel when offered, or at once after WAIT cycles when fair
+  // Answer each channel when offered, or at once after WAIT cycles when fair, CORE_WAIT for a core
   logic [CHANNELS-1:0]             owed;
   logic [CHANNELS-1:0]             offered;
   logic [CHANNELS-1:0]             answer;
@@ -392,7 +395,8 @@ module nbl_host_fv #(
 
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      answer[c] = offered[c] || (FAIR && owed[c] && 32'(waited[c]) >= WAIT);
+      answer[c] = offered[c] ||
+          (FAIR && owed[c] && 32'(waited[c]) >= ((c >= CH_CORE_DONE) ? CORE_WAIT : WAIT));
     end
   end
 
@@ -1355,33 +1359,58 @@ module nbl_host_fv #(
   end
 
   // With fair channels the fetch inserts at most one job in 9 cycles and the stage clears a job
-  // within 6, so no job waits behind another for the stage, and a decode reaches a core only after
-  // every older decode has finished. These invariants keep the progress induction at two cores to
-  // such states, and are proved with it.
+  // within 6, so no job waits behind another for the stage. When the cores also answer within
+  // WAIT cycles, a decode reaches a core only after every older decode has finished. These
+  // invariants keep the progress induction at two cores to such states, and are proved with it.
   if (FAIR && PIPES > 1) begin : g_fair_order
-    logic finished_older;
+    localparam int unsigned AGE_W = 4;
 
-    // Check that every decode that waits for nbl_out or is being output is older than a running one
-    always_comb begin
-      finished_older = 1'b1;
-      for (int unsigned k = 0; k < PIPES; k++) begin
-        for (int unsigned j = 0; j < JOBS; j++) begin
-          if (u_jobs.core_busy[k] && (entry_queued[j] || entry_in_ret[j]) &&
-              entry_position[j] > entry_position[u_jobs.core_owner[k]])
-            finished_older = 1'b0;
-        end
-      end
+    logic [AGE_W-1:0] insert_age;
+
+    // Count the cycles since the last insertion, up to the counter's limit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) insert_age <= '1;
+      else if (insert_valid) insert_age <= '0;
+      else if (insert_age != '1) insert_age <= insert_age + 1'b1;
     end
 
+    fair_insert_gap :
+    assert property (@(posedge clk) disable iff (!rst_n) !insert_valid || insert_age >= AGE_W'(8));
     fair_stage_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
         u_jobs.tail_ptr == u_jobs.stage_ptr ||
-        (!u_jobs.stage_busy && table_distance == stage_distance + 1'b1));
-    fair_one_running :
+        (!u_jobs.stage_busy && table_distance == stage_distance + 1'b1 &&
+         insert_age <= AGE_W'(2)));
+    fair_stage_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (core_running & (core_running - 1'b1)) == '0);
-    fair_finished_older :
-    assert property (@(posedge clk) disable iff (!rst_n) finished_older);
+        !u_jobs.stage_busy || insert_age <= AGE_W'(5));
+    fair_head_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_jobs.stage_ptr != u_jobs.head_ptr || u_jobs.table_empty ||
+        32'(retire_wait) <= 32'(insert_age));
+
+    if (CORE_WAIT == WAIT) begin : g_cores_in_order
+      logic finished_older;
+
+      // Check that every decode that waits for nbl_out or is being output is older than a running
+      // one
+      always_comb begin
+        finished_older = 1'b1;
+        for (int unsigned k = 0; k < PIPES; k++) begin
+          for (int unsigned j = 0; j < JOBS; j++) begin
+            if (u_jobs.core_busy[k] && (entry_queued[j] || entry_in_ret[j]) &&
+                entry_position[j] > entry_position[u_jobs.core_owner[k]])
+              finished_older = 1'b0;
+          end
+        end
+      end
+
+      fair_one_running :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (core_running & (core_running - 1'b1)) == '0);
+      fair_finished_older :
+      assert property (@(posedge clk) disable iff (!rst_n) finished_older);
+    end
   end
 
 endmodule

@@ -4,11 +4,14 @@ module tb_host_fv #(
     parameter bit FAIR = 1'b1,
     parameter int unsigned PIPES = 1,
     parameter int unsigned JOBS = 4,
+    parameter int unsigned CORE_WAIT = 2,
+    parameter int unsigned RETIRE_BOUND = 32,
     parameter longint unsigned CYCLES = 200_000,
     parameter longint unsigned WATCHDOG = CYCLES + 1_000
 );
 
   localparam int unsigned RING_W = 3;
+  localparam int unsigned WAIT = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -46,10 +49,13 @@ module tb_host_fv #(
   logic recycle_in = 1'b0;
 
   nbl_host_fv #(
-      .JOBS  (JOBS),
-      .PIPES (PIPES),
-      .RING_W(RING_W),
-      .FAIR  (FAIR)
+      .JOBS        (JOBS),
+      .PIPES       (PIPES),
+      .RING_W      (RING_W),
+      .FAIR        (FAIR),
+      .WAIT        (WAIT),
+      .CORE_WAIT   (CORE_WAIT),
+      .RETIRE_BOUND(RETIRE_BOUND)
   ) u_fv (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -205,8 +211,8 @@ module tb_host_fv #(
     int unsigned core_speed[PIPES];
     bit race;
     $display(
-        "tb_host_fv: %0d cycles of random stimulus on the proof harness, PIPES=%0d JOBS=%0d FAIR=%0d, watchdog at %0d cycles",
-        CYCLES, PIPES, JOBS, FAIR, WATCHDOG);
+        "tb_host_fv: %0d cycles of random stimulus on the proof harness, PIPES=%0d JOBS=%0d FAIR=%0d CORE_WAIT=%0d, watchdog at %0d cycles",
+        CYCLES, PIPES, JOBS, FAIR, CORE_WAIT, WATCHDOG);
     slot_valid_in = '1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -220,7 +226,7 @@ module tb_host_fv #(
         for (int unsigned k = 0; k < PIPES; k++) begin
           core_speed[k] = chance(30) ? 0 : chance(30) ? 100 : $urandom_range(speed / 2, 1);
         end
-        race = !FAIR && (PIPES > 1) && chance(40);
+        race = (!FAIR || CORE_WAIT > WAIT) && (PIPES > 1) && chance(40);
         if (cycle % 20000 == 0)
           $display("tb_host_fv: cycle %0d, %0d completions so far", cycle, completions);
       end
@@ -289,12 +295,14 @@ module tb_host_fv #(
     $display("tb_host_fv: %0d decodes given behind an output read, %0d beside one",
              reading_dispatches, beside_dispatches);
 
-    // Fair channels never run two decodes at once (fair_one_running), so with two cores only the
-    // free run must show both finish orders and a decode given behind an output read
+    // Fair channels with cores as fast as the rest never run two decodes at once
+    // (fair_one_running), so only the free run and the run with slower cores must show both finish
+    // orders with two cores, and only the free run a decode given behind an output read
     if (completions == 0 || pairs == 0 || fetch_errors == 0 || cpl_errors == 0 || wraps == 0 ||
         full_table == 0 || (PIPES > 1 && beside_dispatches == 0) ||
         ((!FAIR || PIPES == 1) && reading_dispatches == 0) ||
-        (!FAIR && PIPES > 1 && (earlier_first == 0 || later_first == 0 || marked_overtakes == 0))) begin
+        ((!FAIR || CORE_WAIT > WAIT) && PIPES > 1 &&
+         (earlier_first == 0 || later_first == 0 || marked_overtakes == 0))) begin
       $display("tb_host_fv: stimulus did not reach the properties");
       $display("0 passed, 1 failed");
       $fatal(1, "tb_host_fv: vacuous run");
