@@ -580,3 +580,13 @@ in the design. The README lists which tests fail today.
      - low
      - ``make test_top2`` runs the whole suite and the tests written for two pipelines, and ``EXPECTED_COVER_PIPES2`` requires every cover point of the suite.
      - ``make test_top2`` in ``make test`` and ``.ci/run`` on 2 cores.
+   * - 69
+     - Task ``progress2`` of the host proof had its bound raised from 32 to 40 cycles after an induction failure that was not traced.
+     - low
+     - No change to the design. The counterexample started from a state that no run from reset reaches (several jobs waiting for the stage unit, while fair channels leave at least 9 cycles between insertions). Invariants of fair channels are now proved inside the task, and ``progress2`` proves 32 cycles.
+     - ``make formal_host`` (task ``progress2``).
+   * - 70
+     - With every channel answering within 2 cycles the two cores never run decodes at once, so neither the progress proof nor the fair random run of the harness saw a younger decode finish first.
+     - medium
+     - No change to the design. The harness parameter ``CORE_WAIT`` lets a fair core hold its done report. Task ``progress2slow`` (``CORE_WAIT`` = 10) proves 47 cycles, and its trace at 46 shows the younger decode written out first for 8 cycles.
+     - ``make formal_host`` (task ``progress2slow``) and ``make test_host_fv`` runs 2-8-0 and 2-8-1-10-47, which count both finish orders and fail without either.

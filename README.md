@@ -211,7 +211,7 @@ and of the ten tests written for this build at seed 3, on the RTL of 5fa41d6
 | top-level tests | 37 of 37 pass: the 27 of the suite and the 10 written for this build, of which `make test_top2` runs 25 in CI | every test passes | `make test_top2 TOPTB2_TESTS="..."` |
 | RTL line and branch coverage over the 25 runs of `make test_top2` | 98.1% of lines (3,426 of 3,493), 98.2% of branches (1,303 of 1,327) | 90% | `make coverage` |
 | job table | 8 jobs (`CONFIG.JOBS`), at least PIPES + 3 | | `make test_host` (8-16-6-4-96-2) |
-| host proof with two cores finishing in any order | `order2` and `progress2` pass (unbounded, k-induction at depth 3 and 40), with a job table of 4 | | `make formal` |
+| host proof with two cores finishing in any order | `order2`, `progress2` and `progress2slow` pass (unbounded, k-induction at depth 3, 32 and 47), with a job table of 4 | | `make formal` |
 | layout of `nbl_out` at PIPES = 2 and at PIPES = 1 | 2,163 and 2,142 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and +1,202.4 / +1,360.7 ps, hold +33.0 / +17.7 ps and +43.5 / +17.8 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2`, `make pnr PNR_TOP=nbl_out` (on c079144 and 7d645f5) |
 | whole-block netlist from X in Icarus | every valid, ready and `irq` output known from the first checked reset cycle, 225 data output bits unknown after 200 cycles, as in the one-pipeline build | control outputs known | `make gate_reset` on the netlist of `make synth SYN_PIPES=2` (`GATE_NETLIST` and `GATE_RAM_LIST` given, before `GATE_PIPES` existed) |
 | layout of `nbl_cnu` (one lane) on the present RTL, whose `nbl_cnu` is that of release 1.0 | 31,039 cells, 0 DRC, 0 unrouted nets, setup +1,107.1 / +1,287.6 ps and hold +40.9 / +22.6 ps at WC / BC | the same | `make pnr PNR_TOP=nbl_cnu` (on 589dfcb) |
@@ -265,8 +265,19 @@ or a weakness found by a probe.
   block builds, and the harness argues why that covers the logic. A proof at
   8 did not close its induction in 20 minutes and was stopped, so the depth
   of 8 is checked by `make test_host` and `make test_host_fv` only. The
-  progress bound is 40 cycles at PIPES = 2 against 32 at PIPES = 1, because
-  the induction failed at 32, and that failure was not traced.
+  progress bound is 32 cycles at PIPES = 2, as at PIPES = 1, proved with
+  invariants of fair channels. With channels that answer within 2 cycles the
+  two cores never run decodes at once, so task `progress2slow` lets a core
+  hold its done report for up to 10 cycles and proves 47 cycles with a
+  younger decode finishing first. Its bound is proved for that one hold
+  time only, and the counterexample at 46 was not replayed from reset.
+- The fair run 2-8-1 of `make test_host_fv` never runs two decodes at once,
+  which `fair_one_running` proves. The free run 2-8-0 and the slow-core run
+  2-8-1-10-47 count both finish orders and fail without either (9, 58 and 6
+  and 57, 30 and 19 for older first, younger first and together at seed 1).
+  The counts depend on the seed, and the free run fails at seed 2 for want
+  of a marked overtake, as it did before these counts were added. CI runs
+  seed 1.
 - A failed job taking no core is shown at the ports only indirectly (no
   output write, the next job stages at once, records in order). No top-level test reads the `PIPES` register in the
   one-pipeline build, which `make test_host` checks.
