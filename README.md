@@ -199,8 +199,10 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 
 Build `CFG.PIPES = 2`, otherwise the default build, on the default code
 g64_r56. The top-level figures come from one run of every test of the suite
-and of the ten tests written for this build at seed 3, on the RTL of 5fa41d6
-(later commits change tests and documents only). Synthesis ran on 5fa41d6.
+and of the ten tests written for this build at seed 3 in `.ci/run` of
+c38534c, whose RTL is that of 5fa41d6 (later commits change tests, proofs
+and documents only). Synthesis ran on 5fa41d6 and again, with the same
+figures, on 49d9e6c.
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
@@ -208,8 +210,8 @@ and of the ten tests written for this build at seed 3, on the RTL of 5fa41d6
 | model prediction | 15,185 per codeword (29,596 decode and 773 init per core, a staged decode about every 9,885 cycles), which `throughput2` requires within 2% of the measurement | | `nblmodel schedule` (line "two cores") |
 | whole block `nbl_top` at 400 MHz, slow corner | 1,671,556 cells, 208,808 um2, 164,732 flop bits and 23 RAM macros, worst setup slack +0.637 ns, longest stage 1.660 ns of logic (`nbl_perm`), against 896,738 cells, 112,839 um2, 91,909 flop bits, 12 RAM macros and +0.662 ns for the one-pipeline build of the same RTL | slack 0 or more | `make synth SYN_PIPES=2`, `make synth` |
 | SRAM | 694,752 bits in 23 RAM wrappers (the one-pipeline build plus one core's 320,160) | the 380,000 bits of the requirements apply to the one-pipeline build (see Known issues) | `make synth SYN_PIPES=2` (its `ram_lib` line) |
-| top-level tests | 37 of 37 pass: the 27 of the suite and the 10 written for this build, of which `make test_top2` runs 25 in CI | every test passes | `make test_top2 TOPTB2_TESTS="..."` |
-| RTL line and branch coverage over the 25 runs of `make test_top2` | 98.1% of lines (3,426 of 3,493), 98.2% of branches (1,303 of 1,327) | 90% | `make coverage` |
+| top-level tests | 37 of 37 pass: the 27 of the suite and the 10 written for this build, all run by `make test_top2` in CI (2,584 s of run time together on c38534c) | every test passes | `make test_top2` |
+| RTL line and branch coverage over the 37 runs of `make test_top2` | 98.1% of lines (3,426 of 3,493), 98.2% of branches (1,303 of 1,327), on c38534c | 90% | `make coverage` |
 | job table | 8 jobs (`CONFIG.JOBS`), at least PIPES + 3 | | `make test_host` (8-16-6-4-96-2) |
 | host proof with two cores finishing in any order | `order2`, `progress2` and `progress2slow` pass (unbounded, k-induction at depth 3, 32 and 47), with a job table of 4 | | `make formal` |
 | layout of `nbl_out` at PIPES = 2 and at PIPES = 1 | 2,163 and 2,142 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and +1,202.4 / +1,360.7 ps, hold +33.0 / +17.7 ps and +43.5 / +17.8 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2`, `make pnr PNR_TOP=nbl_out` (on c079144 and 7d645f5) |
