@@ -202,7 +202,7 @@ g64_r56. The top-level figures come from one run of every test of the suite
 and of the ten tests written for this build at seed 3 in `.ci/run` of
 c38534c, whose RTL is that of 5fa41d6 (later commits change tests, proofs
 and documents only). Synthesis ran on 5fa41d6 and again, with the same
-figures, on 49d9e6c.
+figures, on 0711ccb.
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
