@@ -282,8 +282,9 @@ or a weakness found by a probe.
   of a marked overtake, as it did before these counts were added. CI runs
   seed 1.
 - A failed job taking no core is shown at the ports only indirectly (no
-  output write, the next job stages at once, records in order). No top-level test reads the `PIPES` register in the
-  one-pipeline build, which `make test_host` checks.
+  output write, the next job stages at once, records in order). No
+  top-level test reads the `PIPES` register in the one-pipeline build,
+  which `make test_host` checks.
 - In the one-pipeline build a job that takes no core (an encode or a failed
   job) now passes execute as soon as it is staged rather than after the
   decode ahead of it finishes. Its completion still waits for every older
