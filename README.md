@@ -167,7 +167,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
 | RTL line coverage over the top-level runs | 98.0% (3,409 of 3,478) on the RTL with the second pipeline as a build option (98.0%, 3,365 of 3,432, on the release RTL) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 98.1% (1,297 of 1,322) on the same RTL (98.2%, 1,275 of 1,298, on the release RTL) | 90% | `make coverage` |
-| mutant rows killed | 38 of 38 run (8 of them, M43 to M52, drawn on the lines changed for the second pipeline and run alone), 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
+| mutant rows killed | 38 of 38 run, 8 of them (M43 to M52) drawn on the lines changed for the second pipeline, in 141 s with 8 at a time in `.ci/run` of c38534c; 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the release RTL and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 18 minutes (1,078 s), of which the test step 15 minutes and the mutant step 3, on be02785 (the release RTL and tests), while layouts of `nbl_out` and `nbl_symllr` with 6 threads ran on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
 
