@@ -220,6 +220,8 @@ figures, on 0711ccb.
 | `nbl_host` build for layout | 35,873 cells at two slots of 32 entries, which `make test_host` runs (44,141 at two slots of 48, 103,577 inside the whole block) | below 40,000 cells | `make pnr_synth PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2` |
 | layout of `nbl_host` at PIPES = 2, two slots of 32 entries | 39,569 cells after layout, 4,748.0 um2, 0 DRC, 0 unrouted nets, setup +865.3 / +1,281.8 ps and hold +27.5 / +18.0 ps at WC / BC, 59.5 minutes and 11.15 GB | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2` (on 2097f67, whose RTL is that of 5fa41d6) |
 | layout of `nbl_host` at PIPES = 1, two slots of 48 entries (the build of release 1.0) | 37,220 cells after layout, 4,554.8 um2, 0 DRC, 0 unrouted nets, setup +994.5 / +1,306.3 ps and hold +37.1 / +18.2 ps at WC / BC, peak 10.61 GB | the same | `make pnr PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=48` (on 2097f67; its first run ended in detailed routing when the machine ran out of memory beside a gate-level build, and the second resumed from global routing) |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`), both builds with their whole top-level suites | 66 minutes (3,971 s), of which the test step 3,636 s and the mutant step 333 s, on 49d9e6c, while a layout of `nbl_host` with 3 threads and gate-level builds ran on other cores | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores | 23 minutes (1,396 s), of which the test step 1,252 s and the mutant step 141 s, with the proofs alongside in 565 s, on c38534c (before task `progress2slow` joined the host proof), while a whole-block synthesis and a layout ran with 3 threads each on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
 
 ## Memory
 
