@@ -2251,6 +2251,32 @@ the default code of 90 entries. With one slot of 96 entries it measures
 
    make pnr PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=48
 
+With two decode pipelines ``nbl_host`` gains a third read port and a job
+table of 8, and two slots of 48 entries measure 44,141 cells. Its layout
+build at ``PNR_PIPES=2`` therefore holds two slots of 32 entries (35,873
+cells in ``make pnr_synth``), which ``make test_host`` runs as
+8-16-6-2-32-2. Both builds of ``nbl_host`` were laid out on the RTL with the
+second pipeline as a build option:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells after layout
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+   * - ``PNR_SLOTS=2 PNR_SLOT_ENTRIES=48``
+     - 37,220
+     - +994.5 / +37.1
+     - +1,306.3 / +18.2
+   * - ``PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2``
+     - 39,569
+     - +865.3 / +27.5
+     - +1,281.8 / +18.0
+
+Both have no DRC violation and no unrouted net. Detailed routing of the
+larger build peaks at 11.15 GB.
+
 Gate-level simulation
 ---------------------
 
