@@ -215,7 +215,7 @@ figures, on 0711ccb.
 | job table | 8 jobs (`CONFIG.JOBS`), at least PIPES + 3 | | `make test_host` (8-16-6-4-96-2) |
 | host proof with two cores finishing in any order | `order2`, `progress2` and `progress2slow` pass (unbounded, k-induction at depth 3, 32 and 47), with a job table of 4 | | `make formal` |
 | layout of `nbl_out` at PIPES = 2 and at PIPES = 1 | 2,163 and 2,142 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and +1,202.4 / +1,360.7 ps, hold +33.0 / +17.7 ps and +43.5 / +17.8 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2`, `make pnr PNR_TOP=nbl_out` (on c079144 and 7d645f5) |
-| whole-block netlist from X in Icarus | every valid, ready and `irq` output known from the first checked reset cycle, 225 data output bits unknown after 200 cycles, as in the one-pipeline build | control outputs known | `make gate_reset` on the netlist of `make synth SYN_PIPES=2` (`GATE_NETLIST` and `GATE_RAM_LIST` given, before `GATE_PIPES` existed) |
+| whole-block netlist from X in Icarus | every valid, ready and `irq` output known from the first checked reset cycle, 225 data output bits unknown after 200 cycles, as in the one-pipeline build | control outputs known | `make gate_reset GATE_PIPES=2` on the netlist of `make synth SYN_PIPES=2` (on 0711ccb, whose RTL is that of 5fa41d6) |
 | layout of `nbl_cnu` (one lane) on the present RTL, whose `nbl_cnu` is that of release 1.0 | 31,039 cells, 0 DRC, 0 unrouted nets, setup +1,107.1 / +1,287.6 ps and hold +40.9 / +22.6 ps at WC / BC | the same | `make pnr PNR_TOP=nbl_cnu` (on 589dfcb) |
 | `nbl_host` build for layout | 35,873 cells at two slots of 32 entries, which `make test_host` runs (44,141 at two slots of 48, 103,577 inside the whole block) | below 40,000 cells | `make pnr_synth PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2` |
 | layout of `nbl_host` at PIPES = 2, two slots of 32 entries | 39,569 cells after layout, 4,748.0 um2, 0 DRC, 0 unrouted nets, setup +865.3 / +1,281.8 ps and hold +27.5 / +18.0 ps at WC / BC, 59.5 minutes and 11.15 GB | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2` (on 2097f67, whose RTL is that of 5fa41d6) |
