@@ -20,7 +20,7 @@ GATE_JOBS ?= 3
 
 # Unit delays and timing checks are off, so the cells act as zero-delay logic
 GATE_VFLAGS := --binary --timing --timescale 1ns/1ps --build-jobs $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	-Wno-MULTIDRIVEN -Irtl -Idv/tb/top -Idv/tb/gate -DNBL_GATE --x-assign unique --x-initial unique -CFLAGS -O0 \
+	-Wno-MULTIDRIVEN -Irtl -Idv/tb/top -Idv/tb/gate -DNBL_GATE -DNBL_GATE_NETLIST --x-assign unique --x-initial unique -CFLAGS -O0 \
 	-GPIPES=$(GATE_PIPES)
 
 .PHONY: gatesim gate_check gate_reset gate_test gate_rtl

@@ -54,8 +54,8 @@ module tb_top;
   nbl_pkg::axi_rsp_t axi_rsp;
   logic irq;
 
-`ifdef NBL_GATE
-  // The synthesized netlist has no parameters and is built at the default configuration
+`ifdef NBL_GATE_NETLIST
+  // Leave the parameters to make synth, because the synthesized netlist has none
   nbl_top dut (
       .clk     (clk),
       .rst_n   (rst_n),
