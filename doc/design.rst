@@ -2340,6 +2340,22 @@ the cycle count of the test. The Icarus build and run took 3 minutes, and
 ``make gate_test`` took 12 minutes in all with four build jobs, beside a
 layout of ``nbl_enc``.
 
+On the netlist of the build with two pipelines (``make synth SYN_PIPES=2``
+on 0711ccb, whose RTL is that of 5fa41d6), ``make gate_reset GATE_PIPES=2``
+passes with the same result as the one-pipeline netlist, and ``make
+gate_test GATE_PIPES=2`` passes with 12 checks: the decode is done at cycle
+1,584, the encode at cycle 1,610, and the test ends after 1,936 cycles.
+``make gate_rtl GATE_PIPES=2`` prints the same 32 lines. Its first
+comparison failed on the RTL side, whose ``CONFIG`` read a job table of 4,
+because the testbench instantiated ``nbl_top`` without parameters whenever
+``NBL_GATE`` was defined, so the RTL was built with one pipeline. Only the
+netlist build now defines ``NBL_GATE_NETLIST``, which selects that
+instance, and the RTL side takes the configuration of the testbench. The
+netlist run was not repeated after that change, which leaves its instance
+as it was. The hierarchical Verilator build took 25 minutes with one build
+job. A build with two jobs failed when a compile of the second core's block
+found its precompiled header invalid, a race of the parallel build.
+
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``
 giving the modules plain names). Verilated whole, the netlist had not
