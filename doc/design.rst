@@ -2352,7 +2352,7 @@ because the testbench instantiated ``nbl_top`` without parameters whenever
 netlist build now defines ``NBL_GATE_NETLIST``, which selects that
 instance, and the RTL side takes the configuration of the testbench. The
 netlist run was not repeated after that change, which leaves its instance
-as it was. The hierarchical Verilator build took 25 minutes with one build
+as it was. The hierarchical Verilator build and run took about 29 minutes with one build
 job. A build with two jobs failed when a compile of the second core's block
 found its precompiled header invalid, a race of the parallel build.
 

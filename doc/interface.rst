@@ -140,7 +140,7 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4E424C10
+     - 0x4E424C11
      - block identifier and revision
    * - 0x004
      - ``CONFIG``
@@ -268,8 +268,9 @@ Register fields
 ~~~~~~~~~~~~~~~
 
 ``ID`` gives the block and its revision. The block described here is
-release 1.0, so ``ID`` reads 0x4E424C10 (``MAJOR`` 1, ``MINOR`` 0). The
-pre-releases read 0x4E424C01, revision 0.1. Software should check ``BLOCK``
+release 1.1, so ``ID`` reads 0x4E424C11 (``MAJOR`` 1, ``MINOR`` 1) in
+every build, and the ``PIPES`` register tells the builds apart. Release 1.0
+reads 0x4E424C10, and the pre-releases read 0x4E424C01, revision 0.1. Software should check ``BLOCK``
 and ``MAJOR`` and accept any ``MINOR``.
 
 .. list-table::

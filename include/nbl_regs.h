@@ -32,7 +32,7 @@
 #define NBL_SLOT_GEOM(slot) (0x060u + 4u * (uint32_t)(slot))
 #define NBL_PIPES 0x070u
 
-#define NBL_ID_VALUE 0x4E424C10u
+#define NBL_ID_VALUE 0x4E424C11u
 
 /* ID */
 #define NBL_ID_BLOCK(v) (((v) >> 8) & 0xFFFFFFu)

@@ -104,7 +104,7 @@ module nbl_host_regs #(
   localparam logic [WORD_W-1:0] REG_SLOT_GEOM = WORD_W'('h018);
   localparam logic [WORD_W-1:0] REG_PIPES = WORD_W'('h01C);
 
-  localparam logic [REG_W-1:0] ID_VALUE = REG_W'('h4E42_4C10);
+  localparam logic [REG_W-1:0] ID_VALUE = REG_W'('h4E42_4C11);
   localparam logic [RING_W-1:0] RING_SIZE_MIN = RING_W'(2);
 
   // Interrupt and error bits

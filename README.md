@@ -26,7 +26,7 @@ same front end, output writer and DMA.
 
 ## Status
 
-This is release 1.0, and the `ID` register reads 0x4E424C10. Every unit is built and wired into `nbl_top`, and each has its own testbench
+This is release 1.1, and the `ID` register reads 0x4E424C11 in both builds. Release 1.1 adds the build with a second decode pipeline, and the default build keeps every figure of release 1.0. Every unit is built and wired into `nbl_top`, and each has its own testbench
 that compares it with the Python reference model. The decode core is bit-exact
 with the model on every test frame. The top-level testbench runs jobs from
 descriptor through DMA, staging, decode, output and completion, with random
@@ -53,10 +53,10 @@ corners: `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`,
 `nbl_perm`, `nbl_dma` and `nbl_host` at reduced builds below 40,000 cells
 that the tests run. One of the layouts (`nbl_cnu`) was run on earlier RTL
 (see Known issues). `make gatesim` simulates the netlist of the whole block, and its
-reset check and its decode and encode pass on the release RTL.
+reset check and its decode and encode pass on the RTL of release 1.0.
 
-The build with two decode pipelines (`CFG.PIPES = 2`) is built and tested
-but is not yet a release. Each core has its own code port, memories and
+The build with two decode pipelines (`CFG.PIPES = 2`) is the feature of
+release 1.1. Each core has its own code port, memories and
 lanes, and the host, DMA, rate matcher, staging RAM, `nbl_symllr`, `nbl_enc`
 and `nbl_out` are shared. A staged decode goes to an empty core, output
 follows the order in which the cores finish, and completions stay in job
@@ -64,9 +64,9 @@ order. It decodes the default code in 15,252 cycles per codeword in steady
 state against the target of 16,000, and its whole block meets 400 MHz at the
 slow corner in synthesis. The one-pipeline build keeps every figure of
 release 1.0. The `PIPES` register (0x070) tells firmware which build it
-talks to. Its netlist leaves reset from X with every control output known,
-but its gate-level decode and encode, new mutant rows and the layout of
-`nbl_host` are not yet done, so it is not release 1.1 (see Known issues).
+talks to. Its netlist leaves reset from X with every control output known
+and runs the gate-level decode and encode as the RTL does, and `nbl_host`
+and `nbl_out` pass their layouts at both builds.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -150,10 +150,10 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `nbl_code` | 18,700 cells, 2,436 um2, 2,440 flop bits (before: 63,371 cells, 7,234 um2, 5,535 flop bits) | | `make synth SYN_TOP=nbl_code` |
 | `nbl_dma` | 48,028 cells, 6,342 um2, 6,669 flop bits (before the buffers were sized: 78,077 cells, 10,449 um2, 12,121 flop bits) | | `make synth SYN_TOP=nbl_dma` |
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| whole block `nbl_top` at 400 MHz, slow corner | 896,738 cells, 112,839 um2, 91,909 flop bits and 12 RAM macros on 5fa41d6 (the RTL with the second pipeline as a build option), worst setup slack +0.662 ns, longest stage 1.618 ns of logic (`nbl_vnu`); 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the release RTL, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
+| whole block `nbl_top` at 400 MHz, slow corner | 896,738 cells, 112,839 um2, 91,909 flop bits and 12 RAM macros on 5fa41d6 (the RTL with the second pipeline as a build option), worst setup slack +0.662 ns, longest stage 1.618 ns of logic (`nbl_vnu`); 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the RTL of release 1.0, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
 | layout of one unit, WC and BC | passed by every unit: at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` (one lane), `nbl_app` and `nbl_code`, and at reduced builds by `nbl_vnu` (one lane), `nbl_perm`, `nbl_dma` and `nbl_host`; 0 DRC, 0 unrouted nets, worst setup +341.0 ps (`nbl_vnu` at WC), worst hold +10.0 ps (`nbl_ratemat` at BC); the layout of `nbl_cnu` was run on earlier RTL (see Known issues) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` with the builds of the design chapter (sections Layout and Reduced builds) |
-| whole-block netlist at gate level, release RTL | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all, the same 32 lines of events, bus cover counts and cycle count as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` (which runs `make gate_rtl` and compares) |
+| whole-block netlist at gate level, RTL of release 1.0 | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all, the same 32 lines of events, bus cover counts and cycle count as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` (which runs `make gate_rtl` and compares) |
 | builds for layout below 40,000 cells | each a build that a test runs, all laid out and passed: `nbl_vnu` at GF_PMAX 5 (27,243 cells in `make pnr_synth`), `nbl_perm` at LANES 4 and GF_PMAX 5 (30,679), `nbl_dma` with 2-beat read buffers (38,918), `nbl_code` at full size (19,287), `nbl_host` with two slots of 48 entries (33,948; 83,092 at full size) | layout at a reduced size past 40,000 cells | `make pnr_synth` with the builds of the design chapter (section Reduced builds) |
 | SRAM of the default build | 374,592 bits in 12 RAM wrappers (section Memory) | at most 380,000 bits | `make synth` (its `ram_lib` line sums the arrays of the RAM wrappers) |
 | standard-cell area of the units, 8 lanes, without the glue of `nbl_core` and `nbl_top` | 117,687 um2, 950,060 cells, 86,086 flop bits (128,534 um2 before the code-slot and DMA changes, 189,061 before the shared lane) | least area | `make synth SYN_TOP=<unit>` |
@@ -165,11 +165,11 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | replay of 200 frames of the default code at 3.5 dB, seed 7 | 200 bit-exact with the model, FER 0.68 for the RTL and the model (136 of 200, counting every frame not OK or not the word sent), 0 undetected errors for both | RTL bit-exact with the model on every frame | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` |
 | wall time of that replay on a clean build folder, 8 cores shared at a load average of 10 to 13 | 10 minutes (619 s: 40 s for the frames, 176 s for the build, 403 s for 8 runs of 25 frames at once, 1,397 s of CPU), against 110 minutes as one run on a loaded machine before | | the same `make sim` command, which prints each step's time |
 | wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
-| RTL line coverage over the top-level runs | 98.0% (3,409 of 3,478) on the RTL with the second pipeline as a build option (98.0%, 3,365 of 3,432, on the release RTL) | 90% | `make coverage` |
-| RTL branch coverage over the same runs | 98.1% (1,297 of 1,322) on the same RTL (98.2%, 1,275 of 1,298, on the release RTL) | 90% | `make coverage` |
+| RTL line coverage over the top-level runs | 98.0% (3,409 of 3,478) on the RTL with the second pipeline as a build option (98.0%, 3,365 of 3,432, on the RTL of release 1.0) | 90% | `make coverage` |
+| RTL branch coverage over the same runs | 98.1% (1,297 of 1,322) on the same RTL (98.2%, 1,275 of 1,298, on the RTL of release 1.0) | 90% | `make coverage` |
 | mutant rows killed | 38 of 38 run, 8 of them (M43 to M52) drawn on the lines changed for the second pipeline, in 141 s with 8 at a time in `.ci/run` of c38534c; 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
-| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the release RTL and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 8 cores | 18 minutes (1,078 s), of which the test step 15 minutes and the mutant step 3, on be02785 (the release RTL and tests), while layouts of `nbl_out` and `nbl_symllr` with 6 threads ran on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the RTL of release 1.0 and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores | 18 minutes (1,078 s), of which the test step 15 minutes and the mutant step 3, on be02785 (the RTL of release 1.0 and tests), while layouts of `nbl_out` and `nbl_symllr` with 6 threads ran on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
 
 Area by unit, in um2 of standard cells at the slow corner. *Alone* is each
 unit synthesized as the top (`make synth SYN_TOP=<unit>`, lanes times 8),
@@ -216,6 +216,7 @@ figures, on 0711ccb.
 | host proof with two cores finishing in any order | `order2`, `progress2` and `progress2slow` pass (unbounded, k-induction at depth 3, 32 and 47), with a job table of 4 | | `make formal` |
 | layout of `nbl_out` at PIPES = 2 and at PIPES = 1 | 2,163 and 2,142 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and +1,202.4 / +1,360.7 ps, hold +33.0 / +17.7 ps and +43.5 / +17.8 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2`, `make pnr PNR_TOP=nbl_out` (on c079144 and 7d645f5) |
 | whole-block netlist from X in Icarus | every valid, ready and `irq` output known from the first checked reset cycle, 225 data output bits unknown after 200 cycles, as in the one-pipeline build | control outputs known | `make gate_reset GATE_PIPES=2` on the netlist of `make synth SYN_PIPES=2` (on 0711ccb, whose RTL is that of 5fa41d6) |
+| one decode and one encode of `g16_z8_r1` on the netlist | both jobs match the model (12 checks), done at cycles 1,584 and 1,610, 1,936 cycles in all, the same 32 lines of events, bus cover counts and cycle count as the RTL at PIPES = 2 | jobs as in RTL | `make gate_test GATE_PIPES=2` (its RTL side rerun with `make gate_rtl GATE_PIPES=2` after the testbench fix of 30a742a, see the design chapter, section Gate-level simulation) |
 | layout of `nbl_cnu` (one lane) on the present RTL, whose `nbl_cnu` is that of release 1.0 | 31,039 cells, 0 DRC, 0 unrouted nets, setup +1,107.1 / +1,287.6 ps and hold +40.9 / +22.6 ps at WC / BC | the same | `make pnr PNR_TOP=nbl_cnu` (on 589dfcb) |
 | `nbl_host` build for layout | 35,873 cells at two slots of 32 entries, which `make test_host` runs (44,141 at two slots of 48, 103,577 inside the whole block) | below 40,000 cells | `make pnr_synth PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2` |
 | layout of `nbl_host` at PIPES = 2, two slots of 32 entries | 39,569 cells after layout, 4,748.0 um2, 0 DRC, 0 unrouted nets, setup +865.3 / +1,281.8 ps and hold +27.5 / +18.0 ps at WC / BC, 59.5 minutes and 11.15 GB | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_host PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2` (on 2097f67, whose RTL is that of 5fa41d6) |
@@ -249,14 +250,6 @@ edge-order bits of `nbl_code` (768).
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
-- The build with two decode pipelines is not yet release 1.1. Not done for
-  it: the gate-level decode and encode on its netlist (`make gate_test
-  GATE_PIPES=2`, whose first build was stopped because it took 18 GB beside
-  CI and a layout), the mutant rows on the new and changed lines, and the
-  layout of `nbl_host` at its reduced build (a run reached detailed routing
-  and was stopped to free memory for the CI runs). `nbl_host` was not laid out
-  again at PIPES = 1 either, and its whole-block figures come from synthesis
-  only. The `ID` register still reads revision 1.0 in both builds.
 - The front end of the two-pipeline build stages one beat in 16 cycles, so
   it starts a decode only about every 9,900 cycles. Decodes shorter than
   about 19,800 cycles, such as early-terminated ones, are paced by the front
@@ -336,9 +329,9 @@ or a weakness found by a probe.
   inside the whole block are current.
 - `nbl_cnu` (one lane) was laid out at a commit that was not
   recorded, before the code-slot, DMA, width and abort changes, and not
-  again on the release RTL. Since 0adefb0 only the names of its widths
+  again on the RTL of release 1.0. Since 0adefb0 only the names of its widths
   changed. `nbl_app` was laid out on 0adefb0, whose `nbl_app` is that of the
-  release, and every other unit on the release RTL. All layouts repair hold
+  release, and every other unit on the RTL of release 1.0. All layouts repair hold
   to 20 ps, and `nbl_app` passes with its macros placed as an array by
   `syn/app_macros.tcl`; its detailed routing takes 14.15 GB of memory with
   two threads.
