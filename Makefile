@@ -83,7 +83,7 @@ test_model:
 
 # Supported builds other than the default, as LANES-NM-GF_PMAX or LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES-PIPES,
 # linted through a wrapper of the top
-LINT_BUILDS := 4-16-5 2-8-6 8-12-5 8-16-6-2-48 8-16-6-4-96-2 4-12-5-4-96-2
+LINT_BUILDS := 4-16-5 2-8-6 8-12-5 8-16-6-2-48 8-16-6-4-96-2 4-12-5-4-96-2 8-24-8 4-24-8
 LINT_WRAPPER := dv/lint/nbl_lint_build.sv
 
 LINT_VL := $(LINT_TOPS:%=lint_verilator_%)
@@ -113,11 +113,12 @@ lint_format:
 
 $(LINT_BUILD_RUNS): lint_build_%:
 	@echo "lint: build $*"
-	@set -- $$(echo $* | tr - ' '); \
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -Irtl -f $(RTL_F) $(LINT_WRAPPER) --top-module nbl_lint_build \
-	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -GSLOTS=$${4:-4} -GENTRIES=$${5:-96} -GPIPES=$${6:-1} && \
-	slang -q -Irtl -f $(RTL_F) $(LINT_WRAPPER) --top nbl_lint_build -G LANES=$$1 -G NM=$$2 -G PMAX=$$3 \
-	  -G SLOTS=$${4:-4} -G ENTRIES=$${5:-96} -G PIPES=$${6:-1}
+	@set -- $$(echo $* | tr - ' '); envelope=$$(( $$3 > 6 ? $$3 : 6 )); \
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) +define+NBL_GF_PMAX=$$envelope -Irtl -f $(RTL_F) $(LINT_WRAPPER) \
+	  --top-module nbl_lint_build -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -GSLOTS=$${4:-4} -GENTRIES=$${5:-96} \
+	  -GPIPES=$${6:-1} && \
+	slang -q -Irtl -D NBL_GF_PMAX=$$envelope -f $(RTL_F) $(LINT_WRAPPER) --top nbl_lint_build -G LANES=$$1 \
+	  -G NM=$$2 -G PMAX=$$3 -G SLOTS=$${4:-4} -G ENTRIES=$${5:-96} -G PIPES=$${6:-1}
 
 $(LINT_VL): lint_verilator_%:
 	@echo "lint: verilator $*"

@@ -34,19 +34,40 @@ package nbl_pkg;
       PIPES: 1
   };
 
+  // The GF(256) build, compiled with NBL_GF_PMAX at 8
+  localparam cfg_t CFG_GF256 = '{
+      LANES: 8,
+      NM: 24,
+      GF_PMAX: 8,
+      AXI_ADDR_W: 32,
+      AXI_DATA_W: 128,
+      AXI_ID_W: 4,
+      LITE_ADDR_W: 12,
+      LITE_DATA_W: 32,
+      SLOTS: 4,
+      SLOT_ENTRIES: 96,
+      PIPES: 1
+  };
+
   // Fixed-point constants
   localparam int unsigned LLR_W = 6;
   localparam int unsigned SAT = 63;
   localparam int unsigned CH_LLR_W = 6;
 
-  // Field envelope
+  // Field envelope of the compile. A package takes no parameter, so the widest field of the build is given once
+  // by NBL_GF_PMAX, and nbl_top checks it against CFG.GF_PMAX at elaboration.
+`ifndef NBL_GF_PMAX
+`define NBL_GF_PMAX 6
+`endif
   localparam int unsigned P_GF8 = 3;
   localparam int unsigned P_GF16 = 4;
   localparam int unsigned P_GF32 = 5;
   localparam int unsigned P_GF64 = 6;
-  localparam int unsigned P_MAX = P_GF64;
+  localparam int unsigned P_GF128 = 7;
+  localparam int unsigned P_GF256 = 8;
+  localparam int unsigned P_MAX = `NBL_GF_PMAX;
   localparam int unsigned Q_MAX = 1 << P_MAX;
-  localparam int unsigned FIELD_W = 3;
+  localparam int unsigned FIELD_W = (P_MAX >= 8) ? 4 : 3;
   localparam int unsigned EXP_W = P_MAX;
   // Wide enough for q itself and for the sum of two exponents
   localparam int unsigned ORDER_W = P_MAX + 1;
@@ -113,9 +134,11 @@ package nbl_pkg;
   // Primitive polynomial of GF(2^p) without its x^p term
   function automatic logic [P_MAX-1:0] prim_poly(int unsigned p);
     case (p)
-      P_GF8:   return P_MAX'('b000011);
-      P_GF16:  return P_MAX'('b000011);
-      P_GF32:  return P_MAX'('b000101);
+      P_GF8:   return P_MAX'('b011);
+      P_GF16:  return P_MAX'('b0011);
+      P_GF32:  return P_MAX'('b00101);
+      P_GF128: return P_MAX'('b0000011);
+      P_GF256: return P_MAX'('b00011101);
       default: return P_MAX'('b000011);
     endcase
   endfunction
@@ -127,6 +150,7 @@ package nbl_pkg;
     int unsigned q;
     q = 1 << p;
     table_out = '0;
+    if (p > P_MAX) return table_out;
     element = P_MAX'(1);
     for (int unsigned i = 1; i < q; i++) begin
       table_out[i] = element;
@@ -142,8 +166,9 @@ package nbl_pkg;
     logic [Q_MAX-1:0][P_MAX-1:0] table_out;
     int unsigned q;
     q = 1 << p;
-    alog = make_alog(p);
     table_out = '0;
+    if (p > P_MAX) return table_out;
+    alog = make_alog(p);
     for (int unsigned i = 1; i < q; i++) table_out[alog[i]] = P_MAX'(i);
     return table_out;
   endfunction
@@ -156,25 +181,41 @@ package nbl_pkg;
   localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF16 = make_log(P_GF16);
   localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF32 = make_log(P_GF32);
   localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF64 = make_log(P_GF64);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] ALOG_GF128 = make_alog(P_GF128);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] ALOG_GF256 = make_alog(P_GF256);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF128 = make_log(P_GF128);
+  localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF256 = make_log(P_GF256);
+
+  // Index widths of the two largest fields, clipped to the envelope so that their dead branches still elaborate
+  localparam int unsigned SEL_GF128 = (P_MAX < P_GF128) ? P_MAX : P_GF128;
+  localparam int unsigned SEL_GF256 = (P_MAX < P_GF256) ? P_MAX : P_GF256;
 
   // Power index to polynomial form for a run-time field
   function automatic logic [P_MAX-1:0] to_poly(logic [FIELD_W-1:0] p, logic [P_MAX-1:0] index);
+    logic [P_MAX-1:0] result;
     case (p)
-      FIELD_W'(P_GF16): return ALOG_GF16[index[P_GF16-1:0]];
-      FIELD_W'(P_GF32): return ALOG_GF32[index[P_GF32-1:0]];
-      FIELD_W'(P_GF64): return ALOG_GF64[index];
-      default: return ALOG_GF8[index[P_GF8-1:0]];
+      FIELD_W'(P_GF16): result = ALOG_GF16[index[P_GF16-1:0]];
+      FIELD_W'(P_GF32): result = ALOG_GF32[index[P_GF32-1:0]];
+      FIELD_W'(P_GF64): result = ALOG_GF64[index[P_GF64-1:0]];
+      default: result = ALOG_GF8[index[P_GF8-1:0]];
     endcase
+    if (P_MAX >= P_GF128 && p == FIELD_W'(P_GF128)) result = ALOG_GF128[index[SEL_GF128-1:0]];
+    if (P_MAX >= P_GF256 && p == FIELD_W'(P_GF256)) result = ALOG_GF256[index[SEL_GF256-1:0]];
+    return result;
   endfunction
 
   // Polynomial form to power index for a run-time field
   function automatic logic [P_MAX-1:0] to_index(logic [FIELD_W-1:0] p, logic [P_MAX-1:0] poly);
+    logic [P_MAX-1:0] result;
     case (p)
-      FIELD_W'(P_GF16): return LOG_GF16[poly[P_GF16-1:0]];
-      FIELD_W'(P_GF32): return LOG_GF32[poly[P_GF32-1:0]];
-      FIELD_W'(P_GF64): return LOG_GF64[poly];
-      default: return LOG_GF8[poly[P_GF8-1:0]];
+      FIELD_W'(P_GF16): result = LOG_GF16[poly[P_GF16-1:0]];
+      FIELD_W'(P_GF32): result = LOG_GF32[poly[P_GF32-1:0]];
+      FIELD_W'(P_GF64): result = LOG_GF64[poly[P_GF64-1:0]];
+      default: result = LOG_GF8[poly[P_GF8-1:0]];
     endcase
+    if (P_MAX >= P_GF128 && p == FIELD_W'(P_GF128)) result = LOG_GF128[poly[SEL_GF128-1:0]];
+    if (P_MAX >= P_GF256 && p == FIELD_W'(P_GF256)) result = LOG_GF256[poly[SEL_GF256-1:0]];
+    return result;
   endfunction
 
   // Multiply a power index by alpha^exponent

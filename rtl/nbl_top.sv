@@ -26,6 +26,14 @@ module nbl_top #(
   `include "nbl_types.svh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Refuse builds that were never synthesized or that the package cannot carry
+  if (P > nbl_pkg::P_MAX) begin : gen_field_check
+    $error("nbl_top: GF_PMAX %0d exceeds the field envelope %0d of the compile, set NBL_GF_PMAX", P, nbl_pkg::P_MAX);
+  end
+  if (PIPES > 1 && P > nbl_pkg::P_GF64) begin : gen_pipes_check
+    $error("nbl_top: two decode pipelines are not offered with GF_PMAX %0d, only up to GF(64)", P);
+  end
+
   localparam int unsigned SLOTS = nbl_pkg::SLOTS;
   localparam int unsigned SLOT_W = nbl_pkg::SLOT_W;
   localparam int unsigned CIRC_W = nbl_pkg::CIRC_W;
@@ -146,7 +154,7 @@ module nbl_top #(
   logic                                                  out_ready;
   logic             [       SYM_W-1:0]                   out_row;
   logic                                                  out_rsp_valid;
-  logic             [       LANES-1:0][        5:0]      out_poly;
+  logic             [       LANES-1:0][nbl_pkg::P_MAX-1:0] out_poly;
   logic             [       LANES-1:0]                   out_changed;
   logic             [       PIPES-1:0]                   out_hold;
   logic             [       SYM_W-1:0]                   out_frontier;
@@ -154,7 +162,7 @@ module nbl_top #(
   logic             [       PIPES-1:0]                   pipe_out_valid;
   logic             [       PIPES-1:0]                   pipe_out_ready;
   logic             [       PIPES-1:0]                   pipe_out_rsp_valid;
-  logic             [       PIPES-1:0][  LANES-1:0][5:0] pipe_out_poly;
+  logic             [       PIPES-1:0][  LANES-1:0][nbl_pkg::P_MAX-1:0] pipe_out_poly;
   logic             [       PIPES-1:0][  LANES-1:0]      pipe_out_changed;
   logic                                                  init_hold;
   logic             [       SYM_W-1:0]                   init_frontier;
