@@ -185,7 +185,7 @@ def basis_k(min1, p, q):
     """Greedy minimum basis and completed coordinate matrix."""
     keys = np.empty(q - 1, np.int64)
     for d in range(1, q):
-        keys[d - 1] = min1[d] * 64 + d
+        keys[d - 1] = min1[d] * q + d
     order = np.argsort(keys)
     basis = np.zeros(p, np.int64)
     echelon = np.zeros(p, np.int64)
