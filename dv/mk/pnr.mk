@@ -49,12 +49,15 @@ pnr_check:
 	done
 	@echo "pnr: flow and macro views found"
 
+# Field envelope of the compile, which a GF(256) build raises to 8
+PNR_DEFINES := $(if $(filter 7 8,$(PNR_GF_PMAX)),VERILOG_DEFINES="-D NBL_GF_PMAX=$(PNR_GF_PMAX)")
+
 # Run the whole flow, then read its reports
 pnr: pnr_check pnr_rams
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX), SLOTS $(PNR_SLOTS) of $(PNR_SLOT_ENTRIES) entries$(if $(PNR_PARAMS), $(PNR_PARAMS)), log in $(PNR_WORK)/flow.log"
 	@start=$$(date +%s); \
-	TMPDIR=/tmp MAKEFLAGS= VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) finish > $(PNR_WORK)/flow.log 2>&1 \
+	TMPDIR=/tmp MAKEFLAGS= $(PNR_DEFINES) VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) finish > $(PNR_WORK)/flow.log 2>&1 \
 	  || { tail -n 20 $(PNR_WORK)/flow.log; echo "pnr: flow failed"; exit 1; }; \
 	echo "pnr: flow done after $$(( $$(date +%s) - start )) s"
 	@$(MAKE) --no-print-directory pnr_report
@@ -64,7 +67,7 @@ pnr_synth: pnr_check
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr_synth: $(PNR_TOP) at LANES $(PNR_LANES), NM $(PNR_NM), GF_PMAX $(PNR_GF_PMAX), SLOTS $(PNR_SLOTS) of $(PNR_SLOT_ENTRIES) entries$(if $(PNR_PARAMS), $(PNR_PARAMS)), log in $(PNR_WORK)/synth.log"
 	@start=$$(date +%s); \
-	TMPDIR=/tmp MAKEFLAGS= VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) synth > $(PNR_WORK)/synth.log 2>&1 \
+	TMPDIR=/tmp MAKEFLAGS= $(PNR_DEFINES) VERILOG_TOP_PARAMS="CFG $(PNR_CFG) $(PNR_PARAMS)" $(MAKE) $(PNR_FLOW_ARGS) synth > $(PNR_WORK)/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_WORK)/synth.log; echo "pnr_synth: synthesis failed"; exit 1; }; \
 	echo "pnr_synth: netlist ready after $$(( $$(date +%s) - start )) s"
 	@$(PYTHON) syn/pnr_report.py --synth --top $(PNR_TOP) --reports $(PNR_REPORTS) \

@@ -2,7 +2,12 @@
 
 SYN_TOP ?= nbl_top
 SYN_PIPES ?= 1
-SYN_WORK := $(abspath $(BUILD))/syn/$(SYN_TOP)$(if $(filter-out 1,$(SYN_PIPES)),_pipes_$(SYN_PIPES))
+SYN_LANES ?= 8
+SYN_NM ?= 16
+SYN_GF_PMAX ?= 6
+SYN_DEFAULT_BUILD := $(and $(filter 1,$(SYN_PIPES)),$(filter 8,$(SYN_LANES)),$(filter 16,$(SYN_NM)),$(filter 6,$(SYN_GF_PMAX)))
+SYN_BUILD_NAME := $(if $(filter-out 1,$(SYN_PIPES)),_pipes_$(SYN_PIPES))$(if $(filter-out 8-16-6,$(SYN_LANES)-$(SYN_NM)-$(SYN_GF_PMAX)),_$(SYN_LANES)_$(SYN_NM)_$(SYN_GF_PMAX))
+SYN_WORK := $(abspath $(BUILD))/syn/$(SYN_TOP)$(SYN_BUILD_NAME)
 SYN_RESULTS := $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_OBJECTS := $(SYN_WORK)/objects/asap7/$(SYN_TOP)/base
 SYN_REPORTS := $(SYN_WORK)/timing
@@ -21,9 +26,12 @@ SYN_FLOW_ARGS = --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn
 	SYN_SOURCES="$(addprefix $(CURDIR)/,$(shell cat $(RTL_F)))" \
 	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/rams.tcl
 
-# Give a build with two decode pipelines its configuration, in the environment as make pnr does
-SYN_CFG := '{LANES:8,NM:16,GF_PMAX:6,AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:4,SLOT_ENTRIES:96,PIPES:$(SYN_PIPES)}
-SYN_ENV := $(if $(filter-out 1,$(SYN_PIPES)),VERILOG_TOP_PARAMS="CFG $(SYN_CFG)")
+# Give a build other than the default its configuration, in the environment as make pnr does, and the field
+# envelope of its compile (SYN_GF_PMAX=8 SYN_NM=24 is the GF(256) build)
+SYN_CFG := '{LANES:$(SYN_LANES),NM:$(SYN_NM),GF_PMAX:$(SYN_GF_PMAX),AXI_ADDR_W:32,AXI_DATA_W:128,AXI_ID_W:4,LITE_ADDR_W:12,LITE_DATA_W:32,SLOTS:4,SLOT_ENTRIES:96,PIPES:$(SYN_PIPES)}
+SYN_ENVELOPE := $(if $(filter 7 8,$(SYN_GF_PMAX)),$(SYN_GF_PMAX),6)
+SYN_ENV := $(if $(SYN_DEFAULT_BUILD),,VERILOG_TOP_PARAMS="CFG $(SYN_CFG)") \
+	$(if $(filter-out 6,$(SYN_ENVELOPE)),VERILOG_DEFINES="-D NBL_GF_PMAX=$(SYN_ENVELOPE)")
 
 .PHONY: synth synth_check
 
