@@ -15,8 +15,9 @@ representation. Only the rules below are used.
 Symbols and fields
 ------------------
 
-A field GF(q) has q = 2^p elements with p = 4, 5 or 6 (p = 3 is used only by
-the basis proof). The primitive polynomials are:
+A field GF(q) has q = 2^p elements with p = 4 to 8 (p = 3 is used only by
+the basis proof). A build decodes every field from GF(16) up to its GF_PMAX.
+The primitive polynomials are:
 
 .. list-table::
    :header-rows: 1
@@ -31,6 +32,10 @@ the basis proof). The primitive polynomials are:
      - x^5 + x^2 + 1
    * - GF(64)
      - x^6 + x + 1
+   * - GF(128)
+     - x^7 + x + 1
+   * - GF(256)
+     - x^8 + x^4 + x^3 + x^2 + 1
 
 Inside the block a symbol travels as a power-order index of p bits. Index 0 is
 the zero element and index i (1 to q-1) is alpha^(i-1), where alpha is the
@@ -60,8 +65,11 @@ Constants
      - 63
      - saturation value, also the LLR of a delta outside the basis span
    * - ``NM``
-     - 8, 12 or 16 (16 by default)
-     - entries kept in a truncated vector
+     - 8, 12, 16 or 24 (16 by default, 24 in the GF(256) build)
+     - list length of a truncated vector
+   * - ``NM_eff``
+     - min(NM, q)
+     - entries that a vector over GF(q) stores
    * - ``DC_MAX``
      - 32
      - largest row degree, so an edge position has 5 bits
@@ -71,12 +79,18 @@ Truncated vectors
 
 A reliability vector L(x) over the q symbols is stored in truncated form:
 
-- ``mask``: q bits, exactly NM set, bit i set when index i is stored
-  (for q < NM every bit below q is set and the unused high bits are clear).
+- ``mask``: q bits, exactly NM_eff set, bit i set when index i is stored
+  (for q <= NM every bit below q is set). Mask bits from q up to the build's
+  largest q are clear.
 - ``dec``: the position, among the set mask bits counted from bit 0, of the
-  designated hard decision.
+  designated hard decision, 0 to NM_eff-1.
 - ``llr[0..NM-2]``: the LLRs of the other stored symbols, in increasing index
-  order, skipping the decision.
+  order, skipping the decision. Only the first NM_eff-1 entries are used.
+
+When q < NM (GF(16) in a build with NM = 24) the vector is stored whole, and
+list entries NM_eff-1 to NM-2 are unused. They are written as 0 and every
+reader ignores them, so they add no deviation to the trellis and do not
+enter the fill value.
 
 The decision's LLR is 0 by definition and every stored LLR lies in 0 to SAT.
 The smallest stored LLR is therefore 0, and the decision always holds it.
@@ -86,7 +100,7 @@ Reading a stored vector as a full vector gives, for every symbol x:
 - 0 for the decision,
 - its listed LLR for any other stored symbol,
 - the *fill value* F for a symbol that is not stored, where F is the largest
-  of the NM-1 listed LLRs (0 when all are 0).
+  of the NM_eff-1 listed LLRs (0 when all are 0).
 
 Unstored symbols read as F rather than as SAT because a vector whose stored
 entries all tie (an erased symbol) would otherwise rule out q - NM symbols
@@ -100,14 +114,14 @@ by e positions, keeps bit 0 in place, and reorders the list and the decision
 position so that they again follow increasing index order. The values do not
 change.
 
-Selecting the NM entries
-------------------------
+Selecting the stored entries
+----------------------------
 
 Every writer of a truncated vector (the channel converter and the variable
 node) starts from a full vector v(x) of values in 0 to SAT and a priority
 order, and selects:
 
-- the NM symbols that come first when sorted by (v(x), priority of x),
+- the NM_eff symbols that come first when sorted by (v(x), priority of x),
 - as decision, the symbol with the highest priority among those with v(x) = 0.
 
 The priority of a symbol is its index *in the variable domain*: index 0 first,
@@ -130,17 +144,19 @@ The channel vector of the symbol is
 
    c(x) = min(SAT, sum of |l_b| over the bits b where bit b of x differs from h_b)
 
-where |-32| = 32. The symbol whose bits equal h has c = 0, so no
-renormalization is needed. The NM entries and the decision are then selected
+where |-32| = 32. The rule is the same at every p. At p = 7 and 8 the sum
+can reach 224 and 256, and it saturates at SAT like any other sum, without
+scaling. The symbol whose bits equal h has c = 0, so no
+renormalization is needed. The NM_eff entries and the decision are then selected
 with priority in the variable domain.
 
 Two kinds of symbol get a fixed vector instead:
 
 - a *punctured* symbol (first ``punct_cols`` block columns) is an erasure. Its
-  bit LLRs are 0, so every c(x) is 0. Selection keeps indices 0 to NM-1, the
+  bit LLRs are 0, so every c(x) is 0. Selection keeps indices 0 to NM_eff-1, the
   decision is index 0 and every listed LLR is 0.
 - a *shortened* symbol (the last ``short_syms`` information symbols) is a known
-  zero. Its vector stores indices 0 to NM-1 with the decision at index 0 and
+  zero. Its vector stores indices 0 to NM_eff-1 with the decision at index 0 and
   every listed LLR at SAT, whatever the staged LLRs hold.
 
 The decision of each channel vector is kept as the symbol's *channel
@@ -212,7 +228,8 @@ Check state
    The compressed state of the row is S, r, coord_0 to coord_{p-1}, and for
    k < r the element values min1_k, r_k and edge_k. Fields for k >= r, and
    for i or k >= p in a build with larger GF_PMAX, are zero. At GF_PMAX = 6
-   the state has 6 + 3 + 36 + 6 x (6 + 6 + 5) = 147 bits. The field that
+   the state has 6 + 3 + 36 + 6 x (6 + 6 + 5) = 147 bits, and at
+   GF_PMAX = 8 it has 8 + 4 + 64 + 8 x 17 = 212 bits. The field that
    holds r_k is named ``min2`` in ``state_t``.
 
 Basis recovery
@@ -247,7 +264,7 @@ Phase 1 (variable to check)
       a(x) = SAT, and u_raw(x) = a(x) - c2v_old(x) otherwise.
    2. Renormalize and saturate: u(x) = min(SAT, u_raw(x) - m) with
       m = min over all x of u_raw(x).
-   3. Select NM entries and the decision with variable-domain priority. The
+   3. Select NM_eff entries and the decision with variable-domain priority. The
       truncated u with its decision y_n goes to the check node.
 
 Phase 2 (APP update)
@@ -257,7 +274,7 @@ Phase 2 (APP update)
    3. Renormalize and saturate: app(x) = SAT when w(x) >= SAT and
       w(x) > m2, and app(x) = min(SAT, w(x) - m2) otherwise, with
       m2 = min over all x of w(x).
-   4. Select NM entries and the decision with variable-domain priority,
+   4. Select NM_eff entries and the decision with variable-domain priority,
       rotate back to the variable domain and write the APP.
 
    The new y_n (the decision of u) is written to the edge memory for the next

@@ -21,7 +21,7 @@ Package
    * - module
      - contents
    * - ``gf``
-     - GF(2^p) in power order for p = 3 to 6, with the primitive polynomials of the specification
+     - GF(2^p) in power order for p = 3 to 8, with the primitive polynomials of the specification
    * - ``codes``
      - the code family, its generator and the table file format
    * - ``encoder``
@@ -143,6 +143,48 @@ order, except in the two codes marked as shuffled.
      - 3 x 32
      - 93
      - 32 block columns, N = 1,504
+   * - g256_r56
+     - GF(256)
+     - 63
+     - 4 x 24
+     - 90
+     - GF(256) reference code, the default code's shape, no 4-cycle
+   * - g128_r56
+     - GF(128)
+     - 63
+     - 4 x 24
+     - 90
+     - GF(128) code of the reference shape, no 4-cycle
+   * - g256_z8_r1
+     - GF(256)
+     - 8
+     - 1 x 12
+     - 12
+     - one layer, Z = LANES, dc = 12
+   * - g256_z21
+     - GF(256)
+     - 21
+     - 2 x 8
+     - 15
+     - small GF(256) code
+   * - g128_z8_r1
+     - GF(128)
+     - 8
+     - 1 x 8
+     - 8
+     - one layer, Z = LANES, dc = 8
+   * - g128_z21
+     - GF(128)
+     - 21
+     - 2 x 8
+     - 15
+     - small GF(128) code
+
+The GF(128) and GF(256) codes come from the same generator as the default
+code, each with its own draw of shifts and coefficients. Their table words
+carry the exponent in bits [15:8] and the geometry word carries p in bits
+[3:0]. Both fields are wider than those of the GF(64) codes, whose files are
+unchanged because the added bits are 0.
 
 Channel
 -------
@@ -154,6 +196,16 @@ sits outside the block, delivers the stored bit LLR round(1.5 x 2y / sigma^2),
 clipped to -32 to 31. The scale of 1.5 gave the lowest fixed-point FER among
 the scales tried (0.5 to 2.0, see below). It belongs to the demapper, so you
 can change it without touching the stored 6-bit format.
+
+The channel vectors of GF(128) and GF(256) follow the rule of the lower
+fields, so the bit-LLR sum saturates at SAT without scaling. Short runs of
+the fixed-point model at NM = 24 compared it with the sum shifted right by
+one at p >= 7 (the option ``VARIANT_CHANNEL_HALF``, model name
+``fixed:CHANNEL_HALF``), and the shift raised the frame error rate on
+g256_r56 and on g128_r56. The rule at p = 7 and 8 is frozen only after the
+5,000-frame comparison with the floating-point decoder on both codes, as
+``make accuracy`` runs it with ``ACC_OPTIONS="--code g256_r56 --nm 24"`` and
+``ACC_OPTIONS="--code g128_r56 --nm 24"``.
 
 HARQ
 ----
@@ -196,8 +248,8 @@ specification.
      - the full vector, the unstored flags and the fill value
    * - ``TVec.multiply(e)``, ``TVec.divide(e)``
      - the vector multiplied or divided by alpha^e
-   * - ``TVec.pack(64)``, ``TVec.unpack(word, q, nm)``
-     - the bits of ``vec_t`` and back
+   * - ``TVec.pack(q_build)``, ``TVec.unpack(word, q, nm)``
+     - the bits of ``vec_t`` of a build whose largest field has q_build elements (64, or 256 at GF_PMAX 8) and back
    * - ``select(values, e, nm)``
      - the radix select of a full check-domain vector of an edge with coefficient alpha^e
    * - ``channel_vector(bits, p, kind)``
@@ -219,6 +271,13 @@ The edge field of a state depends on the arrival order when min1 ties, so pass
 the order in which the hardware presents the edges when you compare states.
 The outputs of ``recover`` do not depend on it.
 
+Every function keeps NM_eff = min(NM, q) entries. A GF(16) vector made with
+NM = 24 has 16 mask bits set, a decision position below 16 and 15 listed
+LLRs. ``pack`` writes its 8 unused list entries as 0, and ``unpack`` reads
+them as 0 whatever the word holds there, as the specification requires of
+every reader. At NM = 24 and q_build = 256 a ``vec_t`` has 399 bits, and
+``State.pack(8)`` gives 212 bits.
+
 Checks
 ------
 
@@ -237,6 +296,14 @@ attempt fails alone and the combined second attempt ends OK on the
 transmitted word, checked with galois. One more test compares the second values on
 random rows at GF(16), GF(32) and GF(64) with the plain search over every
 delta that the model ran for this rule while it was an option.
+
+The galois check of H c^T runs at p = 7 and 8 wherever it runs at p <= 6:
+on every word that ``encoder.encode`` returns to a case writer, on every OK
+decode of ``cases.make_frame`` and ``harq.decode``, and in the tests. The
+tests also check that galois's own default polynomials of GF(128) and
+GF(256) are those of the specification, compare the decoder with the plain
+implementation on g128_z8_r1 and g256_z8_r1 at NM = 24, and decode GF(16)
+frames at NM = 16 and NM = 24 to the same decisions in every iteration.
 
 Accuracy
 --------

@@ -84,7 +84,7 @@ class Code:
         """Raise ValueError when the code is outside the slot envelope."""
         problems = []
         groups = -(-self.z // lanes) * lanes
-        if self.p not in (4, 5, 6):
+        if self.p not in (4, 5, 6, 7, 8):
             problems.append("field")
         if not lanes <= self.z <= Z_MAX:
             problems.append("Z")
@@ -138,17 +138,26 @@ class Code:
 
     # Table words
 
+    @property
+    def exp_bits(self):
+        """Exponent field of a table word: 6 bits up to GF(64), 8 above."""
+        return 6 if self.p <= 6 else 8
+
+    @property
+    def field_bits(self):
+        return 3 if self.p <= 6 else 4
+
     def table_words(self):
         return [
             (entry.shift & 0x3F)
-            | ((entry.exp & 0x3F) << 8)
+            | ((entry.exp & 0xFF) << 8)
             | ((entry.col & 0x1F) << 16)
             | ((entry.row & 0x7) << 24)
             for entry in self.entries
         ]
 
     def geom_word(self):
-        return (self.p & 0x7) | ((self.z & 0x3F) << 8) | ((self.rows & 0xF) << 16) | ((self.cols & 0x3F) << 24)
+        return (self.p & 0xF) | ((self.z & 0x3F) << 8) | ((self.rows & 0xF) << 16) | ((self.cols & 0x3F) << 24)
 
     def write(self, directory):
         os.makedirs(directory, exist_ok=True)
@@ -158,12 +167,12 @@ class Code:
                         f"{len(self.entries)} circulants, N={self.n}, K={self.k}\n")
             if self.note:
                 table.write(f"// {self.note}\n")
-            table.write("// word: [5:0] shift, [13:8] exponent, [20:16] column, [26:24] row\n")
+            table.write(f"// word: [5:0] shift, [{7 + self.exp_bits}:8] exponent, [20:16] column, [26:24] row\n")
             for word in self.table_words():
                 table.write(f"{word:08x}\n")
         with open(os.path.join(directory, f"{self.name}.geom"), "w") as geom:
             geom.write(HEADER + "\n")
-            geom.write("// word: [2:0] p, [13:8] Z, [19:16] rows, [29:24] cols\n")
+            geom.write(f"// word: [{self.field_bits - 1}:0] p, [13:8] Z, [19:16] rows, [29:24] cols\n")
             geom.write(f"{self.geom_word():08x}\n")
 
 
@@ -181,12 +190,12 @@ def read_hex_words(path):
 def load(directory, name):
     """Read a code back from its .hex and .geom files."""
     (geom,) = read_hex_words(os.path.join(directory, f"{name}.geom"))
-    p = geom & 0x7
+    p = geom & 0xF
     z = (geom >> 8) & 0x3F
     rows = (geom >> 16) & 0xF
     cols = (geom >> 24) & 0x3F
     entries = [
-        Entry(row=(w >> 24) & 0x7, col=(w >> 16) & 0x1F, shift=w & 0x3F, exp=(w >> 8) & 0x3F)
+        Entry(row=(w >> 24) & 0x7, col=(w >> 16) & 0x1F, shift=w & 0x3F, exp=(w >> 8) & 0xFF)
         for w in read_hex_words(os.path.join(directory, f"{name}.hex"))
     ]
     return Code(name=name, p=p, z=z, rows=rows, cols=cols, entries=entries)
@@ -219,6 +228,12 @@ FAMILY = [
     Spec("g32_r8", 5, 32, 8, 16, parity="staircase", info_per_row=6,
          note="eight layers, staircase parity, 256 check rows"),
     Spec("g16_c32", 4, 47, 3, 32, note="32 block columns, N=1504"),
+    Spec("g256_r56", 8, 63, 4, 24, note="GF(256) reference code, rate 5/6"),
+    Spec("g128_r56", 7, 63, 4, 24, note="GF(128) code of the reference shape, rate 5/6"),
+    Spec("g256_z8_r1", 8, 8, 1, 12, note="one layer, Z equal to LANES, dc 12, GF(256)"),
+    Spec("g256_z21", 8, 21, 2, 8, note="small GF(256) code"),
+    Spec("g128_z8_r1", 7, 8, 1, 8, note="one layer, Z equal to LANES, dc 8, GF(128)"),
+    Spec("g128_z21", 7, 21, 2, 8, note="small GF(128) code"),
 ]
 
 

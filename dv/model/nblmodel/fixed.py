@@ -48,6 +48,7 @@ VARIANT_PUNCT_REGEN = 1 << 32
 VARIANT_DIAG_PUNCT_EXACT = 1 << 33
 VARIANT_DIAG_PUNCT_ERASED = 1 << 34
 VARIANT_PUNCT_SECOND_WHOLE = 1 << 35
+VARIANT_CHANNEL_HALF = 1 << 36
 VARIANT_SECOND = VARIANT_REPLACE_TOP | VARIANT_REPLACE_ANY_EDGE | VARIANT_BOUNDED | VARIANT_OWN_MIN2
 
 STATUS_OK = 0
@@ -595,8 +596,9 @@ def regen_u_k(messages, layer, q):
 
 
 @njit(cache=True)
-def channel_k(llr_bits, kind, nm, p, q, poly_of, identity):
-    """Channel vector of one symbol. kind: 0 normal, 1 punctured, 2 shortened."""
+def channel_k(llr_bits, kind, nm, p, q, poly_of, identity, shift=0):
+    """Channel vector of one symbol. kind: 0 normal, 1 punctured, 2 shortened.
+    The bit-LLR sum is shifted right by `shift` before it saturates."""
     stored = np.zeros(q, np.bool_)
     val = np.zeros(q, np.int64)
     if kind == 2:
@@ -618,7 +620,7 @@ def channel_k(llr_bits, kind, nm, p, q, poly_of, identity):
             for b in range(p):
                 if (diff >> b) & 1:
                     total += abs(llr_bits[b])
-            c[x] = min(SAT, total)
+            c[x] = min(SAT, total >> shift)
     stored, decision = select_k(c, identity, nm, q)
     for x in range(q):
         if stored[x]:
@@ -879,8 +881,9 @@ class Result:
     app0: tuple  # expanded channel vectors (stored, val, dec)
 
 
-def channel_vectors(code, staged, punct_cols=0, short_syms=0, nm=NM_DEFAULT):
-    """APP init from the staged bit LLRs (array N x p of signed ints)."""
+def channel_vectors(code, staged, punct_cols=0, short_syms=0, nm=NM_DEFAULT, variant=0):
+    """APP init from the staged bit LLRs (array N x p of signed ints).
+    VARIANT_CHANNEL_HALF (experimental) halves the bit-LLR sum at p >= 7."""
     gf = field(code.p)
     kinds = symbol_kinds(code, punct_cols, short_syms)
     stored = np.zeros((code.n, code.q), np.bool_)
@@ -888,8 +891,9 @@ def channel_vectors(code, staged, punct_cols=0, short_syms=0, nm=NM_DEFAULT):
     dec = np.zeros(code.n, np.int64)
     identity = np.arange(code.q)
     staged = np.asarray(staged, np.int64).reshape(code.n, code.p)
+    shift = 1 if (variant & VARIANT_CHANNEL_HALF) and code.p >= 7 else 0
     for sym in range(code.n):
-        s, v, d = channel_k(staged[sym], kinds[sym], nm, code.p, code.q, gf.poly_of, identity)
+        s, v, d = channel_k(staged[sym], kinds[sym], nm, code.p, code.q, gf.poly_of, identity, shift)
         stored[sym], val[sym], dec[sym] = s, v, d
     return stored, val, dec
 
@@ -899,7 +903,7 @@ def decode(code, staged, max_iter=10, et=True, punct_cols=0, short_syms=0, nm=NM
     """Decode one frame from staged bit LLRs (N x p, mother layout)."""
     arrays = code_arrays(code)
     gf = arrays.gf
-    stored, val, dec = channel_vectors(code, staged, punct_cols, short_syms, nm)
+    stored, val, dec = channel_vectors(code, staged, punct_cols, short_syms, nm, variant)
     app0 = (stored.copy(), val.copy(), dec.copy())
     channel_dec = dec.copy()
     status, iterations, decisions = decode_k(
@@ -922,7 +926,11 @@ class TVec:
     nm: int
     mask: int
     dec: int  # position among the set mask bits
-    llr: list  # NM-1 values in increasing index order, decision skipped
+    llr: list  # NM-1 values in increasing index order, decision skipped, unused entries 0
+
+    @property
+    def nm_eff(self):
+        return min(self.nm, self.q)
 
     @staticmethod
     def from_expanded(stored, val, decision, nm=NM_DEFAULT):
@@ -958,7 +966,7 @@ class TVec:
         return full, unstored
 
     def fill(self):
-        return max(self.llr[: min(self.q, self.nm) - 1], default=0)
+        return max(self.llr[: self.nm_eff - 1], default=0)
 
     def multiply(self, e):
         """Multiply by alpha^e (rotate the nonzero symbols)."""
@@ -975,10 +983,13 @@ class TVec:
         return self.multiply(-e)
 
     def pack(self, q_build=64):
-        """Bits of vec_t {mask, dec, llr[NM-2:0]} at a build with Q = q_build."""
+        """Bits of vec_t {mask, dec, llr[NM-2:0]} at a build with Q = q_build.
+        List entries from NM_eff - 1 up are written as 0."""
+        if self.q > q_build:
+            raise ValueError(f"GF({self.q}) vector on a build with Q = {q_build}")
         dec_w = max(1, (self.nm - 1).bit_length())
         word = 0
-        for j, value in enumerate(self.llr):
+        for j, value in enumerate(self.llr[: self.nm_eff - 1]):
             word |= (value & 0x3F) << (W * j)
         word |= self.dec << (W * (self.nm - 1))
         word |= self.mask << (W * (self.nm - 1) + dec_w)
@@ -990,8 +1001,11 @@ class TVec:
 
     @staticmethod
     def unpack(word, q, nm=NM_DEFAULT):
+        """Vector of a vec_t word. List entries from NM_eff - 1 up are read
+        as 0, whatever the word holds there."""
         dec_w = max(1, (nm - 1).bit_length())
-        llr = [(word >> (W * j)) & 0x3F for j in range(nm - 1)]
+        used = min(nm, q) - 1
+        llr = [(word >> (W * j)) & 0x3F if j < used else 0 for j in range(nm - 1)]
         dec = (word >> (W * (nm - 1))) & ((1 << dec_w) - 1)
         mask = (word >> (W * (nm - 1) + dec_w)) & ((1 << q) - 1)
         return TVec(q, nm, mask, dec, llr)
