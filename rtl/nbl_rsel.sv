@@ -84,6 +84,7 @@ module nbl_rsel #(
   logic [DIGITS-1:1][K_W-1:0] left;
   logic [DIGIT_W-1:0] chosen_digit;
   logic [K_W-1:0] remaining;
+  logic [K_W-1:0] keep;
 
   // Decision
   logic [Q-1:0] at_floor;
@@ -162,16 +163,27 @@ module nbl_rsel #(
     );
   end
 
+  // Keep NM entries, or the whole field where it has fewer symbols. Only a build whose NM exceeds
+  // the order of GF(16) has such a field.
+  if (NM > (1 << nbl_pkg::P_GF16)) begin : gen_keep_field
+    logic [nbl_pkg::FIELD_W-1:0] count_field;
+    assign count_field = s1_valid ? s1_field : field_p;
+    assign keep = ((ORDER_W'(1) << count_field) < ORDER_W'(NM)) ? K_W'(ORDER_W'(1) << count_field) :
+        K_W'(NM);
+  end else begin : gen_keep_nm
+    assign keep = K_W'(NM);
+  end
+
   // Pick the highest digit that still leaves fewer than NM below. The counts grow with the digit,
   // so the passing digits run from 1 up and the last of them is picked with a one-hot select. With
   // none passing, stage 1 leaves all NM entries and stage 2 the entries that stage 1 left.
   always_comb begin
     for (int unsigned d = 1; d < DIGITS; d++) begin
-      pass[d] = count[d] < COUNT_W'(NM);
-      left[d] = K_W'(NM) - K_W'(count[d]);
+      pass[d] = count[d] < COUNT_W'(keep);
+      left[d] = keep - K_W'(count[d]);
     end
     chosen_digit = '0;
-    remaining = pass[1] ? '0 : (s1_valid ? s1_need : K_W'(NM));
+    remaining = pass[1] ? '0 : (s1_valid ? s1_need : keep);
     for (int unsigned d = 1; d < DIGITS; d++) begin
       if (pass[d] && (d == DIGITS - 1 || !pass[d+1])) begin
         chosen_digit = chosen_digit | DIGIT_W'(d);

@@ -71,6 +71,7 @@ module nbl_vec_pack #(
   logic [LLR_W-1:0] late_floor;
   logic [LIST-1:0][LLR_W-1:0] merged;
   logic [LIST-1:0][LLR_W-1:0] renormalized;
+  logic [LIST-1:0] unused;
 
   // Count the unlisted symbols below each symbol
   nbl_vnu_prefix #(
@@ -193,11 +194,27 @@ module nbl_vec_pack #(
     end
   end
 
+  // Clear the list entries past the field, which has fewer symbols than NM only on a build whose NM
+  // exceeds the order of GF(16)
+  if (NM > (1 << nbl_pkg::P_GF16)) begin : gen_short_field
+    logic [nbl_pkg::FIELD_W-1:0] list_field;
+    always_ff @(posedge clk) begin
+      if (in_valid) list_field <= field_p;
+    end
+    always_comb begin
+      for (int unsigned j = 0; j < LIST; j++) begin
+        unused[j] = nbl_pkg::ORDER_W'(j + 1) >= (nbl_pkg::ORDER_W'(1) << list_field);
+      end
+    end
+  end else begin : gen_full_list
+    assign unused = '0;
+  end
+
   always_ff @(posedge clk) begin
     if (late_valid) begin
       out_vec.mask <= late_mask;
-      out_vec.dec <= late_position;
-      out_vec.llr <= renormalized;
+      out_vec.dec  <= late_position;
+      for (int unsigned j = 0; j < LIST; j++) out_vec.llr[j] <= unused[j] ? '0 : renormalized[j];
       out_side <= late_side;
     end
   end

@@ -15,8 +15,8 @@ VNU_VERILATOR_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fata
 	--x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Builds as LANES-NM-GF_PMAX
-VNU_CONFIGS := 8-16-6 4-12-6 2-8-5 8-16-5
-RSEL_CONFIGS := 8-16-6 2-8-5
+VNU_CONFIGS := 8-16-6 4-12-6 2-8-5 8-16-5 8-24-8 4-24-8
+RSEL_CONFIGS := 8-16-6 2-8-5 8-24-8
 VNU_RUNS := $(VNU_CONFIGS:%=test_vnu_%)
 RSEL_RUNS := $(RSEL_CONFIGS:%=test_rsel_%)
 
@@ -29,12 +29,15 @@ $(VNU_VEC)_%/counts.hex: dv/tb/vnu/vnu_vectors.py $(wildcard dv/model/nblmodel/*
 	$(PYTHON) dv/tb/vnu/vnu_vectors.py --nm $$2 --pmax $$3 --seed $(VNU_SEED) --rows $(VNU_ROWS) \
 	  --out $(VNU_VEC)_$*
 
+# Set the field envelope of the compile from GF_PMAX
+vnu_define = $(if $(filter 7 8,$(lastword $(subst -, ,$(1)))),+define+NBL_GF_PMAX=$(lastword $(subst -, ,$(1))))
+
 # Build and run the variable-node testbench of one configuration
 $(VNU_RUNS): test_vnu_%: $(VNU_VEC)_%/counts.hex
 	@set -o pipefail; cfg=$*; set -- $$(echo $$cfg | tr - ' '); \
 	rm -f $(VNU_BUILD)/vnu_$$cfg.log $(VNU_BUILD)/vnu_$$cfg.status; \
 	echo "test_vnu: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
-	$(VERILATOR) $(VNU_VERILATOR_FLAGS) -Irtl $(VNU_RTL) dv/tb/vnu/tb_vnu.sv --top-module tb_vnu \
+	$(VERILATOR) $(VNU_VERILATOR_FLAGS) $(call vnu_define,$*) -Irtl $(VNU_RTL) dv/tb/vnu/tb_vnu.sv --top-module tb_vnu \
 	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(VNU_BUILD)/obj_vnu_$$cfg -o tb_vnu \
 	  > $(VNU_BUILD)/vnu_$$cfg.build.log 2>&1 \
 	&& $(VNU_BUILD)/obj_vnu_$$cfg/tb_vnu +vectors=$(VNU_VEC)_$$cfg \
@@ -47,7 +50,7 @@ $(RSEL_RUNS): test_rsel_%: $(VNU_VEC)_%/counts.hex
 	@set -o pipefail; cfg=$*; set -- $$(echo $$cfg | tr - ' '); \
 	rm -f $(VNU_BUILD)/rsel_$$cfg.log $(VNU_BUILD)/rsel_$$cfg.status; \
 	echo "test_vnu: select LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
-	$(VERILATOR) $(VNU_VERILATOR_FLAGS) -Irtl $(VNU_RTL) dv/tb/vnu/tb_rsel.sv --top-module tb_rsel \
+	$(VERILATOR) $(VNU_VERILATOR_FLAGS) $(call vnu_define,$*) -Irtl $(VNU_RTL) dv/tb/vnu/tb_rsel.sv --top-module tb_rsel \
 	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(VNU_BUILD)/obj_rsel_$$cfg -o tb_rsel \
 	  > $(VNU_BUILD)/rsel_$$cfg.build.log 2>&1 \
 	&& $(VNU_BUILD)/obj_rsel_$$cfg/tb_rsel +vectors=$(VNU_VEC)_$$cfg \

@@ -28,33 +28,35 @@ module tb_rsel;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned SIDE_W = 16;
+  localparam int unsigned FIELD_BITS = nbl_pkg::FIELD_W;
+  localparam int unsigned SYM_W = (PMAX > 6) ? PMAX : 6;
 
   typedef struct packed {
-    logic [2:0] field;
-    logic [5:0] rotate;
+    logic [FIELD_BITS-1:0] field;
+    logic [SYM_W-1:0] rotate;
     full_t value;
   } select_in_t;
 
   typedef struct packed {
     logic [Q-1:0] mask;
-    logic [5:0] dec;
+    logic [SYM_W-1:0] dec;
     vec_t vec;
   } select_out_t;
 
   logic clk;
   logic rst_n;
   logic in_valid;
-  logic [2:0] field_p;
-  logic [5:0] in_rotate;
+  logic [FIELD_BITS-1:0] field_p;
+  logic [SYM_W-1:0] in_rotate;
   full_t in_value;
   logic [SIDE_W-1:0] in_side;
   logic select_valid;
   logic [Q-1:0] select_mask;
-  logic [5:0] select_dec;
+  logic [SYM_W-1:0] select_dec;
   logic [Q/2-1:0] select_half_listed;
   logic [Q/2-1:0][nbl_pkg::LLR_W-1:0] select_half_value;
   logic [SIDE_W-1:0] select_side;
-  logic [2:0] select_field;
+  logic [FIELD_BITS-1:0] select_field;
   logic pack_valid;
   vec_t pack_vec;
   logic [SIDE_W-1:0] pack_side;
@@ -73,7 +75,7 @@ module tb_rsel;
 
   nbl_rsel #(
       .CFG   (CFG),
-      .SIDE_W(SIDE_W + 3)
+      .SIDE_W(SIDE_W + FIELD_BITS)
   ) dut_select (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -184,9 +186,9 @@ module tb_rsel;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_value = full_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    in_rotate = 6'($urandom);
+    in_rotate = SYM_W'($urandom);
     in_side = '0;
-    field_p = 3'd4;
+    field_p = FIELD_BITS'(4);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -203,7 +205,7 @@ module tb_rsel;
       @(negedge clk);
       in_valid  = 1'b0;
       in_value  = full_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-      in_rotate = 6'($urandom);
+      in_rotate = SYM_W'($urandom);
       @(negedge clk);
       if ($urandom % 8 == 0) @(negedge clk);
       if (i % 100 == 99) $display("tb_rsel: %0d records sent", i + 1);

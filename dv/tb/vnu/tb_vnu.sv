@@ -30,12 +30,14 @@ module tb_vnu;
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
   localparam int unsigned SIDE_W = 16;
+  localparam int unsigned FIELD_BITS = nbl_pkg::FIELD_W;
+  localparam int unsigned SYM_W = (PMAX > 6) ? PMAX : 6;
 
   typedef struct packed {
-    logic [2:0] field;
-    logic [5:0] exponent;
+    logic [FIELD_BITS-1:0] field;
+    logic [SYM_W-1:0] exponent;
     logic [EDGE_W-1:0] edge_pos;
-    logic [5:0] y_old;
+    logic [SYM_W-1:0] y_old;
     logic first;
     state_t state;
     vec_t app;
@@ -43,15 +45,15 @@ module tb_vnu;
 
   typedef struct packed {
     vec_t u;
-    logic [5:0] y;
-    logic [5:0] app_dec;
+    logic [SYM_W-1:0] y;
+    logic [SYM_W-1:0] app_dec;
   } p1_out_t;
 
   typedef struct packed {
-    logic [2:0] field;
-    logic [5:0] exponent;
+    logic [FIELD_BITS-1:0] field;
+    logic [SYM_W-1:0] exponent;
     logic [EDGE_W-1:0] edge_pos;
-    logic [5:0] y_old;
+    logic [SYM_W-1:0] y_old;
     logic first;
     state_t state_old;
     state_t state_new;
@@ -60,29 +62,29 @@ module tb_vnu;
 
   typedef struct packed {
     vec_t app_new;
-    logic [5:0] y_new;
+    logic [SYM_W-1:0] y_new;
     logic flip;
   } p2_out_t;
 
   typedef struct packed {
-    logic [2:0] field;
+    logic [FIELD_BITS-1:0] field;
     full_t value;
   } init_in_t;
 
   typedef struct packed {
     vec_t vec;
-    logic [5:0] dec;
+    logic [SYM_W-1:0] dec;
   } init_out_t;
 
   logic clk;
   logic rst_n;
-  logic [2:0] field_p;
+  logic [FIELD_BITS-1:0] field_p;
   logic p1_valid;
   logic p2_valid;
   vec_t in_app;
-  logic [5:0] in_exponent;
+  logic [SYM_W-1:0] in_exponent;
   logic [EDGE_W-1:0] in_edge;
-  logic [5:0] in_y_old;
+  logic [SYM_W-1:0] in_y_old;
   logic in_first;
   state_t in_state_old;
   state_t in_state_new;
@@ -94,9 +96,9 @@ module tb_vnu;
   logic p2_out_valid;
   logic init_out_valid;
   vec_t out_vec;
-  logic [5:0] out_y;
-  logic [5:0] out_dec;
-  logic [5:0] out_app_dec;
+  logic [SYM_W-1:0] out_y;
+  logic [SYM_W-1:0] out_dec;
+  logic [SYM_W-1:0] out_app_dec;
   logic out_flip;
   logic [SIDE_W-1:0] out_side;
 
@@ -177,9 +179,9 @@ module tb_vnu;
     in_app = vec_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     in_state_old = state_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
     in_state_new = state_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
-    in_exponent = 6'($urandom);
+    in_exponent = SYM_W'($urandom);
     in_edge = EDGE_W'($urandom);
-    in_y_old = 6'($urandom);
+    in_y_old = SYM_W'($urandom);
     in_first = 1'($urandom);
     in_side = SIDE_W'($urandom);
   endtask
@@ -319,16 +321,16 @@ module tb_vnu;
   endtask
 
   // Field of a record, held in its top bits
-  function automatic logic [2:0] p1_field(input int unsigned index);
-    return p1_in_mem[index][$bits(p1_in_t)-1-:3];
+  function automatic logic [FIELD_BITS-1:0] p1_field(input int unsigned index);
+    return p1_in_mem[index][$bits(p1_in_t)-1-:FIELD_BITS];
   endfunction
 
-  function automatic logic [2:0] p2_field(input int unsigned index);
-    return p2_in_mem[index][$bits(p2_in_t)-1-:3];
+  function automatic logic [FIELD_BITS-1:0] p2_field(input int unsigned index);
+    return p2_in_mem[index][$bits(p2_in_t)-1-:FIELD_BITS];
   endfunction
 
-  function automatic logic [2:0] init_field(input int unsigned index);
-    return init_in_mem[index][$bits(init_in_t)-1-:3];
+  function automatic logic [FIELD_BITS-1:0] init_field(input int unsigned index);
+    return init_in_mem[index][$bits(init_in_t)-1-:FIELD_BITS];
   endfunction
 
   // Find the end of the records of one field

@@ -31,6 +31,8 @@ class Layout:
         self.vec_w = fixed.TVec.pack_width(nm, self.q_build)
         self.state_w = fixed.State.pack_width(pmax)
         self.full_w = W * self.q_build
+        self.field_w = 4 if pmax >= 8 else 3
+        self.sym_w = max(6, pmax)
 
 
 def pack_fields(fields):
@@ -131,38 +133,39 @@ class Writer:
 
     def add_p1(self, p, e, n, y_old, first, state, app_check, u, y, app_dec):
         lay = self.layout
-        word, width = pack_fields([(p, 3), (e, 6), (n, EDGE_W), (y_old, 6), (first, 1),
-                                   (state.pack(lay.pmax), lay.state_w),
+        word, width = pack_fields([(p, lay.field_w), (e, lay.sym_w), (n, EDGE_W), (y_old, lay.sym_w),
+                                   (first, 1), (state.pack(lay.pmax), lay.state_w),
                                    (app_check.pack(lay.q_build), lay.vec_w)])
         self.p1_in.append(hex_line(word, width))
-        word, width = pack_fields([(u.pack(lay.q_build), lay.vec_w), (y, 6), (app_dec, 6)])
+        word, width = pack_fields([(u.pack(lay.q_build), lay.vec_w), (y, lay.sym_w),
+                                   (app_dec, lay.sym_w)])
         self.p1_out.append(hex_line(word, width))
 
     def add_p2(self, p, e, n, y_old, first, state_old, state_new, app_check, app_new, y_new, flip):
         lay = self.layout
-        word, width = pack_fields([(p, 3), (e, 6), (n, EDGE_W), (y_old, 6), (first, 1),
-                                   (state_old.pack(lay.pmax), lay.state_w),
+        word, width = pack_fields([(p, lay.field_w), (e, lay.sym_w), (n, EDGE_W), (y_old, lay.sym_w),
+                                   (first, 1), (state_old.pack(lay.pmax), lay.state_w),
                                    (state_new.pack(lay.pmax), lay.state_w),
                                    (app_check.pack(lay.q_build), lay.vec_w)])
         self.p2_in.append(hex_line(word, width))
-        word, width = pack_fields([(app_new.pack(lay.q_build), lay.vec_w), (y_new, 6), (flip, 1)])
+        word, width = pack_fields([(app_new.pack(lay.q_build), lay.vec_w), (y_new, lay.sym_w), (flip, 1)])
         self.p2_out.append(hex_line(word, width))
 
     def add_select(self, p, e, values, truncated):
         lay = self.layout
         full = list(values) + [0] * (lay.q_build - len(values))
-        word, width = pack_fields([(p, 3), (e, 6), (fixed.pack_full(full), lay.full_w)])
+        word, width = pack_fields([(p, lay.field_w), (e, lay.sym_w), (fixed.pack_full(full), lay.full_w)])
         self.sel_in.append(hex_line(word, width))
-        word, width = pack_fields([(truncated.mask, lay.q_build), (truncated.decision(), 6),
+        word, width = pack_fields([(truncated.mask, lay.q_build), (truncated.decision(), lay.sym_w),
                                    (truncated.pack(lay.q_build), lay.vec_w)])
         self.sel_out.append(hex_line(word, width))
 
     def add_init(self, p, values, truncated, junk):
         lay = self.layout
         full = list(values) + list(junk)
-        word, width = pack_fields([(p, 3), (fixed.pack_full(full), lay.full_w)])
+        word, width = pack_fields([(p, lay.field_w), (fixed.pack_full(full), lay.full_w)])
         self.init_in.append(hex_line(word, width))
-        word, width = pack_fields([(truncated.pack(lay.q_build), lay.vec_w), (truncated.decision(), 6)])
+        word, width = pack_fields([(truncated.pack(lay.q_build), lay.vec_w), (truncated.decision(), lay.sym_w)])
         self.init_out.append(hex_line(word, width))
 
     def write(self, out_dir):
@@ -247,7 +250,7 @@ def generate(layout, seed, rows):
     rng = random.Random(seed)
     writer = Writer(layout)
     nm = layout.nm
-    fields = [p for p in (4, 5, 6) if p <= layout.pmax]
+    fields = [p for p in (4, 5, 6, 7, 8) if p <= layout.pmax]
     for p in fields:
         gf = field(p)
         q = gf.q
