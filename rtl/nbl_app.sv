@@ -91,9 +91,13 @@ module nbl_app #(
 `ifndef SYNTHESIS
   localparam int unsigned SYMBOLS = APP_WORDS * LANES;
 
-  // Check that a vector holds exactly NM symbols
+  // Check that a vector holds exactly NM symbols, or every symbol of a field below NM
   function automatic logic well_formed(logic [Q-1:0] mask, logic [DEC_W-1:0] dec);
-    return ($countones(mask) == NM) && (32'(dec) < NM);
+    int unsigned count;
+    logic whole;
+    count = $countones(mask);
+    whole = count >= (1 << nbl_pkg::P_GF16) && count < NM && (count & (count - 1)) == 0;
+    return (count == NM || (whole && (mask >> count) == '0)) && 32'(dec) < count;
   endfunction
 
   logic [LANES-1:0] rd_formed;

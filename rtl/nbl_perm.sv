@@ -207,7 +207,7 @@ module nbl_perm #(
     int unsigned expected;
     q = 1 << p;
     expected = (q <= NM) ? q : NM;
-    return ($countones(mask) == expected) && ((mask >> q) == '0) && (32'(dec) < NM);
+    return ($countones(mask) == expected) && ((mask >> q) == '0) && (32'(dec) < expected);
   endfunction
 
   logic [LANES-1:0] rd_formed;

@@ -47,6 +47,7 @@ module nbl_perm_mul #(
   logic [LIST-1:0][LLR_W-1:0] llr_q;
 
   logic [COUNT_W-1:0] wrap_count;
+  logic [COUNT_W-1:0] stored_count;
   logic zero_stored;
   logic zero_decision;
   logic skip_first;
@@ -134,12 +135,22 @@ module nbl_perm_mul #(
     llr_q <= in_vec.llr;
   end
 
+  // Store a field smaller than NM whole
+  always_comb begin
+    stored_count = COUNT_W'(NM);
+    for (int unsigned field = FIRST_FIELD; field <= P; field++) begin
+      if ((1 << field) < NM && field_p == nbl_pkg::FIELD_W'(field)) begin
+        stored_count = COUNT_W'(1 << field);
+      end
+    end
+  end
+
   // Locate the decision among the rotating entries
   assign wrap_count = wrap_part_q[0] + wrap_part_q[1];
   assign zero_stored = mask_q[0];
   assign zero_decision = zero_stored && (dec_q == '0);
   assign skip_first = zero_stored && !zero_decision;
-  assign nonzero_count = COUNT_W'(NM) - COUNT_W'(zero_stored);
+  assign nonzero_count = stored_count - COUNT_W'(zero_stored);
   assign decision_rank = COUNT_W'(dec_q) - COUNT_W'(zero_stored);
 
   // Find the new first entry, the w stored nonzero entries that wrapped move to the front
@@ -171,6 +182,18 @@ module nbl_perm_mul #(
       else if (skip_first) extended[j] = llr_q[(j-LIST+1)%LIST];
       else extended[j] = llr_q[(j-LIST)%LIST];
     end
+
+    // Take the shorter period of a field stored whole, whose zero symbol is always stored
+    for (int unsigned field = FIRST_FIELD; field <= P; field++) begin
+      if ((1 << field) < NM && field_p == nbl_pkg::FIELD_W'(field)) begin
+        for (int unsigned j = 0; j < EXTENDED; j++) begin
+          if (j < (1 << field) - 1) extended[j] = llr_q[j];
+          else if (j >= 2 * (1 << field) - 2) extended[j] = '0;
+          else if (skip_first) extended[j] = llr_q[j-(1<<field)+2];
+          else extended[j] = llr_q[j-(1<<field)+1];
+        end
+      end
+    end
   end
 
   // Shift the extended list down by the rotation, largest step first
@@ -192,6 +215,13 @@ module nbl_perm_mul #(
   always_comb begin
     llr_next = gen_shift[SHIFT_W].stage;
     if (skip_first) llr_next[0] = llr_q[0];
+
+    // Clear the unused entries of a field stored whole
+    for (int unsigned field = FIRST_FIELD; field <= P; field++) begin
+      if ((1 << field) < NM && field_p == nbl_pkg::FIELD_W'(field)) begin
+        for (int unsigned j = (1 << field) - 1; j < LIST; j++) llr_next[j] = '0;
+      end
+    end
   end
 
   // Register the product

@@ -9,8 +9,8 @@ APP_RTL := rtl/nbl_pkg.sv rtl/nbl_ram_2p.sv rtl/nbl_perm_count.sv rtl/nbl_perm_r
 	rtl/nbl_perm_mul.sv rtl/nbl_perm.sv rtl/nbl_app.sv
 APP_TB := dv/tb/app/tb_app.sv
 
-# Builds as LANES-NM-GF_PMAX
-APP_CONFIGS := 8-16-6 8-12-5 4-8-6 4-16-5 2-12-6 2-8-5
+# Builds as LANES-NM-GF_PMAX, a GF_PMAX above 6 compiled with its field envelope
+APP_CONFIGS := 8-16-6 8-12-5 4-8-6 4-16-5 2-12-6 2-8-5 8-24-8 4-24-8
 APP_RUNS := $(APP_CONFIGS:%=test_app_%)
 
 .PHONY: test_app $(APP_RUNS)
@@ -21,9 +21,10 @@ $(APP_RUNS): test_app_%:
 	@set -o pipefail; cfg=$*; set -- $$(echo $$cfg | tr - ' '); \
 	rm -f $(APP_BUILD)/$$cfg.log $(APP_BUILD)/$$cfg.status; \
 	echo "test_app: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
+	envelope=; if [ $$3 -gt 6 ]; then envelope=+define+NBL_GF_PMAX=$$3; fi; \
 	$(PYTHON) dv/tb/app/app_vectors.py --lanes $$1 --nm $$2 --pmax $$3 --seed 7 \
 	  --out $(APP_BUILD)/$$cfg.vec \
-	&& $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) -Irtl $(APP_RTL) $(APP_TB) \
+	&& $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) $$envelope -Irtl $(APP_RTL) $(APP_TB) \
 	  --top-module tb_app -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(APP_BUILD)/obj_$$cfg -o tb_app \
 	  > $(APP_BUILD)/$$cfg.build.log 2>&1 \
 	&& $(APP_BUILD)/obj_$$cfg/tb_app +vectors=$(APP_BUILD)/$$cfg.vec 2>&1 \

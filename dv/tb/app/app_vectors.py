@@ -20,6 +20,7 @@ LLR_MAX = 63
 def random_vector(rng, p, nm):
     """A stored vector in the check domain, biased towards the corner cases."""
     q = 1 << p
+    stored = min(q, nm)
     kind = rng.randrange(8)
     if q <= nm:
         indices = list(range(q))
@@ -38,17 +39,24 @@ def random_vector(rng, p, nm):
     if indices[0] == 0 and rng.random() < 0.3:
         dec = 0
     elif rng.random() < 0.2:
-        dec = nm - 1
+        dec = stored - 1
     else:
-        dec = rng.randrange(nm)
+        dec = rng.randrange(stored)
 
     shape = rng.randrange(6)
     if shape == 0:
-        llr = [0] * (nm - 1)
+        llr = [0] * (stored - 1)
     elif shape == 1:
-        llr = [LLR_MAX] * (nm - 1)
+        llr = [LLR_MAX] * (stored - 1)
     else:
-        llr = [rng.randrange(LLR_MAX + 1) for _ in range(nm - 1)]
+        llr = [rng.randrange(LLR_MAX + 1) for _ in range(stored - 1)]
+
+    # Leave the unused entries of a field stored whole at 0, or fill them with noise that
+    # every product must clear
+    if rng.random() < 0.25:
+        llr += [rng.randrange(1, LLR_MAX + 1) for _ in range(nm - stored)]
+    else:
+        llr += [0] * (nm - stored)
     return TVec(q, nm, mask, dec, llr)
 
 

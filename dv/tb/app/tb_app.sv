@@ -57,7 +57,7 @@ module tb_app #(
   vec_t [LANES-1:0] app_wr_bank_data;
 
   // Permutation ports
-  logic [2:0] field_p;
+  logic [nbl_pkg::FIELD_W-1:0] field_p;
   logic rd_valid;
   vec_t [LANES-1:0] rd_run1;
   vec_t [LANES-1:0] rd_run2;
@@ -231,7 +231,7 @@ module tb_app #(
   // A stored background vector for a symbol
   function automatic word_t background(int unsigned symbol);
     vec_t value;
-    value.mask = Q'((64'd1 << NM) - 64'd1) << (symbol % 2);
+    value.mask = Q'((((Q + 1)'(1) << NM) - (Q + 1)'(1)) << (symbol % 2));
     value.dec  = DEC_W'(symbol % NM);
     for (int unsigned i = 0; i < NM - 1; i++) value.llr[i] = LLR_W'(symbol + 7 * i);
     return value;
@@ -606,7 +606,7 @@ module tb_app #(
 
     rst_n = 1'b0;
     idle_inputs();
-    field_p = 3'd4;
+    field_p = nbl_pkg::FIELD_W'(nbl_pkg::P_GF16);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -617,8 +617,8 @@ module tb_app #(
 
     // Write and read back every shift of every field
     while (read_round() != 0) begin
-      if (field_p != 3'(round_p)) begin
-        field_p = 3'(round_p);
+      if (field_p != nbl_pkg::FIELD_W'(round_p)) begin
+        field_p = nbl_pkg::FIELD_W'(round_p);
         // Give the copy of the field in nbl_perm a cycle to follow
         @(negedge clk);
       end
