@@ -29,7 +29,9 @@ module nbl_basis #(
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
-  localparam int unsigned FIRST_LEVELS = (P > 2) ? 2 : 1;
+  // Split the minimum tree evenly between its two cycles at GF_PMAX 8, which also keeps the
+  // partial minima to 16 nodes
+  localparam int unsigned FIRST_LEVELS = (P > 6) ? 4 : ((P > 2) ? 2 : 1);
   localparam int unsigned PARTIAL_N = Q >> FIRST_LEVELS;
   localparam int unsigned INVERT_CYCLES = P;
   localparam int unsigned FETCH_SPLIT = P / 2;
@@ -199,6 +201,8 @@ module nbl_basis #(
   localparam int unsigned PART_N = (ENTRY_N + PART_SIZE - 1) / PART_SIZE;
   localparam int unsigned SECOND_CYCLES = FETCH_GROUPS + 2;
   logic read_step;
+  logic [STEP_W-1:0] read_groups;
+  logic [STEP_W-1:0] last_step;
   logic [P-1:0] high_coord;
   logic [ENTRY_N-1:0][LLR_W-1:0] entry_min1;
   logic [ENTRY_N-1:0][LLR_W-1:0] entry_min2;
@@ -211,10 +215,22 @@ module nbl_basis #(
   logic [P-1:0][LLR_W-1:0] second;
   state_t result;
 
+  // Read only the groups of the table that the field fills at GF_PMAX 8, so that a GF(64) row
+  // of degree 12 still leaves the constructor in time
+  always_comb begin
+    read_groups = STEP_W'(FETCH_GROUPS);
+    if (P > 6) begin
+      for (int unsigned p = nbl_pkg::GF_PMIN; p < P; p++) begin
+        if (field == nbl_pkg::FIELD_W'(p)) read_groups = STEP_W'(1 << (p - FETCH_SPLIT));
+      end
+    end
+  end
+
+  assign last_step = (P > 6) ? read_groups + STEP_W'(1) : STEP_W'(SECOND_CYCLES - 1);
+
   assign in_ready = (phase == PHASE_IDLE);
   assign load = in_valid && in_ready;
-  assign finish = (phase == PHASE_SECOND) && (32'(step) == SECOND_CYCLES - 1)
-      && (!out_valid || out_ready);
+  assign finish = (phase == PHASE_SECOND) && (step == last_step) && (!out_valid || out_ready);
 
   // Step through rounds, fill, inversion and the second-value pass
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,7 +267,7 @@ module nbl_basis #(
         end
         PHASE_SECOND: begin
           if (finish) phase <= PHASE_IDLE;
-          else if (32'(step) < SECOND_CYCLES - 1) step <= step + STEP_W'(1);
+          else if (step < last_step) step <= step + STEP_W'(1);
         end
         default: phase <= PHASE_IDLE;
       endcase
@@ -432,7 +448,7 @@ module nbl_basis #(
 
   // Read the table a second time once the coordinates are known, because every second value
   // depends on the coordinates of every entry
-  assign read_step = (phase == PHASE_SECOND) && (32'(step) < FETCH_GROUPS);
+  assign read_step = (phase == PHASE_SECOND) && (step < read_groups);
 
   // Sum the coordinates of the high delta bits, which the step number supplies
   always_comb begin

@@ -42,8 +42,11 @@ module nbl_cnu_extract #(
   localparam int unsigned SPLIT = P / 2;
   localparam int unsigned LOW_SIZE = 1 << SPLIT;
   localparam int unsigned HIGH_SIZE = 1 << (P - SPLIT);
-  // Counts of set bits below a position saturate at 2, the most picks from one end in a group
-  localparam int unsigned BELOW_W = 2;
+  // Counts of set bits below a position are thermometer codes, saturated at the most picks from
+  // one end in a group, which is 3 at NM 24
+  localparam int unsigned BELOW_W = (LOW_N > 2) ? 3 : 2;
+  // Lists shorter than NM occur only when NM exceeds the smallest field
+  localparam bit SHORT = (NM > (1 << nbl_pkg::GF_PMIN));
 
   input logic clk;
   input logic rst_n;
@@ -70,7 +73,7 @@ module nbl_cnu_extract #(
     logic [Q-1:0][BELOW_W-1:0] result;
     logic [BELOW_W-1:0] low;
     logic [BELOW_W-1:0] high;
-    for (int unsigned i = 0; i < Q; i++) prefix[i] = {1'b0, bits[i]};
+    for (int unsigned i = 0; i < Q; i++) prefix[i] = BELOW_W'(bits[i]);
     for (int unsigned level = 0; level < LEVELS; level++) begin
       for (int unsigned i = 0; i < Q; i++) begin
         if (((i >> level) & 1) == 1) begin
@@ -78,6 +81,10 @@ module nbl_cnu_extract #(
           high = prefix[i];
           prefix[i][0] = low[0] | high[0];
           prefix[i][1] = (limit > 1) && (low[1] | high[1] | (low[0] & high[0]));
+          if (BELOW_W > 2) begin
+            prefix[i][BELOW_W-1] = (limit > 2) && (low[BELOW_W-1] | high[BELOW_W-1]
+                | (low[1] & high[0]) | (low[0] & high[1]));
+          end
         end
       end
     end
@@ -121,6 +128,7 @@ module nbl_cnu_extract #(
   logic [GROUP_N-1:0][DEC_W-1:0] entry;
   logic [GROUP_N-1:0][DEC_W-1:0] position;
   logic [Q-1:0] picked;
+  logic [DEC_W-1:0] list_last;
 
   // Symbol stage
   logic sym_valid;
@@ -173,6 +181,16 @@ module nbl_cnu_extract #(
     else if (busy) remain <= remain & ~picked;
   end
 
+  // Find the last list entry, which a GF(16) vector on a longer list places at 15
+  always_comb begin
+    list_last = DEC_W'(NM - 1);
+    for (int unsigned p = nbl_pkg::GF_PMIN; p <= P; p++) begin
+      if (SHORT && (1 << p) < NM && field_p == nbl_pkg::FIELD_W'(p)) begin
+        list_last = DEC_W'((1 << p) - 1);
+      end
+    end
+  end
+
   // Pick the lowest and highest remaining entries
   always_comb begin
     below  = count_below(remain, LOW_N);
@@ -180,16 +198,19 @@ module nbl_cnu_extract #(
     picked = '0;
     for (int unsigned s = 0; s < LOW_N; s++) begin
       for (int unsigned i = 0; i < Q; i++) begin
-        pick[s][i] = remain[i] && (below[i] == BELOW_W'(s));
+        pick[s][i] = remain[i] && (below[i] == BELOW_W'((1 << s) - 1));
       end
       entry[s] = DEC_W'(32'(group) * LOW_N + s);
       picked   = picked | pick[s];
     end
     for (int unsigned s = 0; s < HIGH_N; s++) begin
       for (int unsigned i = 0; i < Q; i++) begin
-        pick[LOW_N+s][i] = remain[i] && (above[Q-1-i] == BELOW_W'(s));
+        pick[LOW_N+s][i] = remain[i] && (above[Q-1-i] == BELOW_W'((1 << s) - 1));
+        // Leave the entries of a short list that the low picks take to them, so that no entry
+        // is picked twice when fewer than GROUP_N remain
+        if (SHORT) pick[LOW_N+s][i] = pick[LOW_N+s][i] && below[i][LOW_N-1];
       end
-      entry[LOW_N+s] = DEC_W'(NM - 1 - (32'(group) * HIGH_N + s));
+      entry[LOW_N+s] = list_last - DEC_W'(32'(group) * HIGH_N + s);
       picked = picked | pick[LOW_N+s];
     end
   end
@@ -212,7 +233,7 @@ module nbl_cnu_extract #(
     if (busy) begin
       for (int unsigned s = 0; s < GROUP_N; s++) begin
         sym_index[s] <= encode(pick[s]);
-        sym_keep[s]  <= (entry[s] != held_dec);
+        sym_keep[s]  <= (entry[s] != held_dec) && (!SHORT || pick[s] != '0);
         sym_llr[s]   <= held_llr[position[s]];
       end
       sym_y       <= held_y;
@@ -284,16 +305,26 @@ module nbl_cnu_extract #(
   ))
   else $error("nbl_cnu_extract: input changed while stalled");
 
-  // Vector carries exactly NM stored symbols
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> popcount(in_u.mask) == NM)
-  else $error("nbl_cnu_extract: mask does not hold NM symbols");
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> 32'(in_u.dec) < NM)
+  // Vector carries exactly min(NM, q) stored symbols
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> popcount(
+      in_u.mask
+  ) == 32'(list_last) + 1)
+  else $error("nbl_cnu_extract: mask does not hold min(NM, q) symbols");
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> in_u.dec <= list_last)
   else $error("nbl_cnu_extract: decision position out of range");
 
-  // Every group finds its entries, and the last group empties the mask
+  // Every group finds its entries, a short list only while entries remain, and the last group
+  // empties the mask
   for (genvar s = 0; s < GROUP_N; s++) begin : gen_found
-    assert property (@(posedge clk) disable iff (!rst_n) busy |-> $onehot(pick[s]))
-    else $error("nbl_cnu_extract: entry %0d not found", s);
+    if (SHORT) begin : gen_short
+      assert property (@(posedge clk) disable iff (!rst_n) busy |-> $onehot0(
+          pick[s]
+      ) && (pick[s] != '0 || (remain & ~picked) == '0))
+      else $error("nbl_cnu_extract: entry %0d not found", s);
+    end else begin : gen_full
+      assert property (@(posedge clk) disable iff (!rst_n) busy |-> $onehot(pick[s]))
+      else $error("nbl_cnu_extract: entry %0d not found", s);
+    end
   end
   assert property (@(posedge clk) disable iff (!rst_n)
       busy && group == GROUP_W'(GROUPS - 1) |-> (remain & ~picked) == '0)
@@ -308,10 +339,19 @@ module nbl_cnu_extract #(
     end
   end
 
+  // Mark the entries found, as a short list leaves some slots empty
+  logic [GROUP_N-1:0] sym_found;
+
+  always_ff @(posedge clk) begin
+    if (busy) begin
+      for (int unsigned s = 0; s < GROUP_N; s++) sym_found[s] <= (pick[s] != '0);
+    end
+  end
+
   // Decision entry is the decision symbol
   for (genvar s = 0; s < GROUP_N; s++) begin : gen_decision
     assert property (@(posedge clk) disable iff (!rst_n)
-        sym_valid && !sym_keep[s] |-> sym_index[s] == sym_y)
+        sym_valid && sym_found[s] && !sym_keep[s] |-> sym_index[s] == sym_y)
     else $error("nbl_cnu_extract: decision position does not hold the decision");
   end
 `endif

@@ -12,8 +12,8 @@ CNU_TB := dv/tb/cnu/tb_cnu.sv
 # Waivers: SYNCASYNCNET because assertions use the reset in disable iff
 CNU_WAIVE := -Wno-SYNCASYNCNET
 
-# Builds as NM-GF_PMAX
-CNU_CONFIGS := 16-6 12-5 8-6
+# Builds as NM-GF_PMAX, those above GF_PMAX 6 compiled with the package at their field envelope
+CNU_CONFIGS := 16-6 12-5 8-6 24-8
 CNU_RUNS := $(CNU_CONFIGS:%=test_cnu_%)
 
 .PHONY: test_cnu formal_basis $(CNU_RUNS)
@@ -25,7 +25,8 @@ $(CNU_RUNS): test_cnu_%:
 	rm -f $(CNU_BUILD)/$$cfg.log $(CNU_BUILD)/$$cfg.status; \
 	echo "test_cnu: NM=$$1 GF_PMAX=$$2 vectors and build"; \
 	$(PYTHON) dv/tb/cnu/cnu_vectors.py --nm $$1 --pmax $$2 --seed 11 --out $(CNU_BUILD)/vec_$$cfg \
-	&& $(VERILATOR) --binary --timing --assert -Wall $(CNU_WAIVE) -j $(VERILATOR_JOBS) -Irtl $(CNU_RTL) $(CNU_TB) \
+	&& $(VERILATOR) --binary --timing --assert -Wall $(CNU_WAIVE) -j $(VERILATOR_JOBS) -Irtl \
+	  $$([ $$2 -gt 6 ] && echo +define+NBL_GF_PMAX=$$2) $(CNU_RTL) $(CNU_TB) \
 	  --top-module tb_cnu -GNM=$$1 -GPMAX=$$2 -Mdir $(CNU_BUILD)/obj_$$cfg -o tb_cnu \
 	  > $(CNU_BUILD)/$$cfg.build.log 2>&1 \
 	&& $(CNU_BUILD)/obj_$$cfg/tb_cnu +vectors=$(CNU_BUILD)/vec_$$cfg +verilator+rand+reset+2 \

@@ -88,7 +88,7 @@ class Writer:
             word = vectors[n].pack(self.q_build)
             word |= n << self.vec_w
             word |= vectors[n].decision() << (self.vec_w + 5)
-            word |= last << (self.vec_w + 11)
+            word |= last << (self.vec_w + 13)
             self.edges.append(word)
         state = None
         state_word = 0
@@ -114,7 +114,7 @@ class Writer:
                 word |= int(value) << (6 * x)
             word |= n << (6 * self.q_build)
             word |= y << (6 * self.q_build + 5)
-            word |= row_index << (6 * self.q_build + 11)
+            word |= row_index << (6 * self.q_build + 13)
             self.checks.append(word)
 
     def write(self, out):
@@ -195,9 +195,13 @@ def main():
             add(p, dc, "random", rng.choice([0, MODE_GAPS]), flush_at=rng.randrange(1, dc))
             add(p, rng.randrange(2, 33), "ties", 0)
 
-    # Throughput and latency at the largest field
-    for dc in [12] * 6 + [32] * 3 + [13] * 3:
-        add(args.pmax, dc, "random", MODE_MEASURE)
+    # Throughput and latency at the largest field, and at every field of a GF(256) build, from
+    # the smallest degree that must keep the rate
+    measured = [args.pmax] if args.pmax <= 6 else range(4, args.pmax + 1)
+    for p in measured:
+        low = 12 if p <= 6 else 16
+        for dc in [low] * 6 + [32] * 3 + [low + 1] * 3:
+            add(p, dc, "random", MODE_MEASURE)
 
     writer.write(args.out)
     print(f"cnu_vectors: {len(writer.rows)} rows, {len(writer.edges)} edges, "

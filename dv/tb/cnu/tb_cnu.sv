@@ -29,9 +29,9 @@ module tb_cnu #(
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam int unsigned VEC_W = $bits(vec_t);
   localparam int unsigned STATE_W = $bits(state_t);
-  localparam int unsigned EDGE_REC_W = VEC_W + 12;
-  localparam int unsigned ROW_REC_W = STATE_W + 35;
-  localparam int unsigned CHECK_REC_W = Q * LLR_W + 27;
+  localparam int unsigned EDGE_REC_W = VEC_W + 14;
+  localparam int unsigned ROW_REC_W = STATE_W + 36;
+  localparam int unsigned CHECK_REC_W = Q * LLR_W + 29;
   localparam int unsigned MAX_ROWS = 1024;
   localparam int unsigned MAX_EDGES = 16384;
   localparam int unsigned MAX_CHECKS = 8192;
@@ -41,7 +41,9 @@ module tb_cnu #(
   localparam int unsigned MODE_MEASURE = 4;
   localparam int unsigned NO_FLUSH = 63;
   localparam int unsigned WATCHDOG = 4000;
-  localparam int unsigned LATENCY_LIMIT = 44;
+  localparam int unsigned FIELD_W = nbl_pkg::FIELD_W;
+  // Basis latency limit, with the register stages of GF_PMAX 8
+  localparam int unsigned LATENCY_LIMIT = (P > 6) ? 64 : 44;
 
   // Vectors
   logic [EDGE_REC_W-1:0] edge_mem[MAX_EDGES];
@@ -55,7 +57,7 @@ module tb_cnu #(
   // Device under test
   logic clk;
   logic rst_n;
-  logic [2:0] field_p;
+  logic [FIELD_W-1:0] field_p;
   logic flush;
   logic in_valid;
   logic in_ready;
@@ -86,7 +88,7 @@ module tb_cnu #(
   );
 
   // Recovery, whole vector and quarter slices
-  logic [2:0] rec_field;
+  logic [FIELD_W-1:0] rec_field;
   state_t rec_state;
   logic [P-1:0] rec_y;
   logic [EDGE_W-1:0] rec_edge;
@@ -159,8 +161,8 @@ module tb_cnu #(
     return 32'(row_mem[row][STATE_W+26+:6]);
   endfunction
 
-  function automatic logic [2:0] row_field(int unsigned row);
-    return row_mem[row][STATE_W+32+:3];
+  function automatic logic [FIELD_W-1:0] row_field(int unsigned row);
+    return FIELD_W'(row_mem[row][STATE_W+32+:4]);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -251,8 +253,8 @@ module tb_cnu #(
     record   = edge_mem[index];
     in_u     = vec_t'(record[VEC_W-1:0]);
     in_edge  = record[VEC_W+:EDGE_W];
-    in_y     = P'(record[VEC_W+5+:6]);
-    in_last  = record[VEC_W+11];
+    in_y     = P'(record[VEC_W+5+:8]);
+    in_last  = record[VEC_W+13];
     in_valid = 1'b1;
     do @(posedge clk); while (!(in_valid && in_ready));
     @(negedge clk);
@@ -295,8 +297,8 @@ module tb_cnu #(
       record = check_mem[c];
       expected = record[Q*LLR_W-1:0];
       rec_edge = record[Q*LLR_W+:EDGE_W];
-      rec_y = P'(record[Q*LLR_W+5+:6]);
-      row = 32'(record[Q*LLR_W+11+:16]);
+      rec_y = P'(record[Q*LLR_W+5+:8]);
+      row = 32'(record[Q*LLR_W+13+:16]);
       rec_field = row_field(row);
       rec_state = row_state(row);
       rec_base = '0;
@@ -322,6 +324,8 @@ module tb_cnu #(
   task automatic report_figures();
     int unsigned measured;
     int unsigned slow;
+    int unsigned field_latency[P+1];
+    for (int unsigned p = 0; p <= P; p++) field_latency[p] = 0;
     for (int unsigned row = 0; row < row_count; row++) begin
       if (received[row] && !backpressure_seen[row] && row_dc(
               row
@@ -332,6 +336,7 @@ module tb_cnu #(
           ) & MODE_BACKPRESSURE) == 0)) begin
         int unsigned latency;
         latency = 32'(out_cycle[row] - last_accept[row]);
+        if (latency > field_latency[row_field(row)]) field_latency[row_field(row)] = latency;
         if (latency > max_latency) begin
           max_latency = latency;
           max_latency_row = row;
@@ -341,22 +346,32 @@ module tb_cnu #(
               row
           ) & MODE_MEASURE) != 0 && row + 1 < row_count && (row_mode(
               row + 1
-          ) & MODE_MEASURE) != 0) begin
+          ) & MODE_MEASURE) != 0 && row_field(
+              row + 1
+          ) == row_field(
+              row
+          )) begin
         int unsigned spacing;
         spacing = 32'(first_accept[row+1] - first_accept[row]);
         measured++;
         if (spacing > 4 * row_dc(row)) begin
           slow++;
-          $display("tb_cnu: row %0d dc=%0d took %0d cycles", row, row_dc(row), spacing);
+          $display("tb_cnu: row %0d GF(%0d) dc=%0d took %0d cycles", row, 1 << row_field(row),
+                   row_dc(row), spacing);
         end
+      end
+    end
+    for (int unsigned p = nbl_pkg::GF_PMIN; p <= P; p++) begin
+      if (field_latency[p] != 0) begin
+        $display("tb_cnu: latency at GF(%0d): max %0d cycles", 1 << p, field_latency[p]);
       end
     end
     $display("tb_cnu: latency from last accepted vector to state taken: max %0d cycles (row %0d)",
              max_latency, max_latency_row);
     check(max_latency <= LATENCY_LIMIT, $sformatf(
           "latency %0d above %0d", max_latency, LATENCY_LIMIT));
-    $display("tb_cnu: throughput: %0d of %0d measured rows (dc 12, 13, 32) within 4*dc cycles",
-             measured - slow, measured);
+    $display("tb_cnu: throughput: %0d of %0d measured rows within 4*dc cycles", measured - slow,
+             measured);
     check(slow == 0, "throughput below one row per 4*dc cycles");
   endtask
 
@@ -365,6 +380,10 @@ module tb_cnu #(
     int unsigned first;
     first = row_first_edge(first_row);
     current_row = MAX_ROWS;
+    if (row_field(first_row) != field_p) begin
+      field_p = row_field(first_row);
+      @(negedge clk);
+    end
     for (int unsigned j = 0; j < row_dc(first_row) / 2; j++) send_edge(first + j);
     rst_n = 1'b0;
     dropped += expect_queue.size();
