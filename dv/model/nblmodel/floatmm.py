@@ -11,30 +11,75 @@ KNOWN = 1.0e6
 
 
 @njit(cache=True)
-def minmax_conv(a, b, q):
+def minmax_direct(a, b, q, out):
     """out[z] = min over x of max(a[x], b[x ^ z]), vectors indexed by polynomial form."""
-    order = np.argsort(a)
-    out = np.empty(q)
     for z in range(q):
         best = INF
-        for j in range(q):
-            x = order[j]
-            if a[x] >= best:
-                break
-            value = b[x ^ z]
-            if a[x] > value:
-                value = a[x]
+        for x in range(q):
+            value = a[x]
+            if b[x ^ z] > value:
+                value = b[x ^ z]
             if value < best:
                 best = value
         out[z] = best
-    return out
+
+
+@njit(cache=True)
+def minmax_sorted(a, a_order, b, b_order, q, out, reached, a_seen, b_seen):
+    """The same convolution from the two vectors in increasing order.
+
+    Symbols join their set in increasing order of value. A symbol joining
+    with value v pairs with every symbol already in the other set, and each
+    of those pairs has max(a[x], b[y]) = v, so pairs are met in nondecreasing
+    order of their max-min value. The first pair that reaches z = x ^ y gives
+    out[z] exactly, and the merge stops once every z has been reached."""
+    for z in range(q):
+        reached[z] = False
+    left = q
+    i = 0
+    j = 0
+    a_count = 0
+    b_count = 0
+    while left > 0:
+        if j == q or (i < q and a[a_order[i]] <= b[b_order[j]]):
+            x = a_order[i]
+            i += 1
+            value = a[x]
+            for t in range(b_count):
+                z = x ^ b_seen[t]
+                if not reached[z]:
+                    reached[z] = True
+                    out[z] = value
+                    left -= 1
+            a_seen[a_count] = x
+            a_count += 1
+        else:
+            y = b_order[j]
+            j += 1
+            value = b[y]
+            for t in range(a_count):
+                z = y ^ a_seen[t]
+                if not reached[z]:
+                    reached[z] = True
+                    out[z] = value
+                    left -= 1
+            b_seen[b_count] = y
+            b_count += 1
+
+
+@njit(cache=True)
+def check_update(a, a_order, b, b_order, q, out, reached, a_seen, b_seen, direct):
+    if direct:
+        minmax_direct(a, b, q, out)
+    else:
+        minmax_sorted(a, a_order, b, b_order, q, out, reached, a_seen, b_seen)
 
 
 @njit(cache=True)
 def decode_float_k(channel_llr, lay_dc, lay_col, lay_shift, lay_exp, z, p, q, max_iter, et,
-                   rot, poly_of, index_of):
+                   rot, poly_of, index_of, direct):
     """channel_llr: N x q symbol LLRs (variable domain, min 0). Returns the
-    decisions (power index) and the number of iterations run."""
+    decisions (power index), the number of iterations run and the APP vectors."""
     n_sym = channel_llr.shape[0]
     rows = lay_dc.shape[0]
     dc_max = lay_col.shape[1]
@@ -44,6 +89,13 @@ def decode_float_k(channel_llr, lay_dc, lay_col, lay_shift, lay_exp, z, p, q, ma
     u_poly = np.zeros((dc_max, q))
     forward = np.zeros((dc_max, q))
     backward = np.zeros((dc_max, q))
+    u_order = np.zeros((dc_max, q), np.int64)
+    forward_order = np.zeros((dc_max, q), np.int64)
+    backward_order = np.zeros((dc_max, q), np.int64)
+    c2v = np.zeros(q)
+    reached = np.zeros(q, np.bool_)
+    a_seen = np.zeros(q, np.int64)
+    b_seen = np.zeros(q, np.int64)
     decisions = np.zeros(n_sym, np.int64)
     iterations = 0
     for it in range(max_iter):
@@ -60,23 +112,34 @@ def decode_float_k(channel_llr, lay_dc, lay_col, lay_shift, lay_exp, z, p, q, ma
                     for i in range(q):
                         u[n, i] -= m
                         u_poly[n, poly_of[rot_e[i]]] = u[n, i]
+                    if not direct:
+                        u_order[n] = np.argsort(u_poly[n])
 
                 # Forward and backward Min-max recursions
                 forward[0] = u_poly[0]
-                for n in range(1, dc):
-                    forward[n] = minmax_conv(forward[n - 1], u_poly[n], q)
+                forward_order[0] = u_order[0]
+                for n in range(1, dc - 1):
+                    check_update(forward[n - 1], forward_order[n - 1], u_poly[n], u_order[n], q,
+                                 forward[n], reached, a_seen, b_seen, direct)
+                    if not direct:
+                        forward_order[n] = np.argsort(forward[n])
                 backward[dc - 1] = u_poly[dc - 1]
-                for n in range(dc - 2, -1, -1):
-                    backward[n] = minmax_conv(backward[n + 1], u_poly[n], q)
+                backward_order[dc - 1] = u_order[dc - 1]
+                for n in range(dc - 2, 0, -1):
+                    check_update(backward[n + 1], backward_order[n + 1], u_poly[n], u_order[n], q,
+                                 backward[n], reached, a_seen, b_seen, direct)
+                    if not direct:
+                        backward_order[n] = np.argsort(backward[n])
 
                 # Check-to-variable vectors and APP update
                 for n in range(dc):
                     if n == 0:
-                        c2v = backward[1].copy()
+                        c2v[:] = backward[1]
                     elif n == dc - 1:
-                        c2v = forward[dc - 2].copy()
+                        c2v[:] = forward[dc - 2]
                     else:
-                        c2v = minmax_conv(forward[n - 1], backward[n + 1], q)
+                        check_update(forward[n - 1], forward_order[n - 1], backward[n + 1],
+                                     backward_order[n + 1], q, c2v, reached, a_seen, b_seen, direct)
                     sym = lay_col[layer, n] * z + (k + lay_shift[layer, n]) % z
                     rot_e = rot[lay_exp[layer, n]]
                     for i in range(q):
@@ -102,7 +165,7 @@ def decode_float_k(channel_llr, lay_dc, lay_col, lay_shift, lay_exp, z, p, q, ma
                         satisfied = False
             if satisfied:
                 break
-    return decisions, iterations
+    return decisions, iterations, app
 
 
 def symbol_llrs(code, bit_llr):
@@ -116,10 +179,11 @@ def symbol_llrs(code, bit_llr):
     return np.einsum("nb,nbq->nq", np.abs(bit_llr), differs.astype(np.float64))
 
 
-def decode(code, bit_llr, max_iter=10, et=True, punct_cols=0, short_syms=0):
+def run(code, bit_llr, max_iter=10, et=True, punct_cols=0, short_syms=0, direct=False):
     """Decode real bit LLRs; punctured symbols start as erasures and
     shortened symbols as a known zero. Returns (decisions as power indices,
-    iterations)."""
+    iterations, APP vectors). direct selects the direct check update in
+    place of the sorted one, which gives the same numbers more slowly."""
     arrays = code_arrays(code)
     gf = arrays.gf
     llr = symbol_llrs(code, bit_llr)
@@ -127,7 +191,13 @@ def decode(code, bit_llr, max_iter=10, et=True, punct_cols=0, short_syms=0):
     if short_syms:
         llr[code.k - short_syms : code.k] = KNOWN
         llr[code.k - short_syms : code.k, 0] = 0.0
-    decisions, iterations = decode_float_k(llr, arrays.dc, arrays.col, arrays.shift, arrays.exp,
-                                           code.z, code.p, code.q, max_iter, 1 if et else 0,
-                                           gf.rot, gf.poly_of, gf.index_of)
-    return decisions, int(iterations)
+    decisions, iterations, app = decode_float_k(llr, arrays.dc, arrays.col, arrays.shift, arrays.exp,
+                                                code.z, code.p, code.q, max_iter, 1 if et else 0,
+                                                gf.rot, gf.poly_of, gf.index_of, 1 if direct else 0)
+    return decisions, int(iterations), app
+
+
+def decode(code, bit_llr, max_iter=10, et=True, punct_cols=0, short_syms=0, direct=False):
+    """Decode real bit LLRs. Returns (decisions as power indices, iterations)."""
+    decisions, iterations, _ = run(code, bit_llr, max_iter, et, punct_cols, short_syms, direct)
+    return decisions, iterations
