@@ -150,15 +150,20 @@ mutants:
 cases:
 	$(PYTHON) -m nblmodel cases --out dv/tests/cases
 
-# Fixed point against floating point on the default code, outside CI
+# Fixed point against floating point, outside CI
+ACC_CODE ?= g64_r56
 ACC_EBN0 ?= 3.625 3.75 3.875 4.0
 ACC_FRAMES ?= 5000
 ACC_MODELS ?= float fixed
+ACC_NM ?= $(if $(filter g128_% g256_%,$(ACC_CODE)),24,16)
 ACC_PROCESSES ?= $(shell nproc)
 ACC_OPTIONS ?=
 accuracy:
-	$(PYTHON) -m nblmodel accuracy --ebn0 $(ACC_EBN0) --frames $(ACC_FRAMES) --models $(ACC_MODELS) \
-	  --processes $(ACC_PROCESSES) $(ACC_OPTIONS)
+	@echo "accuracy: code $(ACC_CODE), Eb/N0 $(ACC_EBN0) dB, $(ACC_FRAMES) frames per point, models $(ACC_MODELS), NM $(ACC_NM)"
+	@start=$$(date +%s); \
+	$(PYTHON) -m nblmodel accuracy --code $(ACC_CODE) --ebn0 $(ACC_EBN0) --frames $(ACC_FRAMES) \
+	  --models $(ACC_MODELS) --nm $(ACC_NM) --processes $(ACC_PROCESSES) $(ACC_OPTIONS) || exit 1; \
+	echo "accuracy: code $(ACC_CODE), Eb/N0 $(ACC_EBN0) dB, $(ACC_FRAMES) frames per point, wall time $$(( $$(date +%s) - start )) s"
 
 clean:
 	rm -rf $(BUILD)

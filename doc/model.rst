@@ -241,15 +241,18 @@ delta that the model ran for this rule while it was an option.
 Accuracy
 --------
 
-The comparison decodes the same frames with both decoders on the default
-code, BPSK over AWGN, at most 10 iterations with early termination. A frame is
+The comparison decodes the same frames with both decoders on one code,
+BPSK over AWGN, at most 10 iterations with early termination. A frame is
 in error when any information symbol is wrong. The Eb/N0 at FER 1e-2 is found
 by linear interpolation of log10(FER) between the two points around it.
 
 ``make accuracy`` runs the comparison with 5,000 frames per point and no stop
-at an error count. It splits each point into chunks of 25 frames with fixed
-seeds and spreads every chunk of every point over one process per core. Set
-``ACC_PROCESSES`` to use fewer, ``ACC_EBN0`` and ``ACC_MODELS`` to choose the
+at an error count, and prints the code, the points, the frames per point and
+its wall time. It splits each point into chunks of 25 frames with fixed
+seeds and spreads every chunk of every point over one process per core.
+``ACC_CODE`` names the code and is the default code unless you set it.
+``ACC_NM`` is 24 for the GF(128) and GF(256) codes and 16 for the others.
+Set ``ACC_PROCESSES`` to use fewer, ``ACC_EBN0`` and ``ACC_MODELS`` to choose the
 points and decoders, and ``ACC_OPTIONS`` for any other option of the
 ``accuracy`` command (``--punct 1``, ``--short 40``, ``--out FILE``). The
 result of a chunk does not depend on the number of processes.
