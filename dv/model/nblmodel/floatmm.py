@@ -25,8 +25,9 @@ def minmax_direct(a, b, q, out):
 
 
 @njit(cache=True)
-def minmax_sorted(a, a_order, b, b_order, q, out, reached, a_seen, b_seen):
-    """The same convolution from the two vectors in increasing order.
+def minmax_sorted(a, a_order, b, b_order, q, out, out_order, reached, a_seen, b_seen):
+    """The same convolution from the two vectors in increasing order, which
+    also gives the increasing order of the result.
 
     Symbols join their set in increasing order of value. A symbol joining
     with value v pairs with every symbol already in the other set, and each
@@ -50,6 +51,7 @@ def minmax_sorted(a, a_order, b, b_order, q, out, reached, a_seen, b_seen):
                 if not reached[z]:
                     reached[z] = True
                     out[z] = value
+                    out_order[q - left] = z
                     left -= 1
             a_seen[a_count] = x
             a_count += 1
@@ -62,17 +64,52 @@ def minmax_sorted(a, a_order, b, b_order, q, out, reached, a_seen, b_seen):
                 if not reached[z]:
                     reached[z] = True
                     out[z] = value
+                    out_order[q - left] = z
                     left -= 1
             b_seen[b_count] = y
             b_count += 1
 
 
 @njit(cache=True)
-def check_update(a, a_order, b, b_order, q, out, reached, a_seen, b_seen, direct):
+def sort_order(v, q, order, count, key):
+    """Increasing order of a vector with values of at least 0. A counting sort
+    on q buckets between 0 and the largest value leaves only the order within
+    each bucket to the insertion sort that ends it, which is quicker than
+    np.argsort at q = 256 and still exact for any spread of values."""
+    top = 0.0
+    for i in range(q):
+        if v[i] > top:
+            top = v[i]
+    scale = (q - 1) / top if top > 0.0 else 0.0
+
+    # Count, then place by bucket
+    for i in range(q + 1):
+        count[i] = 0
+    for i in range(q):
+        key[i] = int(v[i] * scale)
+        count[key[i] + 1] += 1
+    for i in range(q):
+        count[i + 1] += count[i]
+    for i in range(q):
+        order[count[key[i]]] = i
+        count[key[i]] += 1
+
+    # Finish by insertion
+    for i in range(1, q):
+        x = order[i]
+        j = i - 1
+        while j >= 0 and v[order[j]] > v[x]:
+            order[j + 1] = order[j]
+            j -= 1
+        order[j + 1] = x
+
+
+@njit(cache=True)
+def check_update(a, a_order, b, b_order, q, out, out_order, reached, a_seen, b_seen, direct):
     if direct:
         minmax_direct(a, b, q, out)
     else:
-        minmax_sorted(a, a_order, b, b_order, q, out, reached, a_seen, b_seen)
+        minmax_sorted(a, a_order, b, b_order, q, out, out_order, reached, a_seen, b_seen)
 
 
 @njit(cache=True)
@@ -93,6 +130,9 @@ def decode_float_k(channel_llr, lay_dc, lay_col, lay_shift, lay_exp, z, p, q, ma
     forward_order = np.zeros((dc_max, q), np.int64)
     backward_order = np.zeros((dc_max, q), np.int64)
     c2v = np.zeros(q)
+    c2v_order = np.zeros(q, np.int64)
+    count = np.zeros(q + 1, np.int64)
+    key = np.zeros(q, np.int64)
     reached = np.zeros(q, np.bool_)
     a_seen = np.zeros(q, np.int64)
     b_seen = np.zeros(q, np.int64)
@@ -113,23 +153,19 @@ def decode_float_k(channel_llr, lay_dc, lay_col, lay_shift, lay_exp, z, p, q, ma
                         u[n, i] -= m
                         u_poly[n, poly_of[rot_e[i]]] = u[n, i]
                     if not direct:
-                        u_order[n] = np.argsort(u_poly[n])
+                        sort_order(u_poly[n], q, u_order[n], count, key)
 
                 # Forward and backward Min-max recursions
                 forward[0] = u_poly[0]
                 forward_order[0] = u_order[0]
                 for n in range(1, dc - 1):
                     check_update(forward[n - 1], forward_order[n - 1], u_poly[n], u_order[n], q,
-                                 forward[n], reached, a_seen, b_seen, direct)
-                    if not direct:
-                        forward_order[n] = np.argsort(forward[n])
+                                 forward[n], forward_order[n], reached, a_seen, b_seen, direct)
                 backward[dc - 1] = u_poly[dc - 1]
                 backward_order[dc - 1] = u_order[dc - 1]
                 for n in range(dc - 2, 0, -1):
                     check_update(backward[n + 1], backward_order[n + 1], u_poly[n], u_order[n], q,
-                                 backward[n], reached, a_seen, b_seen, direct)
-                    if not direct:
-                        backward_order[n] = np.argsort(backward[n])
+                                 backward[n], backward_order[n], reached, a_seen, b_seen, direct)
 
                 # Check-to-variable vectors and APP update
                 for n in range(dc):
@@ -139,7 +175,7 @@ def decode_float_k(channel_llr, lay_dc, lay_col, lay_shift, lay_exp, z, p, q, ma
                         c2v[:] = forward[dc - 2]
                     else:
                         check_update(forward[n - 1], forward_order[n - 1], backward[n + 1],
-                                     backward_order[n + 1], q, c2v, reached, a_seen, b_seen, direct)
+                                     backward_order[n + 1], q, c2v, c2v_order, reached, a_seen, b_seen, direct)
                     sym = lay_col[layer, n] * z + (k + lay_shift[layer, n]) % z
                     rot_e = rot[lay_exp[layer, n]]
                     for i in range(q):

@@ -17,9 +17,19 @@ def kernels(a, b):
     fast = np.zeros(q)
     direct = np.zeros(q)
     work = (np.zeros(q, np.bool_), np.zeros(q, np.int64), np.zeros(q, np.int64))
-    floatmm.minmax_sorted(a, np.argsort(a), b, np.argsort(b), q, fast, *work)
+    a_order = np.zeros(q, np.int64)
+    b_order = np.zeros(q, np.int64)
+    count = np.zeros(q + 1, np.int64)
+    key = np.zeros(q, np.int64)
+    floatmm.sort_order(a, q, a_order, count, key)
+    floatmm.sort_order(b, q, b_order, count, key)
+    for vector, order in ((a, a_order), (b, b_order)):
+        assert np.array_equal(np.sort(order), np.arange(q))
+        assert np.array_equal(vector[order], np.sort(vector))
+    order = np.zeros(q, np.int64)
+    floatmm.minmax_sorted(a, a_order, b, b_order, q, fast, order, *work)
     floatmm.minmax_direct(a, b, q, direct)
-    return fast, direct
+    return fast, direct, order
 
 
 def random_vector(rng, q, kind):
@@ -50,11 +60,13 @@ def test_sorted_step_matches_plain(p):
                 a = random_vector(rng, q, first)
                 b = random_vector(rng, q, second)
                 expected = plain_minmax(a, b)
-                fast, direct = kernels(a, b)
+                fast, direct, order = kernels(a, b)
                 assert np.array_equal(fast, expected), (p, first, second)
                 assert np.array_equal(direct, expected), (p, first, second)
+                assert np.array_equal(np.sort(order), np.arange(q))
+                assert np.all(np.diff(fast[order]) >= 0)
                 trials += 1
-    print(f"GF({q}): {trials} random pairs, sorted and direct steps equal to the plain definition")
+    print(f"GF({q}): {trials} random pairs, sorted and direct steps equal to the plain definition, all orders increasing")
 
 
 # Whole decodes of both check updates
