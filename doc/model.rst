@@ -246,6 +246,13 @@ BPSK over AWGN, at most 10 iterations with early termination. A frame is
 in error when any information symbol is wrong. The Eb/N0 at FER 1e-2 is found
 by linear interpolation of log10(FER) between the two points around it.
 
+The floating-point decoder takes the symbols of the two input vectors in
+increasing order and stops the Min-max step once every output has its value,
+which gives exactly the result of the direct step over all q^2 pairs at a
+fraction of the cost. ``dv/model/tests/test_floatmm.py`` compares the two
+steps on random vectors at GF(16), GF(64) and GF(256) and whole decodes at
+GF(16).
+
 ``make accuracy`` runs the comparison with 5,000 frames per point and no stop
 at an error count, and prints the code, the points, the frames per point and
 its wall time. It splits each point into chunks of 25 frames with fixed
