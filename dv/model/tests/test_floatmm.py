@@ -48,7 +48,7 @@ def random_vector(rng, q, kind):
 
 # Check update against the plain definition
 
-@pytest.mark.parametrize("p", [4, 6, 8])
+@pytest.mark.parametrize("p", [4, 6, 7, 8])
 def test_sorted_step_matches_plain(p):
     q = 1 << p
     rng = np.random.default_rng([17, p])
