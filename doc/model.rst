@@ -250,7 +250,7 @@ The floating-point decoder takes the symbols of the two input vectors in
 increasing order and stops the Min-max step once every output has its value,
 which gives exactly the result of the direct step over all q^2 pairs at a
 fraction of the cost. ``dv/model/tests/test_floatmm.py`` compares the two
-steps on random vectors at GF(16), GF(64) and GF(256) and whole decodes at
+steps on random vectors at GF(16), GF(64), GF(128) and GF(256) and whole decodes at
 GF(16).
 
 ``make accuracy`` runs the comparison with 5,000 frames per point and no stop
