@@ -38,9 +38,12 @@ module nbl_symllr #(
   localparam int unsigned LLR_W = nbl_pkg::CH_LLR_W;
   localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
   localparam int unsigned SPC = (LANES >= 8) ? 2 : 1;
-  localparam int unsigned LOW_BITS = 3;
+  localparam int unsigned LOW_BITS = (P > nbl_pkg::P_GF64) ? P / 2 : 3;
   localparam int unsigned HIGH_BITS = P - LOW_BITS;
-  localparam int unsigned SUM_W = LLR_W + 1;
+  localparam int unsigned GROUP_BITS = (HIGH_BITS > LOW_BITS) ? HIGH_BITS : LOW_BITS;
+  localparam int unsigned SUM_W = nbl_pkg::clog2(GROUP_BITS * (1 << (LLR_W - 1)) + 1);
+  localparam int unsigned PART_W = LLR_W + 1;
+  localparam int unsigned TOTAL_W = PART_W + 1;
   localparam int unsigned FIRST_FIELD = nbl_pkg::P_GF16;
   localparam int unsigned STEP_W = 2;
 
@@ -257,8 +260,8 @@ module nbl_symllr #(
   for (genvar j = 0; j < SPC; j++) begin : gen_symbol
     logic [P-1:0][SUM_W-1:0] agree;
     logic [P-1:0][SUM_W-1:0] differ;
-    logic [(1<<LOW_BITS)-1:0][SUM_W-1:0] partial_low;
-    logic [(1<<HIGH_BITS)-1:0][SUM_W-1:0] partial_high;
+    logic [(1<<LOW_BITS)-1:0][PART_W-1:0] partial_low;
+    logic [(1<<HIGH_BITS)-1:0][PART_W-1:0] partial_high;
     logic [Q-1:0][LLR_W-1:0] by_poly;
     full_t value;
 
@@ -299,18 +302,28 @@ module nbl_symllr #(
       end
     end
 
+    // Clamp each half above SAT, which keeps the sum above SAT in fewer bits
     always_ff @(posedge clk) begin
-      partial_low  <= gen_low[LOW_BITS-1].table_bits;
-      partial_high <= gen_high[HIGH_BITS-1].table_bits;
+      for (int unsigned x = 0; x < (1 << LOW_BITS); x++) begin
+        partial_low[x] <= {
+          |gen_low[LOW_BITS-1].table_bits[x][SUM_W-1:LLR_W],
+          gen_low[LOW_BITS-1].table_bits[x][LLR_W-1:0]
+        };
+      end
+      for (int unsigned x = 0; x < (1 << HIGH_BITS); x++) begin
+        partial_high[x] <= {
+          |gen_high[HIGH_BITS-1].table_bits[x][SUM_W-1:LLR_W],
+          gen_high[HIGH_BITS-1].table_bits[x][LLR_W-1:0]
+        };
+      end
     end
 
     // Combine the halves, saturate and reorder into power indices
     always_comb begin
       for (int unsigned x = 0; x < Q; x++) begin
-        logic [SUM_W:0] total;
-        total = (SUM_W + 1)'(partial_low[x%(1<<LOW_BITS)])
-            + (SUM_W + 1)'(partial_high[x>>LOW_BITS]);
-        by_poly[x] = (total > (SUM_W + 1)'(SAT)) ? SAT : total[LLR_W-1:0];
+        logic [TOTAL_W-1:0] total;
+        total = TOTAL_W'(partial_low[x%(1<<LOW_BITS)]) + TOTAL_W'(partial_high[x>>LOW_BITS]);
+        by_poly[x] = (total > TOTAL_W'(SAT)) ? SAT : total[LLR_W-1:0];
       end
     end
 
