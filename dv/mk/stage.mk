@@ -16,11 +16,16 @@ STAGE_SEED ?= 5
 STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) -Irtl -y rtl \
 	--x-assign unique --x-initial unique
 
-# Builds as LANES-NM-GF_PMAX, each with its run list (only the default build runs the long cases)
-STAGE_CONFIGS := 8-16-6 4-8-6 2-12-5
+# Builds as LANES-NM-GF_PMAX, each with its run list (only the default build runs the long cases).
+# A GF_PMAX 8 build also sets the field envelope of the package.
+STAGE_CONFIGS := 8-16-6 4-8-6 2-12-5 8-24-8 4-24-8
 STAGE_LIST_8-16-6 := list6
 STAGE_LIST_4-8-6 := list6s
 STAGE_LIST_2-12-5 := list5
+STAGE_LIST_8-24-8 := list8s
+STAGE_LIST_4-24-8 := list8s
+STAGE_DEFINES_8-24-8 := +define+NBL_GF_PMAX=8
+STAGE_DEFINES_4-24-8 := +define+NBL_GF_PMAX=8
 STAGE_RUNS := $(STAGE_CONFIGS:%=test_stage_%)
 
 .PHONY: test_stage stage_cases $(STAGE_RUNS)
@@ -31,14 +36,14 @@ stage_cases:
 	@echo "test_stage: combining cases and run lists"
 	@$(PYTHON) dv/tb/stage/stage_cases.py --out $(STAGE_BUILD)/cases \
 	  --list 6:$(STAGE_BUILD)/list6.txt --list 6:$(STAGE_BUILD)/list6s.txt:short \
-	  --list 5:$(STAGE_BUILD)/list5.txt
+	  --list 5:$(STAGE_BUILD)/list5.txt --list 8:$(STAGE_BUILD)/list8s.txt:short
 
 # Build and run one configuration from a random initial state
 $(STAGE_RUNS): test_stage_%: stage_cases
 	@set -o pipefail; cfg=$*; set -- $$(echo $$cfg | tr - ' '); \
 	rm -f $(STAGE_BUILD)/$$cfg.log $(STAGE_BUILD)/$$cfg.status; \
 	echo "test_stage: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
-	$(VERILATOR) $(STAGE_VFLAGS) $(STAGE_RTL) $(STAGE_TB) --top-module tb_stage \
+	$(VERILATOR) $(STAGE_VFLAGS) $(STAGE_DEFINES_$*) $(STAGE_RTL) $(STAGE_TB) --top-module tb_stage \
 	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(STAGE_BUILD)/obj_$$cfg -o tb_stage \
 	  > $(STAGE_BUILD)/$$cfg.build.log 2>&1 \
 	&& $(STAGE_BUILD)/obj_$$cfg/tb_stage +cases=$(STAGE_BUILD)/$(STAGE_LIST_$*).txt \

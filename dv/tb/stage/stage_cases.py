@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
-"""HARQ combining cases for the staging testbench.
+"""HARQ combining and wide-field cases for the staging testbench.
 
 The cases use the layout of dv/tests/cases and add harq.hex, the HARQ buffer
 before the first job, and harq_out.hex, the buffer after each DECODE. Every
 DECODE of a case shares that buffer, so each job combines with the LLRs that
 the job before it wrote back. The combined LLRs, write-back, channel vectors,
 outputs and counts all come from the reference model.
+
+Cases of NM 24 run on the GF_PMAX 8 builds only, and their app0.hex holds
+the vectors of a build with Q = 256.
 """
 
 import argparse
@@ -14,7 +17,9 @@ import sys
 
 import numpy as np
 
-from nblmodel import cases, channel, codes, encoder, harq
+from nblmodel import cases, channel, codes, encoder, fixed, harq
+
+WIDE_Q = 256
 
 def chain(code, jobs, rng, nm):
     """Frames of a job chain on one HARQ buffer, and the buffer before it."""
@@ -64,12 +69,67 @@ SPECS = [
     ]),
 ]
 
+# HARQ chains of the GF_PMAX 8 builds, all at NM = 24
+WIDE_SPECS = [
+    ("comb_g256_z21", "g256_z21", 24, 810, [
+        dict(combine=0, ebn0=4.0),
+        dict(combine=1, ebn0=3.0),
+        dict(combine=1, ebn0=8.0, punct_cols=1),
+        dict(combine=1, ebn0=8.0, short_syms=11),
+        dict(combine=1, ebn0=10.0, punct_cols=1, short_syms=16, zero_fraction=0.2),
+    ]),
+    ("comb_g256_z8_r1", "g256_z8_r1", 24, 811, [
+        dict(combine=0, ebn0=5.0, zero_fraction=0.3),
+        dict(combine=1, ebn0=9.0, punct_cols=2, short_syms=4),
+    ]),
+    ("comb_g128_z21", "g128_z21", 24, 812, [
+        dict(combine=0, ebn0=4.0),
+        dict(combine=1, ebn0=3.0, short_syms=13),
+        dict(combine=1, ebn0=9.0, punct_cols=1, zero_fraction=0.3),
+    ]),
+    ("comb_g16_z15_nm24", "g16_z15", 24, 813, [
+        dict(combine=0, ebn0=4.0),
+        dict(combine=1, ebn0=9.0, punct_cols=2, short_syms=7),
+        dict(combine=1, ebn0=3.0, zero_fraction=0.3),
+    ]),
+]
+
+# Jobs without HARQ of the GF_PMAX 8 builds, all at NM = 24: the encodes and the measurement
+# of the GF(256) reference code
+ENCODE = cases.OP_ENCODE
+WIDE_FRAMES = [
+    ("enc_g256_z21", "g256_z21", 820, [
+        dict(op=ENCODE),
+        dict(op=ENCODE, punct_cols=1),
+        dict(op=ENCODE, short_syms=9),
+        dict(op=ENCODE, punct_cols=2, short_syms=40),
+        dict(op=ENCODE, short_syms=1),
+    ]),
+    ("enc_g256_z8_r1", "g256_z8_r1", 821, [
+        dict(op=ENCODE),
+        dict(op=ENCODE, punct_cols=1, short_syms=5),
+    ]),
+    ("enc_g128_z21", "g128_z21", 822, [
+        dict(op=ENCODE),
+        dict(op=ENCODE, punct_cols=1, short_syms=12),
+        dict(op=ENCODE, short_syms=3),
+    ]),
+    ("init_g256_r56", "g256_r56", 823, [dict(max_iter=1, ebn0=4.0)]),
+    ("enc_g256_r56", "g256_r56", 824, [dict(op=ENCODE)]),
+]
+
 
 # Error kinds of the testbench
 ERR_NONE, ERR_LLR, ERR_HARQ_RD, ERR_HARQ_WR, ERR_OUT, ERR_INFO, ERR_CW, ERR_RESET = range(8)
 
 # Runs with an error or a reset: case, stall percent, job, kind
 ERROR_RUNS = [
+    ("comb_g256_z21", 30, 4, ERR_LLR),
+    ("comb_g256_z21", 20, 4, ERR_HARQ_RD),
+    ("comb_g128_z21", 30, 2, ERR_HARQ_WR),
+    ("enc_g256_z21", 30, 2, ERR_INFO),
+    ("enc_g256_z21", 30, 3, ERR_CW),
+    ("comb_g256_z8_r1", 20, 1, ERR_RESET),
     ("punct_g64_z21", 30, 2, ERR_LLR),
     ("punct_g64_z21", 30, 1, ERR_LLR),
     ("comb_g64_z21", 30, 4, ERR_LLR),
@@ -91,8 +151,12 @@ ERROR_RUNS = [
 
 # Runs under heavy backpressure, and runs without any stall that measure throughput
 STRESS_RUNS = [("core_g64_z21", 70), ("mixed_g64_z21", 70), ("comb_g16_z15", 70),
-               ("tie_g32_z8_r2", 70)]
-MEASURE_RUNS = ["awgn_g64_r56_4p0", "enc_g64_r56", "core_g16_c32", "enc_small"]
+               ("tie_g32_z8_r2", 70), ("comb_g256_z21", 70), ("enc_g128_z21", 70)]
+MEASURE_RUNS = ["awgn_g64_r56_4p0", "enc_g64_r56", "core_g16_c32", "enc_small",
+                "init_g256_r56", "enc_g256_r56"]
+
+# Cases that run only in the measurement without stalls
+MEASURE_ONLY = ("init_g256_r56", "enc_g256_r56")
 
 # Runs of cases back to back, each shorter code after a longer one, whose output it must not
 # overtake: folders, stall percent
@@ -104,7 +168,14 @@ def field_of(directory):
     """Field exponent p of a case folder, from its geometry word."""
     with open(os.path.join(directory, "geom.hex")) as handle:
         words = [line.strip() for line in handle if line.strip() and not line.startswith("//")]
-    return int(words[0], 16) & 0x7
+    return int(words[0], 16) & 0xF
+
+
+def nm_of(directory):
+    """NM of a case folder."""
+    with open(os.path.join(directory, "nm.hex")) as handle:
+        words = [line.strip() for line in handle if line.strip() and not line.startswith("//")]
+    return int(words[0], 16)
 
 
 # Long cases that only the default build runs
@@ -112,9 +183,14 @@ LONG_CASES = ("awgn_g64_r56_3p0", "awgn_g64_r56_3p5", "awgn_g64_r56_4p0", "et1_g
               "punct_g64_r56")
 
 
+# Narrower cases that the GF_PMAX 8 builds also run
+NARROW_CASES = ("core_g64_z21", "core_g32_z31", "mixed_g64_z21", "enc_small")
+
+
 def write_list(path, pmax, committed, generated, short):
     """Case list of one build: every case whose field the build holds, without the long
-    cases when short is set."""
+    cases when short is set. The GF_PMAX 8 builds run the cases of NM 24 and a few
+    narrower ones, whose channel decisions are checked but not their vectors."""
     folders = {}
     for root in (committed, generated):
         for name in sorted(os.listdir(root)):
@@ -122,9 +198,10 @@ def write_list(path, pmax, committed, generated, short):
             if os.path.isfile(os.path.join(directory, "jobs.hex")):
                 folders[name] = directory
     usable = {name: d for name, d in folders.items()
-              if field_of(d) <= pmax and not (short and name in LONG_CASES)}
+              if field_of(d) <= pmax and not (short and name in LONG_CASES)
+              and (nm_of(d) <= 16 if pmax < 8 else nm_of(d) > 16 or name in NARROW_CASES)}
     lines = ["# folder, stall percent, error job, error kind"]
-    lines += [f"{d} 30 -1 {ERR_NONE}" for d in usable.values()]
+    lines += [f"{d} 30 -1 {ERR_NONE}" for name, d in usable.items() if name not in MEASURE_ONLY]
     lines += [f"{usable[name]} {stall} -1 {ERR_NONE}" for name, stall in STRESS_RUNS
               if name in usable]
     lines += [f"{usable[name]} {stall} {job} {kind}" for name, stall, job, kind in ERROR_RUNS
@@ -138,6 +215,25 @@ def write_list(path, pmax, committed, generated, short):
           f"{' without the long cases' if short else ''}", flush=True)
 
 
+def write_wide_vectors(directory, code, frames, nm):
+    """Write app0.hex of a case in the vector layout of a build with Q = 256."""
+    header = "// Generated by dv/tb/stage/stage_cases.py from the reference model; do not edit"
+    width = fixed.TVec.pack_width(nm, WIDE_Q)
+    vectors = cases.HexFile(os.path.join(directory, "app0.hex"), header, (width + 3) // 4)
+    for frame in frames:
+        if frame.result is None:
+            continue
+        stored, val, dec = frame.result.app0
+        vectors.write([fixed.TVec.from_expanded(stored[x], val[x], dec[x], nm).pack(WIDE_Q)
+                       for x in range(code.n)])
+    vectors.close()
+
+
+def frames_of(code, jobs, rng, nm):
+    """Frames of jobs without HARQ, each checked against H c = 0 by the model."""
+    return [cases.make_frame(code, job, rng, nm) for job in jobs]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True, help="folder that receives one folder per case")
@@ -145,18 +241,31 @@ def main():
     parser.add_argument("--list", action="append", default=[], metavar="PMAX:FILE[:short]",
                         help="also write the run list of a build with this GF_PMAX")
     args = parser.parse_args()
-    for name, code_name, nm, seed, job_list in SPECS:
+    wide = any(int(item.split(":")[0]) >= 8 for item in args.list)
+    for name, code_name, nm, seed, job_list in SPECS + (WIDE_SPECS if wide else []):
         code = codes.by_name(code_name)
         rng = np.random.default_rng(seed)
         jobs = [cases.Job(**settings) for settings in job_list]
         initial, frames = chain(code, jobs, rng, nm)
         directory = os.path.join(args.out, name)
-        cases.write_case(directory, code, frames, nm, trace=len(frames))
+        if nm > 16:
+            cases.write_case(directory, code, frames, nm, trace=0)
+            write_wide_vectors(directory, code, frames, nm)
+        else:
+            cases.write_case(directory, code, frames, nm, trace=len(frames))
         harq = cases.HexFile(os.path.join(directory, "harq.hex"),
                              "// Generated by dv/tb/stage/stage_cases.py; do not edit", 2)
         harq.write(initial.reshape(-1) & 0x3F)
         harq.close()
         print(f"stage_cases: {name} on {code_name}, NM={nm}: {cases.summarize(frames)}", flush=True)
+    for name, code_name, seed, job_list in (WIDE_FRAMES if wide else []):
+        code = codes.by_name(code_name)
+        jobs = [cases.Job(**settings) for settings in job_list]
+        frames = frames_of(code, jobs, np.random.default_rng(seed), 24)
+        directory = os.path.join(args.out, name)
+        cases.write_case(directory, code, frames, 24, trace=0)
+        write_wide_vectors(directory, code, frames, 24)
+        print(f"stage_cases: {name} on {code_name}, NM=24: {cases.summarize(frames)}", flush=True)
     for item in args.list:
         fields = item.split(":")
         short = len(fields) > 2 and fields[2] == "short"

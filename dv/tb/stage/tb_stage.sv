@@ -24,6 +24,8 @@ module tb_stage #(
   `include "nbl_types.svh"
 
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
+  localparam int unsigned FIELD_W = nbl_pkg::FIELD_W;
+  localparam int unsigned EXP_W = nbl_pkg::EXP_W;
   localparam int unsigned N_MAX = nbl_pkg::N_MAX;
   localparam int unsigned SLOTS = nbl_pkg::SLOTS;
   localparam int unsigned STAGE_WORDS = N_MAX / 2;
@@ -96,15 +98,15 @@ module tb_stage #(
   logic [SYM_W-1:0] chan_sym;
   full_t [CHAN_SYMS-1:0] chan_value;
   logic chan_last;
-  logic [2:0] lane_field;
+  logic [FIELD_W-1:0] lane_field;
   logic [LANES-1:0] lane_out_valid;
   vec_t [LANES-1:0] lane_vec;
-  logic [LANES-1:0][5:0] lane_dec;
+  logic [LANES-1:0][P-1:0] lane_dec;
   logic [LANES-1:0][LANE_SIDE_W-1:0] lane_side;
   logic init_valid;
   logic [SYM_W-1:0] init_row;
   vec_t [LANES-1:0] init_vec;
-  logic [LANES-1:0][5:0] init_chdec;
+  logic [LANES-1:0][P-1:0] init_chdec;
   logic init_last;
   logic out_hold;
   logic [SYM_W-1:0] out_frontier;
@@ -156,7 +158,7 @@ module tb_stage #(
   logic core_out_ready;
   logic [SYM_W-1:0] core_out_row;
   logic core_out_rsp_valid;
-  logic [LANES-1:0][5:0] core_out_poly;
+  logic [LANES-1:0][nbl_pkg::P_MAX-1:0] core_out_poly;
   logic [LANES-1:0] core_out_changed;
   logic out_req_valid;
   logic [31:0] out_req_addr;
@@ -553,7 +555,7 @@ module tb_stage #(
   end
 
   // Case data
-  typedef logic [159:0] word_t;
+  typedef logic [511:0] word_t;
   word_t code_words[$];
   word_t geom_words[$];
   word_t nm_words[$];
@@ -690,7 +692,7 @@ module tb_stage #(
       harq_chain = (harq_bytes.size() != 0);
     end
 
-    code_p = int'(geom_words[0][2:0]);
+    code_p = int'(geom_words[0][3:0]);
     code_z = int'(geom_words[0][13:8]);
     code_rows = int'(geom_words[0][19:16]);
     code_cols = int'(geom_words[0][29:24]);
@@ -711,14 +713,14 @@ module tb_stage #(
       end
     end
     slot_geom[case_slot].valid = 1'b1;
-    slot_geom[case_slot].p = 3'(code_p);
+    slot_geom[case_slot].p = FIELD_W'(code_p);
     slot_geom[case_slot].z = 6'(code_z);
     slot_geom[case_slot].rows = 4'(code_rows);
     slot_geom[case_slot].cols = 6'(code_cols);
     slot_geom[case_slot].entries = 7'(code_words.size());
     foreach (code_words[e]) begin
       slot_table[case_slot][e].shift = code_words[e][5:0];
-      slot_table[case_slot][e].exponent = code_words[e][13:8];
+      slot_table[case_slot][e].exponent = EXP_W'(code_words[e][15:8]);
       slot_table[case_slot][e].column = code_words[e][20:16];
       slot_table[case_slot][e].row = code_words[e][26:24];
     end
@@ -741,7 +743,7 @@ module tb_stage #(
       job.max_iter = job_words[j-first_job][15:8];
       job.punct_cols = 6'(punct);
       job.short_syms = SYM_W'(short_syms);
-      job.p = 3'(code_p);
+      job.p = FIELD_W'(code_p);
       job.z = 6'(code_z);
       job.rows = 4'(code_rows);
       job.cols = 6'(code_cols);
@@ -808,11 +810,11 @@ module tb_stage #(
   logic core_init_done;
   int unsigned core_job_index;
   int core_done_timer;
-  logic [5:0] row_chdec[ROWS_MAX][LANES];
-  logic [5:0] row_dec[ROWS_MAX][LANES];
+  logic [P-1:0] row_chdec[ROWS_MAX][LANES];
+  logic [P-1:0] row_dec[ROWS_MAX][LANES];
   bit row_unread[ROWS_MAX];
   vec_t got_vec[N_MAX];
-  logic [5:0] got_chdec[N_MAX];
+  logic [P-1:0] got_chdec[N_MAX];
   int unsigned retire_queue[$];
   int unsigned out_queue_row[$];
   int unsigned out_queue_due[$];
@@ -830,14 +832,14 @@ module tb_stage #(
     return 0;
   endfunction
 
-  function automatic logic [5:0] power_of(logic [5:0] poly);
-    return nbl_pkg::to_index(3'(code_p), poly);
+  function automatic logic [P-1:0] power_of(logic [P-1:0] poly);
+    return nbl_pkg::to_index(FIELD_W'(code_p), poly);
   endfunction
 
   // Decisions that the stand-in reports for a symbol of a job
-  function automatic logic [5:0] final_poly(int unsigned j, int unsigned s);
-    if (s < job_k(j) - int'(jobs[j].short_syms)) return out_bytes[out_at[j]+s][5:0];
-    return 6'd0;
+  function automatic logic [P-1:0] final_poly(int unsigned j, int unsigned s);
+    if (s < job_k(j) - int'(jobs[j].short_syms)) return out_bytes[out_at[j]+s][P-1:0];
+    return '0;
   endfunction
 
   initial begin
@@ -914,7 +916,7 @@ module tb_stage #(
         logic init_done_next;
         int timer_next;
         logic rsp_valid_next;
-        logic [LANES-1:0][5:0] poly;
+        logic [LANES-1:0][nbl_pkg::P_MAX-1:0] poly;
         logic [LANES-1:0] changed;
         busy_next = core_busy;
         init_done_next = core_init_done;
@@ -994,22 +996,22 @@ module tb_stage #(
     int unsigned dec_w;
     dec_w = (case_nm > 1) ? $clog2(case_nm) : 1;
     for (int unsigned s = 0; s < job_n(j); s++) begin
-      if (got_chdec[s] != chdec_bytes[chdec_at[j]+s][5:0]) begin
+      if (got_chdec[s] != chdec_bytes[chdec_at[j]+s][P-1:0]) begin
         if (dec_errors < 4) begin
           $display("  job %0d symbol %0d: channel decision %0d, model %0d", j, s, got_chdec[s],
-                   chdec_bytes[chdec_at[j]+s][5:0]);
+                   chdec_bytes[chdec_at[j]+s][P-1:0]);
         end
         dec_errors++;
       end
       if (app0_at[j] >= 0 && case_nm == NM) begin
         word_t model;
-        logic [63:0] mask;
+        logic [Q-1:0] mask;
         int unsigned position;
         bit same;
         model = app0_words[app0_at[j]+s];
-        mask = 64'(model >> (6 * (NM - 1) + dec_w));
+        mask = Q'(model >> (6 * (NM - 1) + dec_w));
         position = int'((model >> (6 * (NM - 1))) & ((1 << dec_w) - 1));
-        same = (64'(got_vec[s].mask) == (mask & ((64'd1 << (1 << code_p)) - 1)))
+        same = (got_vec[s].mask == (mask & ((Q'(1) << (1 << code_p)) - Q'(1))))
             && (int'(got_vec[s].dec) == position);
         for (int unsigned i = 0; i < NM - 1; i++) begin
           if (got_vec[s].llr[i] != model[6*i+:6]) same = 0;
