@@ -227,3 +227,32 @@ def test_wide_decoder_matches_plain_implementation(name, ebn0, punct, short, zer
     assert (result.status, result.iterations, result.changed) == (status, iterations, changed)
     assert list(result.output) == output
     assert np.array_equal(result.decisions, np.array(history))
+
+
+# Committed cases of the GF(256) build
+
+@pytest.mark.parametrize("name", ["nm24_g16_z8_r1", "nm24_harq_g256_z21", "nm24_rank_g256_z8_r1"])
+def test_committed_gf256_case_matches_model(name, tmp_path):
+    import os
+
+    directory = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", name)
+    if not os.path.isdir(directory):
+        pytest.fail(f"missing case folder {directory}")
+    spec = {s.name: s for s in cases.gf256_build_specs()}[name]
+    cases.build_case(spec, str(tmp_path), log=lambda text: None)
+    for file_name in sorted(os.listdir(directory)):
+        with open(os.path.join(directory, file_name)) as committed, open(tmp_path / file_name) as made:
+            assert committed.read() == made.read(), f"{name}/{file_name} differs from the model"
+
+
+def test_harq_case_pairs_fail_then_combine_to_ok():
+    spec = {s.name: s for s in cases.gf256_build_specs()}["nm24_harq_g256_z21"]
+    code = codes.by_name(spec.code)
+    rng = np.random.default_rng(spec.seed)
+    frames = []
+    for job in spec.jobs:
+        frames.append(cases.make_harq_frame(code, job, rng, frames[-1] if frames else None, 24))
+    for first, second in zip(frames[::2], frames[1::2]):
+        assert first.result.status == fixed.STATUS_MAX_ITER and not first.job.combine
+        assert second.result.status == fixed.STATUS_OK and second.job.combine
+        assert np.array_equal(second.result.output, first.info & 0xFF)
