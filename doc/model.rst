@@ -54,7 +54,7 @@ Commands
      - regenerates the committed code tables and test cases
    * - ``frames --code g64_r56 --ebn0 3.5 --frames 200 --seed 7 --out DIR``
      - writes replay frames in the case format, with the information symbols of each frame in ``tx_info.hex`` (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
-   * - ``schedule [--p1 16 --p2 20 --basis 44 --lanes 8 --orders] [--pipes 2] [--read-latency 40]``
+   * - ``schedule [--code g64_r56] [--p1 16 --p2 20 --basis 44 --lanes 8 --orders] [--pipes 2] [--read-latency 40]``
      - prints the edge orders and the predicted cycles of a code, on one core
        and on two cores that share the front end (``--pipes 1`` leaves the
        two-core line out)
@@ -1332,6 +1332,48 @@ stalls and the requirement of at most 32,000 per codeword. Run ``schedule``
 with other depths to see their effect. With P1 = 8 and P2 = 10 the ordering
 rule gives 29,914 per codeword, with a basis latency of 40 it gives 30,228,
 and with 60 it gives 30,848.
+
+GF(256) build
+~~~~~~~~~~~~~
+
+The GF(256) build keeps the slot of four cycles per vector, since its
+trellis takes the NM/4 = 6 deviations of a vector per cycle, and it keeps
+the lanes, the two trellis buffers and the APP init at LANES/4 symbols per
+cycle. Its wider units change only P1, P2 and the basis latency, so the same
+predictor serves it: run ``schedule`` with the depths of that build and
+``--pipes 1``, since the build has one core. NM and GF_PMAX enter only
+through those three depths. For example::
+
+   PYTHONPATH=dv/model python3 -m nblmodel schedule --code g256_r56 --p1 24 --p2 28 --basis 60 --pipes 1
+
+prints the same lines as for the default build, and the ordering-rule line
+gives the cycles per codeword that a throughput test compares with. Run it
+for g256_r56 and for g64_r56, each with the depths that the build has at its
+field. The ordering rule applies to g256_r56 as to the default code (its
+layers feed the next through 4 to 7 columns).
+
+.. list-table::
+   :header-rows: 1
+
+   * - P1, P2, basis
+     - g256_r56 per codeword
+     - g64_r56 per codeword
+   * - 16, 20, 44
+     - 30,272
+     - 30,352
+   * - 20, 24, 60
+     - 31,196
+     - 31,168
+   * - 24, 28, 80
+     - 33,516
+     - 33,488
+
+Phase 1 of a group waits for the basis of the group two before it, so the
+basis latency weighs most. With P1 = 16 and P2 = 20, a basis latency of 80
+already gives 32,036 cycles per codeword on g256_r56, above the target of
+32,000. The predictor does not model the rate of the basis unit, so a code
+whose rows have dc below 16 at GF(128) and GF(256), or below 12 at lower
+fields, may take longer than predicted on that build.
 
 Two decode cores
 ~~~~~~~~~~~~~~~~

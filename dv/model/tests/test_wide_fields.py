@@ -1,11 +1,13 @@
 # Tests of GF(128), GF(256) and the NM = 24 build
 
+import re
+
 import galois
 import numpy as np
 import pytest
 
 import spec_ref
-from nblmodel import cases, channel, codes, encoder, fixed
+from nblmodel import cases, channel, codes, encoder, fixed, schedule
 from nblmodel.gf import PRIMITIVE, field
 
 SAT = fixed.SAT
@@ -256,3 +258,29 @@ def test_harq_case_pairs_fail_then_combine_to_ok():
         assert first.result.status == fixed.STATUS_MAX_ITER and not first.job.combine
         assert second.result.status == fixed.STATUS_OK and second.job.combine
         assert np.array_equal(second.result.output, first.info & 0xFF)
+
+
+# Cycle prediction of the GF(256) build
+
+def _shape(line):
+    return re.sub(r"\d+(\.\d+)?", "#", re.sub(r"\[[\d, ]*\]", "[]", line))
+
+
+@pytest.mark.parametrize("name", ["g256_r56", "g128_r56"])
+def test_gf256_prediction_prints_the_default_lines(name):
+    default, wide = [], []
+    schedule.report("g64_r56", log=default.append, pipes=1, p1=24, p2=28, basis=60)
+    schedule.report(name, log=wide.append, pipes=1, p1=24, p2=28, basis=60)
+    assert [_shape(line) for line in wide] == [_shape(line) for line in default]
+    assert wide[0].startswith(f"code {name}: Z=63, rows=4, dc=[21, 22, 23, 24], LANES=8, P1=24, P2=28, basis=60")
+    per_codeword = [int(m.group(1)) for m in map(re.compile(r"^  ordering rule:.* = (\d+) per codeword").match, wide)
+                    if m]
+    assert len(per_codeword) == 1
+
+
+def test_gf256_prediction_at_the_limits():
+    prediction = schedule.predict(codes.by_name("g256_r56"), 8, 16, 20, 44, 10, True)
+    assert prediction.ideal == 28800 and prediction.init == 756
+    assert prediction.cycles + prediction.init == 30272
+    deeper = schedule.predict(codes.by_name("g256_r56"), 8, 24, 28, 80, 10, True)
+    assert deeper.cycles > prediction.cycles
