@@ -64,7 +64,9 @@ Commands
      - runs the tests of the model itself
 
 Every command is deterministic for a given seed. The file formats of the cases
-are described in ``dv/tests/cases/README.rst``.
+are described in ``dv/tests/cases/README.rst``. The cases of the GF(256)
+build have names that begin with ``nm24_``, and ``frames`` writes frames for
+that build when the code is over GF(128) or GF(256) or ``--nm`` is 24.
 
 Code family
 -----------
@@ -201,11 +203,35 @@ The channel vectors of GF(128) and GF(256) follow the rule of the lower
 fields, so the bit-LLR sum saturates at SAT without scaling. Short runs of
 the fixed-point model at NM = 24 compared it with the sum shifted right by
 one at p >= 7 (the option ``VARIANT_CHANNEL_HALF``, model name
-``fixed:CHANNEL_HALF``), and the shift raised the frame error rate on
-g256_r56 and on g128_r56. The rule at p = 7 and 8 is frozen only after the
-5,000-frame comparison with the floating-point decoder on both codes, as
-``make accuracy`` runs it with ``ACC_OPTIONS="--code g256_r56 --nm 24"`` and
+``fixed:CHANNEL_HALF``), and the shift raised the frame error rate on both
+codes. Each point below ran 200 frames with early termination::
+
+   make accuracy ACC_EBN0=4.0 ACC_FRAMES=200 ACC_MODELS="fixed fixed:CHANNEL_HALF" \
+       ACC_PROCESSES=2 ACC_OPTIONS="--code g256_r56 --nm 24"
+
+.. list-table::
+   :header-rows: 1
+
+   * - code, 4.0 dB
+     - ``fixed`` errors
+     - ``fixed:CHANNEL_HALF`` errors
+   * - g256_r56
+     - 1 of 200 (4.30 iterations)
+     - 12 of 200 (5.55 iterations)
+   * - g128_r56
+     - 0 of 200 (3.90 iterations)
+     - 1 of 200 (4.59 iterations)
+
+The rule at p = 7 and 8 is frozen only after the 5,000-frame comparison with
+the floating-point decoder on both codes, as ``make accuracy`` runs it with
+``ACC_OPTIONS="--code g256_r56 --nm 24"`` and
 ``ACC_OPTIONS="--code g128_r56 --nm 24"``.
+
+The fixed-point model decodes g256_r56 at NM = 24 and 4.0 dB, with early
+termination and 4.2 iterations on average, at about 3.4 frames per second on
+one process (``make accuracy ACC_EBN0=4.0 ACC_FRAMES=60 ACC_MODELS=fixed
+ACC_PROCESSES=1 ACC_OPTIONS="--code g256_r56 --nm 24"``), about 0.07 s per
+iteration.
 
 HARQ
 ----

@@ -416,7 +416,8 @@ def _replay_frame(task):
 def write_frames(code_name, ebn0, count, seed, directory, et=1, max_iter=10, punct_cols=0,
                  short_syms=0, nm=fixed.NM_DEFAULT, trace=False, log=print, processes=8):
     """Replay frames for make sim, with the transmitted information of each;
-    frame i is drawn from the seed [seed, i]."""
+    frame i is drawn from the seed [seed, i]. Frames of a GF(128) or GF(256)
+    code, or at NM 24, are for the GF(256) build and say so in pmax.hex."""
     code = codes.by_name(code_name)
     job = Job(ebn0=ebn0, et=et, max_iter=max_iter, punct_cols=punct_cols, short_syms=short_syms)
     tasks = [(code_name, job, seed, index, nm) for index in range(count)]
@@ -429,5 +430,6 @@ def write_frames(code_name, ebn0, count, seed, directory, et=1, max_iter=10, pun
     undetected = sum(1 for f in frames
                      if f.result.status == fixed.STATUS_OK and not np.array_equal(f.result.output, f.info))
     log(f"  {undetected} frames OK with a word other than the one sent")
-    write_case(directory, code, frames, nm, count if trace else 0, transmitted=True)
+    pmax = 8 if code.p > 6 or nm > 16 else None
+    write_case(directory, code, frames, nm, count if trace else 0, transmitted=True, pmax=pmax)
     return frames

@@ -284,3 +284,11 @@ def test_gf256_prediction_at_the_limits():
     assert prediction.cycles + prediction.init == 30272
     deeper = schedule.predict(codes.by_name("g256_r56"), 8, 24, 28, 80, 10, True)
     assert deeper.cycles > prediction.cycles
+
+
+def test_gf256_frames_carry_the_build(tmp_path):
+    cases.write_frames("g256_z8_r1", 6.0, 2, 3, str(tmp_path), nm=24, trace=True, log=lambda text: None,
+                       processes=1)
+    assert codes.read_hex_words(str(tmp_path / "pmax.hex")) == [8]
+    words = codes.read_hex_words(str(tmp_path / "app0.hex"))
+    assert len(words) == 2 * 96 and max(words) < (1 << 399)
