@@ -1,5 +1,6 @@
 # Tests of GF(128), GF(256) and the NM = 24 build
 
+import os
 import re
 
 import galois
@@ -159,18 +160,21 @@ def test_state_pack_width_gf256():
 
 # Channel scaling
 
+def _sums(llr, p):
+    gf = field(p)
+    hard = sum(1 << b for b in range(p) if llr[b] < 0)
+    return np.array([sum(abs(int(llr[b])) for b in range(p) if ((int(gf.poly_of[x]) ^ hard) >> b) & 1)
+                     for x in range(gf.q)])
+
+
 @pytest.mark.parametrize("p", [4, 5, 6, 7, 8])
-def test_channel_scaling(p):
+def test_channel_sum_saturates_without_scaling(p):
     gf = field(p)
     rng = np.random.default_rng(p)
     for _ in range(20):
         llr = [int(v) for v in rng.integers(-32, 32, p)]
-        hard = sum(1 << b for b in range(p) if llr[b] < 0)
         full = fixed.channel_full(llr, p)
-        for x in range(gf.q):
-            diff = int(gf.poly_of[x]) ^ hard
-            total = sum(abs(llr[b]) for b in range(p) if (diff >> b) & 1)
-            assert full[x] == min(SAT, total)
+        assert np.array_equal(full, np.minimum(SAT, _sums(llr, p)))
         tvec = fixed.channel_vector(llr, p, nm=24)
         stored, val, decision = tvec.expanded()
         assert full[decision] == 0
@@ -180,6 +184,7 @@ def test_channel_scaling(p):
 
 
 def test_channel_sum_of_eight_bits_saturates():
+    # Index 0 differs in all eight bits and is kept among the SAT ties by its priority
     full = fixed.channel_full([-32] * 8, 8)
     assert full[field(8).index_of[0xFF]] == 0
     assert full[0] == SAT
@@ -199,13 +204,6 @@ def test_halved_channel_option_applies_above_gf64():
     code = codes.by_name("g64_z21")
     same = fixed.channel_vectors(code, small, variant=fixed.VARIANT_CHANNEL_HALF)
     assert all(np.array_equal(a, b) for a, b in zip(same, fixed.channel_vectors(code, small)))
-
-
-def _sums(llr, p):
-    gf = field(p)
-    hard = sum(1 << b for b in range(p) if llr[b] < 0)
-    return np.array([sum(abs(int(llr[b])) for b in range(p) if ((int(gf.poly_of[x]) ^ hard) >> b) & 1)
-                     for x in range(gf.q)])
 
 
 # Against the plain implementation
@@ -235,8 +233,6 @@ def test_wide_decoder_matches_plain_implementation(name, ebn0, punct, short, zer
 
 @pytest.mark.parametrize("name", ["nm24_g16_z8_r1", "nm24_harq_g256_z21", "nm24_rank_g256_z8_r1"])
 def test_committed_gf256_case_matches_model(name, tmp_path):
-    import os
-
     directory = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", name)
     if not os.path.isdir(directory):
         pytest.fail(f"missing case folder {directory}")
@@ -257,7 +253,7 @@ def test_harq_case_pairs_fail_then_combine_to_ok():
     for first, second in zip(frames[::2], frames[1::2]):
         assert first.result.status == fixed.STATUS_MAX_ITER and not first.job.combine
         assert second.result.status == fixed.STATUS_OK and second.job.combine
-        assert np.array_equal(second.result.output, first.info & 0xFF)
+        assert np.array_equal(second.result.output, first.info)
 
 
 # Cycle prediction of the GF(256) build
