@@ -16,7 +16,8 @@ Symbols and fields
 ------------------
 
 A field GF(q) has q = 2^p elements with p = 4 to 8 (p = 3 is used only by
-the basis proof). A build decodes every field from GF(16) up to its GF_PMAX.
+the basis proof). A build decodes every field from GF(16) up to
+GF(2^GF_PMAX).
 The primitive polynomials are:
 
 .. list-table::
@@ -146,18 +147,18 @@ The channel vector of the symbol is
 
 where |-32| = 32. The rule is the same at every p. At p = 7 and 8 the sum
 can reach 224 and 256, and it saturates at SAT like any other sum, without
-scaling. The symbol whose bits equal h has c = 0, so no
-renormalization is needed. The NM_eff entries and the decision are then selected
-with priority in the variable domain.
+scaling. The symbol whose bits equal h has c = 0, so no renormalization is
+needed. The NM_eff entries and the decision are then selected with priority
+in the variable domain.
 
 Two kinds of symbol get a fixed vector instead:
 
 - a *punctured* symbol (first ``punct_cols`` block columns) is an erasure. Its
-  bit LLRs are 0, so every c(x) is 0. Selection keeps indices 0 to NM_eff-1, the
-  decision is index 0 and every listed LLR is 0.
+  bit LLRs are 0, so every c(x) is 0. Selection keeps indices 0 to
+  NM_eff-1, the decision is index 0 and every listed LLR is 0.
 - a *shortened* symbol (the last ``short_syms`` information symbols) is a known
-  zero. Its vector stores indices 0 to NM_eff-1 with the decision at index 0 and
-  every listed LLR at SAT, whatever the staged LLRs hold.
+  zero. Its vector stores indices 0 to NM_eff-1 with the decision at index 0
+  and every listed LLR at SAT, whatever the staged LLRs hold.
 
 The decision of each channel vector is kept as the symbol's *channel
 decision* for the symbols-changed count.
@@ -264,8 +265,8 @@ Phase 1 (variable to check)
       a(x) = SAT, and u_raw(x) = a(x) - c2v_old(x) otherwise.
    2. Renormalize and saturate: u(x) = min(SAT, u_raw(x) - m) with
       m = min over all x of u_raw(x).
-   3. Select NM_eff entries and the decision with variable-domain priority. The
-      truncated u with its decision y_n goes to the check node.
+   3. Select NM_eff entries and the decision with variable-domain priority.
+      The truncated u with its decision y_n goes to the check node.
 
 Phase 2 (APP update)
    1. Recompute u(x) as in phase 1 from the same APP vector and old state.

@@ -203,8 +203,8 @@ The channel vectors of GF(128) and GF(256) follow the rule of the lower
 fields, so the bit-LLR sum saturates at SAT without scaling. Short runs of
 the fixed-point model at NM = 24 compared it with the sum shifted right by
 one at p >= 7 (the option ``VARIANT_CHANNEL_HALF``, model name
-``fixed:CHANNEL_HALF``), and the shift raised the frame error rate on both
-codes. Each point below ran 200 frames with early termination::
+``fixed:CHANNEL_HALF``), and the shift raised the frame error rate at every
+point. Each point below ran 200 frames with early termination, for example::
 
    make accuracy ACC_EBN0=4.0 ACC_FRAMES=200 ACC_MODELS="fixed fixed:CHANNEL_HALF" \
        ACC_PROCESSES=2 ACC_OPTIONS="--code g256_r56 --nm 24"
@@ -212,13 +212,20 @@ codes. Each point below ran 200 frames with early termination::
 .. list-table::
    :header-rows: 1
 
-   * - code, 4.0 dB
+   * - code
+     - Eb/N0 (dB)
      - ``fixed`` errors
      - ``fixed:CHANNEL_HALF`` errors
    * - g256_r56
+     - 4.0
      - 1 of 200 (4.30 iterations)
      - 12 of 200 (5.55 iterations)
    * - g128_r56
+     - 3.75
+     - 20 of 200 (6.33 iterations)
+     - 121 of 200 (8.85 iterations)
+   * - g128_r56
+     - 4.0
      - 0 of 200 (3.90 iterations)
      - 1 of 200 (4.59 iterations)
 
