@@ -338,10 +338,10 @@ GF(256) are those of the specification, compare the decoder with the plain
 implementation on g128_z8_r1 and g256_z8_r1 at NM = 24, and decode GF(16)
 frames at NM = 16 and NM = 24 to the same decisions in every iteration. They
 recompute three committed cases of the GF(256) build and check that each
-HARQ pair of nm24_harq_g256_z21 fails alone and ends OK when combined. The
-ranks below 8 that nm24_rank_g256_z8_r1 is meant to reach were counted once
-with the plain implementation (ranks 3 to 7 in every job), and no test
-repeats that count, because it takes about a minute at GF(256).
+HARQ pair of nm24_harq_g256_z21 fails alone and ends OK when combined. On
+the jobs of nm24_rank_g256_z8_r1 they run the plain implementation, which
+must agree bit for bit and reach check rows of rank 1 to 7 in every job
+(ranks 3 to 7 occur).
 
 Accuracy
 --------

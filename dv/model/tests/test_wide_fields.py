@@ -288,3 +288,28 @@ def test_gf256_frames_carry_the_build(tmp_path):
     assert codes.read_hex_words(str(tmp_path / "pmax.hex")) == [8]
     words = codes.read_hex_words(str(tmp_path / "app0.hex"))
     assert len(words) == 2 * 96 and max(words) < (1 << 399)
+
+
+def test_rank_case_reaches_ranks_below_eight(monkeypatch):
+    ranks = []
+    plain_check_node = spec_ref.check_node
+
+    def counting(gf, us):
+        state = plain_check_node(gf, us)
+        ranks.append(state["rank"])
+        return state
+
+    monkeypatch.setattr(spec_ref, "check_node", counting)
+    spec = {s.name: s for s in cases.gf256_build_specs()}["nm24_rank_g256_z8_r1"]
+    code = codes.by_name(spec.code)
+    rng = np.random.default_rng(spec.seed)
+    for job in spec.jobs:
+        frame = cases.make_frame(code, job, rng, 24)
+        ranks.clear()
+        status, iterations, changed, output, history = spec_ref.decode(
+            code, frame.staged.tolist(), job.max_iter, bool(job.et), job.punct_cols, job.short_syms, 24)
+        assert (status, iterations, changed) == (frame.result.status, frame.result.iterations,
+                                                 frame.result.changed)
+        assert np.array_equal(np.array(history), frame.result.decisions)
+        assert any(0 < rank < 8 for rank in ranks)
+        print(f"nm24_rank_g256_z8_r1 job: ranks {sorted(set(ranks))}")
