@@ -313,3 +313,16 @@ def test_rank_case_reaches_ranks_below_eight(monkeypatch):
         assert np.array_equal(np.array(history), frame.result.decisions)
         assert any(0 < rank < 8 for rank in ranks)
         print(f"nm24_rank_g256_z8_r1 job: ranks {sorted(set(ranks))}")
+
+
+@pytest.mark.parametrize("name", ["nm24_punct_g256_z21", "nm24_tie_g256_z21"])
+def test_gf256_case_decode_matches_plain_implementation(name):
+    spec = {s.name: s for s in cases.gf256_build_specs()}[name]
+    code = codes.by_name(spec.code)
+    job = spec.jobs[0]
+    frame = cases.make_frame(code, job, np.random.default_rng(spec.seed), 24)
+    status, iterations, changed, output, history = spec_ref.decode(
+        code, frame.staged.tolist(), job.max_iter, bool(job.et), job.punct_cols, job.short_syms, 24)
+    assert (status, iterations, changed) == (frame.result.status, frame.result.iterations, frame.result.changed)
+    assert list(frame.result.output) == output
+    assert np.array_equal(np.array(history), frame.result.decisions)
