@@ -341,7 +341,8 @@ recompute three committed cases of the GF(256) build and check that each
 HARQ pair of nm24_harq_g256_z21 fails alone and ends OK when combined. On
 the jobs of nm24_rank_g256_z8_r1 they run the plain implementation, which
 must agree bit for bit and reach check rows of rank 1 to 7 in every job
-(ranks 3 to 7 occur).
+(ranks 3 to 7 occur). The first decodes of nm24_punct_g256_z21 and
+nm24_tie_g256_z21 are compared with it over their ten iterations as well.
 
 Accuracy
 --------
