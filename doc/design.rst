@@ -295,6 +295,130 @@ kept. A job that takes no core now passes execute as soon as it is staged,
 without waiting for the decode ahead of it to finish, and its record is ready
 a cycle earlier. Its completion still waits for every older job.
 
+GF(256) build
+-------------
+
+A build with ``CFG.GF_PMAX = 8`` and ``CFG.NM = 24`` decodes and encodes
+codes over every field from GF(16) to GF(256), because the fields of a build
+are every p from 4 to GF_PMAX, so GF(128) comes with it. The GF(256) build is
+``nbl_pkg::CFG_GF256``: LANES = 8, NM = 24, GF_PMAX = 8, PIPES = 1. The slot,
+the lanes, the schedule, the hazard interlock and the job pipeline are those
+of the default build, and each lane still takes one vector per phase every
+four cycles. The default build keeps every figure of release 1.1.
+
+Field envelope of a compile
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The types that cross unit boundaries (``entry_t``, ``geom_t``, ``job_t``) and
+the field tables live in ``nbl_pkg``, and a SystemVerilog package takes no
+parameter. Their widths follow ``nbl_pkg::P_MAX``, which the define
+``NBL_GF_PMAX`` sets for the whole compile (6 when it is not given), and
+``FIELD_W``, ``EXP_W`` and ``ORDER_W`` follow from it (3, 6 and 7 bits at 6,
+4, 8 and 9 bits at 8). Types inside the decode core follow ``CFG.GF_PMAX``
+through ``nbl_types.svh``. You compile the GF(256) build with
+``+define+NBL_GF_PMAX=8`` (Verilator) or ``-D NBL_GF_PMAX=8`` (slang and the
+synthesis flow), and every make target that builds it does so. The envelope
+of a build is max(6, GF_PMAX), so a build with GF_PMAX 5 is compiled at 6, as
+in the release, and the default build is compiled without the define. Its
+package types are then those of the release. Logic that the GF(256) build
+added inside the units (the NM_eff counts, for example) is present in the
+default build too, and ``make synth`` measures whether it grew.
+
+The builds are GF_PMAX 5, 6 and 8. NM 24 goes with GF_PMAX 8, at LANES 8 (the
+GF(256) build) and LANES 4, which the unit and core tests run. GF(128) is not
+a build of its own: its codes run on the GF(256) build.
+
+``nbl_top`` checks the configuration at elaboration and stops with an error
+when ``CFG.GF_PMAX`` exceeds ``nbl_pkg::P_MAX``, and when ``CFG.PIPES = 2``
+comes with a GF_PMAX above 6. The second pipeline is not offered at GF(128)
+or GF(256) because that build has never been synthesized or timed. Its
+channel-vector fan-out between the cores would carry 3,072 bits per cycle,
+four times what its one register stage was sized for, and each core would
+hold 715,736 bits of SRAM.
+
+Widths
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - GF(64), NM 16
+     - GF(256), NM 24
+   * - stored vector (mask, decision position, NM - 1 LLRs)
+     - 64 + 4 + 90 = 158 bits
+     - 256 + 5 + 138 = 399 bits
+   * - check state (syndrome, rank, p x p coordinates, p x (min1, second value, edge))
+     - 147 bits
+     - 8 + 4 + 64 + 8 x 17 = 212 bits
+   * - trellis table
+     - 63 entries
+     - 255 entries
+   * - full vector inside ``nbl_vnu``, ``nbl_recover``, ``nbl_symllr``
+     - 64 x 6 bits
+     - 256 x 6 bits
+   * - deviations into the trellis per cycle (NM/4)
+     - 4
+     - 6
+   * - symbols of the edge and channel-decision RAMs, slot exponents
+     - 6 bits
+     - 8 bits
+
+A field below NM has fewer symbols than a vector holds. Every unit and the
+model then keep NM_eff = min(NM, q) entries: the select, the mask count, the
+list length, the range of the decision position, the deviations into the
+trellis and the assertions. A GF(16) vector on the GF(256) build is stored
+whole, 16 entries with its decision, and its 8 unused list entries are
+written as 0 and carry no deviation. A GF(16) code therefore stores the same
+vectors on the GF(256) build as on the default build, where NM_eff is 16 as
+well, and decodes to the same result.
+
+Targets
+~~~~~~~
+
+The GF(256) reference code ``g256_r56`` has the default code's shape (Z = 63,
+4 x 24 base, 90 circulants, 5,670 edges, 1,512 symbols, rate 5/6) over
+GF(256). On the GF(256) build it must decode at 10 iterations, without early
+termination and without AXI stalls, with staging overlapped, in at most
+32,000 cycles per codeword, and the default code ``g64_r56`` must meet the
+same bound on that build. The fixed point must come within 0.3 dB of
+floating-point Min-max at FER 1e-2 on ``g256_r56`` and on ``g128_r56``, the
+GF(128) code of the same shape, because the channel rule at p = 7 is only
+exercised by a GF(128) code. Both builds must meet 400 MHz at the slow
+corner.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - organization at the largest code
+     - bits
+   * - APP
+     - 8 banks x 189 words x 399 bits
+     - 603,288
+   * - check state
+     - 32 words x 8 lanes x 212 bits
+     - 54,272
+   * - edge decisions
+     - 720 words x 8 lanes x 8 bits
+     - 46,080
+   * - staging
+     - 756 words x 96 bits
+     - 72,576
+   * - channel decisions
+     - 189 words x 8 x 8 bits
+     - 12,096
+   * - total
+     -
+     - 788,312
+
+The code envelope is that of the default build at every field: at most 1,512
+symbols, 96 circulants, 256 check rows and 5,760 edges. The 380,000-bit limit
+applies to the default build.
+
 Code slots
 ----------
 
@@ -338,8 +462,9 @@ cycle from a registered address:
      - ``rsp_valid`` and ``rsp_entry`` are at the port output
 
 A port takes a request in every cycle and never stalls, so it has no ready.
-The exponent leaves the port zero-extended to the 6 bits of
-``nbl_pkg::entry_t``, the format of ``CODE_DATA``. The selection is the only
+The exponent leaves the port zero-extended to the ``nbl_pkg::EXP_W`` bits of
+``nbl_pkg::entry_t`` (6, or 8 in the GF(256) build), the format of
+``CODE_DATA``. The selection is the only
 logic between the address and the data register. With the buffers that the
 fan-out of the registered address needs, it measures 0.469 ns of logic
 (section "Synthesis results"), well inside the stage budget of 1.6 ns.
@@ -766,14 +891,15 @@ neither field.
 
 Symbols, decisions and exponents in the lanes, ``nbl_perm`` and ``nbl_ctrl``
 are GF_PMAX bits wide, so a GF_PMAX 5 build carries 5-bit symbols and edge
-words. Two paths keep the 6 bits of GF(64) in every build. The exponent of a
-base-matrix entry keeps the 6 bits of its field in ``CODE_DATA`` from the code
-slots through ``nbl_code`` up to the inputs of ``nbl_ctrl``, because the slots
-hold entries as loaded. ``nbl_ctrl`` passes on the low GF_PMAX bits, which
-hold every exponent that the commit checks let through (e < q - 1). The
-output rows keep 6 bits of polynomial form from ``nbl_core`` through
-``nbl_top`` to ``nbl_out``, which masks them with the field of its job and
-writes each as one byte.
+words. Two paths keep the ``nbl_pkg::P_MAX`` bits of the field envelope of
+the compile, which are 6 bits in every build up to GF(64) and 8 bits in the
+GF(256) build. The exponent of a base-matrix entry keeps those bits in
+``CODE_DATA`` from the code slots through ``nbl_code`` up to the inputs of
+``nbl_ctrl``, because the slots hold entries as loaded. ``nbl_ctrl`` passes on
+the low GF_PMAX bits, which hold every exponent that the commit checks let
+through (e < q - 1). The output rows keep those bits of polynomial form from
+``nbl_core`` through ``nbl_top`` to ``nbl_out``, which masks them with the
+field of its job and writes each as one byte.
 
 APP init through the lanes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -957,8 +1083,9 @@ two runs, the edge-RAM and check-state addresses, the exponent and the edge
 position for both streams. The trellis does not depend on the order of edges,
 so phase 1 and phase 2 use different orders, derived once per code when it is
 committed and held as one bit per entry and stream (section "Edge orders").
-The exponent ports of the windows keep 6 bits at GF_PMAX 5, because the
-window ports of ``nbl_ctrl`` are 6 bits wide.
+The exponent ports of the windows keep the ``nbl_pkg::EXP_W`` bits of the
+envelope (6 bits at GF_PMAX 5), because the window ports of ``nbl_ctrl`` are
+that wide.
 
 Column c of layer L *feeds* the next layer L' (layer 0 after the last) when
 the symbols that the last group of L writes for c intersect the symbols that
