@@ -54,7 +54,7 @@ Commands
      - regenerates the committed code tables and test cases
    * - ``frames --code g64_r56 --ebn0 3.5 --frames 200 --seed 7 --out DIR``
      - writes replay frames in the case format, with the information symbols of each frame in ``tx_info.hex`` (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
-   * - ``schedule [--p1 16 --p2 20 --basis 44 --lanes 8 --orders] [--pipes 2] [--read-latency 40]``
+   * - ``schedule [--code g64_r56] [--p1 16 --p2 20 --basis 44 --lanes 8 --orders] [--pipes 2] [--read-latency 40]``
      - prints the edge orders and the predicted cycles of a code, on one core
        and on two cores that share the front end (``--pipes 1`` leaves the
        two-core line out)
@@ -64,7 +64,9 @@ Commands
      - runs the tests of the model itself
 
 Every command is deterministic for a given seed. The file formats of the cases
-are described in ``dv/tests/cases/README.rst``.
+are described in ``dv/tests/cases/README.rst``. The cases of the GF(256)
+build have names that begin with ``nm24_``, and ``frames`` writes frames for
+that build when the code is over GF(128) or GF(256) or ``--nm`` is 24.
 
 Code family
 -----------
@@ -201,11 +203,42 @@ The channel vectors of GF(128) and GF(256) follow the rule of the lower
 fields, so the bit-LLR sum saturates at SAT without scaling. Short runs of
 the fixed-point model at NM = 24 compared it with the sum shifted right by
 one at p >= 7 (the option ``VARIANT_CHANNEL_HALF``, model name
-``fixed:CHANNEL_HALF``), and the shift raised the frame error rate on
-g256_r56 and on g128_r56. The rule at p = 7 and 8 is frozen only after the
-5,000-frame comparison with the floating-point decoder on both codes, as
-``make accuracy`` runs it with ``ACC_OPTIONS="--code g256_r56 --nm 24"`` and
+``fixed:CHANNEL_HALF``), and the shift raised the frame error rate at every
+point. Each point below ran 200 frames with early termination, for example::
+
+   make accuracy ACC_EBN0=4.0 ACC_FRAMES=200 ACC_MODELS="fixed fixed:CHANNEL_HALF" \
+       ACC_PROCESSES=2 ACC_OPTIONS="--code g256_r56 --nm 24"
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - Eb/N0 (dB)
+     - ``fixed`` errors
+     - ``fixed:CHANNEL_HALF`` errors
+   * - g256_r56
+     - 4.0
+     - 1 of 200 (4.30 iterations)
+     - 12 of 200 (5.55 iterations)
+   * - g128_r56
+     - 3.75
+     - 20 of 200 (6.33 iterations)
+     - 121 of 200 (8.85 iterations)
+   * - g128_r56
+     - 4.0
+     - 0 of 200 (3.90 iterations)
+     - 1 of 200 (4.59 iterations)
+
+The rule at p = 7 and 8 is frozen only after the 5,000-frame comparison with
+the floating-point decoder on both codes, as ``make accuracy`` runs it with
+``ACC_OPTIONS="--code g256_r56 --nm 24"`` and
 ``ACC_OPTIONS="--code g128_r56 --nm 24"``.
+
+The fixed-point model decodes g256_r56 at NM = 24 and 4.0 dB, with early
+termination and 4.2 iterations on average, at about 3.4 frames per second on
+one process (``make accuracy ACC_EBN0=4.0 ACC_FRAMES=60 ACC_MODELS=fixed
+ACC_PROCESSES=1 ACC_OPTIONS="--code g256_r56 --nm 24"``), about 0.07 s per
+iteration.
 
 HARQ
 ----
@@ -303,7 +336,12 @@ decode of ``cases.make_frame`` and ``harq.decode``, and in the tests. The
 tests also check that galois's own default polynomials of GF(128) and
 GF(256) are those of the specification, compare the decoder with the plain
 implementation on g128_z8_r1 and g256_z8_r1 at NM = 24, and decode GF(16)
-frames at NM = 16 and NM = 24 to the same decisions in every iteration.
+frames at NM = 16 and NM = 24 to the same decisions in every iteration. They
+recompute three committed cases of the GF(256) build and check that each
+HARQ pair of nm24_harq_g256_z21 fails alone and ends OK when combined. On
+the jobs of nm24_rank_g256_z8_r1 they run the plain implementation, which
+must agree bit for bit and reach check rows of rank 1 to 7 in every job
+(ranks 3 to 7 occur).
 
 Accuracy
 --------
@@ -1342,6 +1380,48 @@ stalls and the requirement of at most 32,000 per codeword. Run ``schedule``
 with other depths to see their effect. With P1 = 8 and P2 = 10 the ordering
 rule gives 29,914 per codeword, with a basis latency of 40 it gives 30,228,
 and with 60 it gives 30,848.
+
+GF(256) build
+~~~~~~~~~~~~~
+
+The GF(256) build keeps the slot of four cycles per vector, since its
+trellis takes the NM/4 = 6 deviations of a vector per cycle, and it keeps
+the lanes, the two trellis buffers and the APP init at LANES/4 symbols per
+cycle. Its wider units change only P1, P2 and the basis latency, so the same
+predictor serves it: run ``schedule`` with the depths of that build and
+``--pipes 1``, since the build has one core. NM and GF_PMAX enter only
+through those three depths. For example::
+
+   PYTHONPATH=dv/model python3 -m nblmodel schedule --code g256_r56 --p1 24 --p2 28 --basis 60 --pipes 1
+
+prints the same lines as for the default build, and the ordering-rule line
+gives the cycles per codeword that a throughput test compares with. Run it
+for g256_r56 and for g64_r56, each with the depths that the build has at its
+field. The ordering rule applies to g256_r56 as to the default code (its
+layers feed the next through 4 to 7 columns).
+
+.. list-table::
+   :header-rows: 1
+
+   * - P1, P2, basis
+     - g256_r56 per codeword
+     - g64_r56 per codeword
+   * - 16, 20, 44
+     - 30,272
+     - 30,352
+   * - 20, 24, 60
+     - 31,196
+     - 31,168
+   * - 24, 28, 80
+     - 33,516
+     - 33,488
+
+Phase 1 of a group waits for the basis of the group two before it, so the
+basis latency weighs most. With P1 = 16 and P2 = 20, a basis latency of 80
+already gives 32,036 cycles per codeword on g256_r56, above the target of
+32,000. The predictor does not model the rate of the basis unit, so a code
+whose rows have dc below 16 at GF(128) and GF(256), or below 12 at lower
+fields, may take longer than predicted on that build.
 
 Two decode cores
 ~~~~~~~~~~~~~~~~

@@ -1,11 +1,14 @@
 # Tests of GF(128), GF(256) and the NM = 24 build
 
+import os
+import re
+
 import galois
 import numpy as np
 import pytest
 
 import spec_ref
-from nblmodel import cases, channel, codes, encoder, fixed
+from nblmodel import cases, channel, codes, encoder, fixed, schedule
 from nblmodel.gf import PRIMITIVE, field
 
 SAT = fixed.SAT
@@ -157,18 +160,21 @@ def test_state_pack_width_gf256():
 
 # Channel scaling
 
+def _sums(llr, p):
+    gf = field(p)
+    hard = sum(1 << b for b in range(p) if llr[b] < 0)
+    return np.array([sum(abs(int(llr[b])) for b in range(p) if ((int(gf.poly_of[x]) ^ hard) >> b) & 1)
+                     for x in range(gf.q)])
+
+
 @pytest.mark.parametrize("p", [4, 5, 6, 7, 8])
-def test_channel_scaling(p):
+def test_channel_sum_saturates_without_scaling(p):
     gf = field(p)
     rng = np.random.default_rng(p)
     for _ in range(20):
         llr = [int(v) for v in rng.integers(-32, 32, p)]
-        hard = sum(1 << b for b in range(p) if llr[b] < 0)
         full = fixed.channel_full(llr, p)
-        for x in range(gf.q):
-            diff = int(gf.poly_of[x]) ^ hard
-            total = sum(abs(llr[b]) for b in range(p) if (diff >> b) & 1)
-            assert full[x] == min(SAT, total)
+        assert np.array_equal(full, np.minimum(SAT, _sums(llr, p)))
         tvec = fixed.channel_vector(llr, p, nm=24)
         stored, val, decision = tvec.expanded()
         assert full[decision] == 0
@@ -178,6 +184,7 @@ def test_channel_scaling(p):
 
 
 def test_channel_sum_of_eight_bits_saturates():
+    # Index 0 differs in all eight bits and is kept among the SAT ties by its priority
     full = fixed.channel_full([-32] * 8, 8)
     assert full[field(8).index_of[0xFF]] == 0
     assert full[0] == SAT
@@ -197,13 +204,6 @@ def test_halved_channel_option_applies_above_gf64():
     code = codes.by_name("g64_z21")
     same = fixed.channel_vectors(code, small, variant=fixed.VARIANT_CHANNEL_HALF)
     assert all(np.array_equal(a, b) for a, b in zip(same, fixed.channel_vectors(code, small)))
-
-
-def _sums(llr, p):
-    gf = field(p)
-    hard = sum(1 << b for b in range(p) if llr[b] < 0)
-    return np.array([sum(abs(int(llr[b])) for b in range(p) if ((int(gf.poly_of[x]) ^ hard) >> b) & 1)
-                     for x in range(gf.q)])
 
 
 # Against the plain implementation
@@ -227,3 +227,89 @@ def test_wide_decoder_matches_plain_implementation(name, ebn0, punct, short, zer
     assert (result.status, result.iterations, result.changed) == (status, iterations, changed)
     assert list(result.output) == output
     assert np.array_equal(result.decisions, np.array(history))
+
+
+# Committed cases of the GF(256) build
+
+@pytest.mark.parametrize("name", ["nm24_g16_z8_r1", "nm24_harq_g256_z21", "nm24_rank_g256_z8_r1"])
+def test_committed_gf256_case_matches_model(name, tmp_path):
+    directory = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", name)
+    if not os.path.isdir(directory):
+        pytest.fail(f"missing case folder {directory}")
+    spec = {s.name: s for s in cases.gf256_build_specs()}[name]
+    cases.build_case(spec, str(tmp_path), log=lambda text: None)
+    for file_name in sorted(os.listdir(directory)):
+        with open(os.path.join(directory, file_name)) as committed, open(tmp_path / file_name) as made:
+            assert committed.read() == made.read(), f"{name}/{file_name} differs from the model"
+
+
+def test_harq_case_pairs_fail_then_combine_to_ok():
+    spec = {s.name: s for s in cases.gf256_build_specs()}["nm24_harq_g256_z21"]
+    code = codes.by_name(spec.code)
+    rng = np.random.default_rng(spec.seed)
+    frames = []
+    for job in spec.jobs:
+        frames.append(cases.make_harq_frame(code, job, rng, frames[-1] if frames else None, 24))
+    for first, second in zip(frames[::2], frames[1::2]):
+        assert first.result.status == fixed.STATUS_MAX_ITER and not first.job.combine
+        assert second.result.status == fixed.STATUS_OK and second.job.combine
+        assert np.array_equal(second.result.output, first.info)
+
+
+# Cycle prediction of the GF(256) build
+
+def _shape(line):
+    return re.sub(r"\d+(\.\d+)?", "#", re.sub(r"\[[\d, ]*\]", "[]", line))
+
+
+@pytest.mark.parametrize("name", ["g256_r56", "g128_r56"])
+def test_gf256_prediction_prints_the_default_lines(name):
+    default, wide = [], []
+    schedule.report("g64_r56", log=default.append, pipes=1, p1=24, p2=28, basis=60)
+    schedule.report(name, log=wide.append, pipes=1, p1=24, p2=28, basis=60)
+    assert [_shape(line) for line in wide] == [_shape(line) for line in default]
+    assert wide[0].startswith(f"code {name}: Z=63, rows=4, dc=[21, 22, 23, 24], LANES=8, P1=24, P2=28, basis=60")
+    per_codeword = [int(m.group(1)) for m in map(re.compile(r"^  ordering rule:.* = (\d+) per codeword").match, wide)
+                    if m]
+    assert len(per_codeword) == 1
+
+
+def test_gf256_prediction_at_the_limits():
+    prediction = schedule.predict(codes.by_name("g256_r56"), 8, 16, 20, 44, 10, True)
+    assert prediction.ideal == 28800 and prediction.init == 756
+    assert prediction.cycles + prediction.init == 30272
+    deeper = schedule.predict(codes.by_name("g256_r56"), 8, 24, 28, 80, 10, True)
+    assert deeper.cycles > prediction.cycles
+
+
+def test_gf256_frames_carry_the_build(tmp_path):
+    cases.write_frames("g256_z8_r1", 6.0, 2, 3, str(tmp_path), nm=24, trace=True, log=lambda text: None,
+                       processes=1)
+    assert codes.read_hex_words(str(tmp_path / "pmax.hex")) == [8]
+    words = codes.read_hex_words(str(tmp_path / "app0.hex"))
+    assert len(words) == 2 * 96 and max(words) < (1 << 399)
+
+
+def test_rank_case_reaches_ranks_below_eight(monkeypatch):
+    ranks = []
+    plain_check_node = spec_ref.check_node
+
+    def counting(gf, us):
+        state = plain_check_node(gf, us)
+        ranks.append(state["rank"])
+        return state
+
+    monkeypatch.setattr(spec_ref, "check_node", counting)
+    spec = {s.name: s for s in cases.gf256_build_specs()}["nm24_rank_g256_z8_r1"]
+    code = codes.by_name(spec.code)
+    rng = np.random.default_rng(spec.seed)
+    for job in spec.jobs:
+        frame = cases.make_frame(code, job, rng, 24)
+        ranks.clear()
+        status, iterations, changed, output, history = spec_ref.decode(
+            code, frame.staged.tolist(), job.max_iter, bool(job.et), job.punct_cols, job.short_syms, 24)
+        assert (status, iterations, changed) == (frame.result.status, frame.result.iterations,
+                                                 frame.result.changed)
+        assert np.array_equal(np.array(history), frame.result.decisions)
+        assert any(0 < rank < 8 for rank in ranks)
+        print(f"nm24_rank_g256_z8_r1 job: ranks {sorted(set(ranks))}")
