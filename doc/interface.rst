@@ -70,7 +70,10 @@ The top module is ``nbl_top``. Every port belongs to the clock ``clk``.
 
 The default build has LANES = 8, NM = 16, GF_PMAX = 6, SLOTS = 4 and
 SLOT_ENTRIES = 96. Supported builds have LANES of 2, 4 or 8, NM of 8, 12 or
-16 and GF_PMAX of 5 or 6. A build for layout can hold fewer code slots
+16 and GF_PMAX of 5 or 6. The GF(256) build has LANES = 8, NM = 24 and
+GF_PMAX = 8 with one decode pipeline, and is also built at LANES = 4. It is
+compiled with the define ``NBL_GF_PMAX`` set to 8, which sets the field
+envelope of the shared package. A build for layout can hold fewer code slots
 (SLOTS of 1 to 4) and fewer entries per slot (SLOT_ENTRIES of 1 to 96). The
 slot field of descriptors and registers keeps its width in every build, and
 what such a build cannot hold is refused as described under Code loading and
@@ -263,6 +266,11 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - RO
      - build
      - number of decode pipelines
+   * - 0x074
+     - ``BUILD``
+     - RO
+     - build
+     - lanes, NM, largest field and decode pipelines of the build
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -381,9 +389,10 @@ and ``MAJOR`` and accept any ``MINOR``.
      - ``PHASE``
      - phase bit that the next record will carry
    * - ``CODE_GEOM``, ``SLOT_GEOM[s]``
-     - 2:0
+     - 3:0
      - ``P``
-     - field exponent p (q = 2^p)
+     - field exponent p (q = 2^p). Bit 3 is held only in builds with
+       GF_PMAX = 8. Other builds ignore it and read it as 0
    * -
      - 13:8
      - ``Z``
@@ -410,6 +419,23 @@ and ``MAJOR`` and accept any ``MINOR``.
      - ``COUNT``
      - number of decode pipelines (1, or 2 in a build with a second
        pipeline)
+   * - ``BUILD``
+     - 7:0
+     - ``LANES``
+     - number of check-node lanes, as in ``CONFIG``
+   * -
+     - 15:8
+     - ``NM``
+     - entries kept in a truncated vector, as in ``CONFIG``
+   * -
+     - 19:16
+     - ``GF_PMAX``
+     - largest field exponent p, as in ``CONFIG``. A commit takes every p
+       from 4 to this value
+   * -
+     - 23:20
+     - ``PIPES``
+     - number of decode pipelines, as in ``PIPES``
    * - ``CODE_ENTRIES``
      - 6:0
      - ``COUNT``
@@ -424,9 +450,11 @@ and ``MAJOR`` and accept any ``MINOR``.
      - ``SHIFT``
      - circulant shift s
    * -
-     - 13:8
+     - 15:8
      - ``EXPONENT``
-     - coefficient exponent e (the entry is alpha^e)
+     - coefficient exponent e (the entry is alpha^e). Bits 15:14 are held
+       only in builds with GF_PMAX = 8. Other builds ignore them and read
+       them as 0
    * -
      - 20:16
      - ``COLUMN``
@@ -788,7 +816,8 @@ has finished and see the new code if the commit succeeded.
      - a job in the job table names the slot
    * - 2
      - FIELD
-     - p is not 4, 5 or 6, or p exceeds GF_PMAX
+     - p is below 4 or above GF_PMAX (6 in the default build, 8 in the
+       GF(256) build)
    * - 3
      - CIRCULANT
      - Z is below LANES (Z is at most 63 by its width)

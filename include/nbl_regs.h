@@ -31,6 +31,7 @@
 #define NBL_SLOT_ENTRIES 0x05Cu
 #define NBL_SLOT_GEOM(slot) (0x060u + 4u * (uint32_t)(slot))
 #define NBL_PIPES 0x070u
+#define NBL_BUILD 0x074u
 
 #define NBL_ID_VALUE 0x4E424C11u
 
@@ -51,6 +52,12 @@
 
 /* PIPES */
 #define NBL_PIPES_COUNT(v) ((v) & 0xFu)
+
+/* BUILD */
+#define NBL_BUILD_LANES(v) ((v) & 0xFFu)
+#define NBL_BUILD_NM(v) (((v) >> 8) & 0xFFu)
+#define NBL_BUILD_GF_PMAX(v) (((v) >> 16) & 0xFu)
+#define NBL_BUILD_PIPES(v) (((v) >> 20) & 0xFu)
 
 /* CTRL */
 #define NBL_CTRL_ENABLE (1u << 0)
@@ -81,9 +88,9 @@
 
 /* CODE_GEOM and SLOT_GEOM */
 #define NBL_GEOM(p, z, rows, cols) \
-  (((uint32_t)(p) & 0x7u) | (((uint32_t)(z) & 0x3Fu) << 8) | (((uint32_t)(rows) & 0xFu) << 16) | \
+  (((uint32_t)(p) & 0xFu) | (((uint32_t)(z) & 0x3Fu) << 8) | (((uint32_t)(rows) & 0xFu) << 16) | \
    (((uint32_t)(cols) & 0x3Fu) << 24))
-#define NBL_GEOM_P(v) ((v) & 0x7u)
+#define NBL_GEOM_P(v) ((v) & 0xFu)
 #define NBL_GEOM_Z(v) (((v) >> 8) & 0x3Fu)
 #define NBL_GEOM_ROWS(v) (((v) >> 16) & 0xFu)
 #define NBL_GEOM_COLS(v) (((v) >> 24) & 0x3Fu)
@@ -91,7 +98,7 @@
 
 /* CODE_DATA entry word */
 #define NBL_ENTRY(row, column, exponent, shift) \
-  (((uint32_t)(shift) & 0x3Fu) | (((uint32_t)(exponent) & 0x3Fu) << 8) | \
+  (((uint32_t)(shift) & 0x3Fu) | (((uint32_t)(exponent) & 0xFFu) << 8) | \
    (((uint32_t)(column) & 0x1Fu) << 16) | (((uint32_t)(row) & 0x7u) << 24))
 /* Largest table of the interface; a build may hold fewer, read NBL_SLOT_ENTRIES */
 #define NBL_CODE_ENTRIES_MAX 96u

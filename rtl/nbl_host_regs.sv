@@ -72,6 +72,7 @@ module nbl_host_regs #(
   localparam int unsigned PMAX_FIELD_W = 4;
   localparam int unsigned NM_FIELD_W = 8;
   localparam int unsigned LANES_FIELD_W = 8;
+  localparam int unsigned PIPES_FIELD_W = 4;
   localparam int unsigned STATUS_IDLE_BIT = 0;
   localparam int unsigned STATUS_HALTED_BIT = 1;
   localparam int unsigned STATUS_JOBS_LSB = 8;
@@ -103,6 +104,7 @@ module nbl_host_regs #(
   localparam logic [WORD_W-1:0] REG_SLOT_ENTRIES = WORD_W'('h017);
   localparam logic [WORD_W-1:0] REG_SLOT_GEOM = WORD_W'('h018);
   localparam logic [WORD_W-1:0] REG_PIPES = WORD_W'('h01C);
+  localparam logic [WORD_W-1:0] REG_BUILD = WORD_W'('h01D);
 
   localparam logic [REG_W-1:0] ID_VALUE = REG_W'('h4E42_4C11);
   localparam logic [RING_W-1:0] RING_SIZE_MIN = RING_W'(2);
@@ -143,6 +145,7 @@ module nbl_host_regs #(
   logic [RING_W-1:0] err_cq_index;
 
   logic [ REG_W-1:0] config_word;
+  logic [ REG_W-1:0] build_word;
   logic [ REG_W-1:0] status_word;
   logic              slot_word_hit;
 
@@ -324,6 +327,12 @@ module nbl_host_regs #(
     NM_FIELD_W'(CFG.NM),
     LANES_FIELD_W'(CFG.LANES)
   };
+  assign build_word = REG_W'({
+    PIPES_FIELD_W'(CFG.PIPES),
+    PMAX_FIELD_W'(CFG.GF_PMAX),
+    NM_FIELD_W'(CFG.NM),
+    LANES_FIELD_W'(CFG.LANES)
+  });
 
   always_comb begin
     status_word = '0;
@@ -362,6 +371,7 @@ module nbl_host_regs #(
       REG_LOAD_STATUS: read_value = load_status_word;
       REG_SLOT_ENTRIES: read_value = REG_W'(ENTRIES);
       REG_PIPES: read_value = REG_W'(CFG.PIPES);
+      REG_BUILD: read_value = build_word;
       default: begin
         if (slot_word_hit) read_value = slot_geom_word[SLOT_W'(ar_word-REG_SLOT_GEOM)];
         else read_ok = 1'b0;

@@ -12,7 +12,7 @@ HOST_PLUSARGS := +verilator+seed+$(HOST_SEED) $(if $(filter 1,$(STOP_FIRST)),+st
 
 # Builds as LANES-NM-GF_PMAX, LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES for a build with fewer code slots, or
 # LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES-PIPES for a build with two decode cores
-HOST_CONFIGS := 8-16-6 2-8-5 8-16-6-2-48 8-16-6-4-96-2 8-16-6-2-32-2
+HOST_CONFIGS := 8-16-6 2-8-5 8-16-6-2-48 8-16-6-4-96-2 8-16-6-2-32-2 8-24-8
 HOST_RUNS := $(HOST_CONFIGS:%=test_host_%)
 
 .PHONY: test_host $(HOST_RUNS)
@@ -21,9 +21,10 @@ test_host: $(HOST_RUNS)
 # Build and run one configuration
 $(HOST_RUNS): test_host_%:
 	@mkdir -p $(HOST_BUILD)
-	@set -- $$(echo $* | tr - ' '); \
+	@set -- $$(echo $* | tr - ' '); envelope=$$(( $$3 > 6 ? $$3 : 6 )); \
 	echo "test_host: LANES=$$1 NM=$$2 GF_PMAX=$$3 SLOTS=$${4:-4} SLOT_ENTRIES=$${5:-96} PIPES=$${6:-1} build"; \
-	$(VERILATOR) -j $(VERILATOR_JOBS) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -f dv/tb/host/host.f \
+	$(VERILATOR) -j $(VERILATOR_JOBS) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  +define+NBL_GF_PMAX=$$envelope -Irtl -f dv/tb/host/host.f \
 	  --top-module tb_host -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -GBUILT_SLOTS=$${4:-4} -GSLOT_ENTRIES=$${5:-96} -GPIPES=$${6:-1} \
 	  -Mdir $(HOST_BUILD)/obj_$* -o tb_host \
 	  > $(HOST_BUILD)/$*.build.log 2>&1 \

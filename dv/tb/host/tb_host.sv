@@ -56,6 +56,7 @@ module tb_host #(
   localparam logic [11:0] SLOT_ENTRIES_REG = 12'h05C;
   localparam logic [11:0] SLOT_GEOM = 12'h060;
   localparam logic [11:0] PIPES_REG = 12'h070;
+  localparam logic [11:0] BUILD = 12'h074;
 
   localparam logic [31:0] SQ_ADDR = 32'h0001_0000;
   localparam logic [31:0] CQ_ADDR = 32'h0002_0000;
@@ -223,7 +224,7 @@ module tb_host #(
 
   typedef struct {
     logic       valid;
-    logic [2:0] p;
+    logic [3:0] p;
     logic [5:0] z;
     logic [3:0] rows;
     logic [5:0] cols;
@@ -826,7 +827,8 @@ module tb_host #(
   int unsigned read_errors = 0;
 
   function automatic logic [31:0] entry_word(entry_t value);
-    return {5'b0, value.row, 3'b0, value.column, 2'b0, value.exponent, 2'b0, value.shift};
+    return (32'(value.row) << 24) | (32'(value.column) << 16) | (32'(value.exponent) << 8) |
+        32'(value.shift);
   endfunction
 
   // Pick a random entry of a slot that holds a code and is not being committed
@@ -1078,11 +1080,11 @@ module tb_host #(
 
   // Load the shadow table and commit, consuming completions while busy
   task automatic load_code(
-      input logic [1:0] slot, input logic [2:0] p, input logic [5:0] z, input logic [3:0] rows,
+      input logic [1:0] slot, input logic [3:0] p, input logic [5:0] z, input logic [3:0] rows,
       input logic [5:0] cols, input logic [31:0] entries[$], input int unsigned want_state,
       input int unsigned want_reason = 0, input int unsigned want_index = 0, input int count = -1);
     logic [31:0] status;
-    write_ok(CODE_GEOM, {2'b0, cols, 4'b0, rows, 2'b0, z, 5'b0, p});
+    write_ok(CODE_GEOM, {2'b0, cols, 4'b0, rows, 2'b0, z, 4'b0, p});
     write_ok(CODE_ENTRIES, (count < 0) ? 32'(entries.size()) : 32'(count));
     write_ok(CODE_INDEX, 32'h0);
     foreach (entries[i]) write_ok(CODE_DATA, entries[i]);
@@ -1112,7 +1114,7 @@ module tb_host #(
   endtask
 
   function automatic logic [31:0] entry(int row, int column, int exponent, int shift);
-    return {5'b0, 3'(row), 3'b0, 5'(column), 2'b0, 6'(exponent), 2'b0, 6'(shift)};
+    return {5'b0, 3'(row), 3'b0, 5'(column), 8'(exponent), 2'b0, 6'(shift)};
   endfunction
 
   // One-layer GF(16) code: Z = 8, three information columns
@@ -1170,6 +1172,7 @@ module tb_host #(
     expect_reg(CONFIG, {8'(JOBS), 4'(BUILT_SLOTS), 4'(PMAX), 8'(NM), 8'(LANES)});
     expect_reg(SLOT_ENTRIES_REG, SLOT_ENTRIES);
     expect_reg(PIPES_REG, PIPES);
+    expect_reg(BUILD, {8'b0, 4'(PIPES), 4'(PMAX), 8'(NM), 8'(LANES)});
     expect_reg(CTRL, 0);
     expect_reg(STATUS, 32'h1);
     expect_reg(INT_STATUS, 0);
@@ -1200,6 +1203,7 @@ module tb_host #(
     write_refused(SQ_TAIL, 32'h0);
     write_refused(CODE_INDEX, SLOT_ENTRIES);
     write_refused(SLOT_ENTRIES_REG, 32'h1);
+    write_refused(BUILD, 32'h1);
     write_ok(CODE_INDEX, SLOT_ENTRIES - 1);
     write_ok(CODE_DATA, entry(1, 2, 3, 4));
     expect_reg(CODE_INDEX, SLOT_ENTRIES);
@@ -1207,6 +1211,11 @@ module tb_host #(
     write_refused(CODE_DATA, entry(1, 2, 3, 4));
     write_ok(CODE_INDEX, SLOT_ENTRIES - 1);
     expect_reg(CODE_DATA, entry(1, 2, 3, 4));
+
+    // Keep the exponent bits of the field envelope, 6 or 8
+    write_ok(CODE_DATA, entry(1, 2, 200, 4));
+    write_ok(CODE_INDEX, SLOT_ENTRIES - 1);
+    expect_reg(CODE_DATA, entry(1, 2, 200 % (1 << nbl_pkg::EXP_W), 4));
     write_ok(CTRL, 32'h1);
     write_refused(SQ_BASE, SQ_ADDR);
     write_ok(CTRL, 32'h0);
@@ -1290,7 +1299,7 @@ module tb_host #(
 
   typedef struct {
     logic [1:0]  slot;
-    logic [2:0]  p;
+    logic [3:0]  p;
     logic [5:0]  z;
     logic [3:0]  rows;
     logic [5:0]  cols;
@@ -1311,8 +1320,24 @@ module tb_host #(
 
     // Refuse each envelope violation with its reason
     cases.push_back('{1, 3, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
-    cases.push_back('{1, 7, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
     if (PMAX < 6) cases.push_back('{1, 6, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
+    if (PMAX < 7) cases.push_back('{1, 7, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
+    if (PMAX < 8) cases.push_back('{1, 8, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
+    cases.push_back('{1, 9, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
+    cases.push_back('{1, 15, 8, 1, 4, good, LOAD_BAD, 2, 0, -1});
+
+    // Take GF(128) and GF(256) tables with their largest exponents into slot 0, refuse the next
+    // exponent, and put the GF(16) code back
+    for (int p = 7; p <= 8; p++) begin
+      if (PMAX >= p) begin
+        bad = good;
+        bad[1] = entry(0, 2, (1 << p) - 2, 5);
+        cases.push_back('{0, 4'(p), 8, 1, 4, bad, LOAD_OK, 0, 0, -1});
+        bad[1] = entry(0, 2, (1 << p) - 1, 5);
+        cases.push_back('{1, 4'(p), 8, 1, 4, bad, LOAD_BAD, 9, 1, -1});
+      end
+    end
+    if (PMAX >= 7) cases.push_back('{0, 4, 8, 1, 4, good, LOAD_OK, 0, 0, -1});
     cases.push_back('{1, 4, 6'(LANES - 1), 1, 4, good, LOAD_BAD, 3, 0, -1});
     cases.push_back('{1, 4, 8, 0, 4, good, LOAD_BAD, 4, 0, -1});
     cases.push_back('{1, 4, 8, 4, 4, good, LOAD_BAD, 4, 0, -1});
