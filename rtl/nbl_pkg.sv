@@ -57,7 +57,7 @@ package nbl_pkg;
   // Field envelope of the compile. A package takes no parameter, so the widest field of the build is given once
   // by NBL_GF_PMAX, and nbl_top checks it against CFG.GF_PMAX at elaboration.
 `ifndef NBL_GF_PMAX
-`define NBL_GF_PMAX 6
+  `define NBL_GF_PMAX 6
 `endif
   localparam int unsigned P_GF8 = 3;
   localparam int unsigned P_GF16 = 4;
