@@ -201,8 +201,6 @@ module nbl_basis #(
   localparam int unsigned PART_N = (ENTRY_N + PART_SIZE - 1) / PART_SIZE;
   localparam int unsigned SECOND_CYCLES = FETCH_GROUPS + 2;
   logic read_step;
-  logic [STEP_W-1:0] read_groups;
-  logic [STEP_W-1:0] last_step;
   logic [P-1:0] high_coord;
   logic [ENTRY_N-1:0][LLR_W-1:0] entry_min1;
   logic [ENTRY_N-1:0][LLR_W-1:0] entry_min2;
@@ -215,22 +213,10 @@ module nbl_basis #(
   logic [P-1:0][LLR_W-1:0] second;
   state_t result;
 
-  // Read only the groups of the table that the field fills at GF_PMAX 8, so that a GF(64) row
-  // of degree 12 still leaves the constructor in time
-  always_comb begin
-    read_groups = STEP_W'(FETCH_GROUPS);
-    if (P > 6) begin
-      for (int unsigned p = nbl_pkg::GF_PMIN; p < P; p++) begin
-        if (field == nbl_pkg::FIELD_W'(p)) read_groups = STEP_W'(1 << (p - FETCH_SPLIT));
-      end
-    end
-  end
-
-  assign last_step = (P > 6) ? read_groups + STEP_W'(1) : STEP_W'(SECOND_CYCLES - 1);
-
   assign in_ready = (phase == PHASE_IDLE);
   assign load = in_valid && in_ready;
-  assign finish = (phase == PHASE_SECOND) && (step == last_step) && (!out_valid || out_ready);
+  assign finish = (phase == PHASE_SECOND) && (32'(step) == SECOND_CYCLES - 1)
+      && (!out_valid || out_ready);
 
   // Step through rounds, fill, inversion and the second-value pass
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,7 +253,16 @@ module nbl_basis #(
         end
         PHASE_SECOND: begin
           if (finish) phase <= PHASE_IDLE;
-          else if (step < last_step) step <= step + STEP_W'(1);
+          else if (32'(step) < SECOND_CYCLES - 1) step <= step + STEP_W'(1);
+          // Skip the groups of the table that a smaller field leaves empty at GF_PMAX 8, so that
+          // a GF(64) row of degree 12 still leaves the constructor in time
+          if (P > 6) begin
+            for (int unsigned p = nbl_pkg::GF_PMIN; p < P; p++) begin
+              if (field == nbl_pkg::FIELD_W'(p) && 32'(step) + 1 == (1 << (p - FETCH_SPLIT))) begin
+                step <= STEP_W'(FETCH_GROUPS);
+              end
+            end
+          end
         end
         default: phase <= PHASE_IDLE;
       endcase
@@ -448,7 +443,7 @@ module nbl_basis #(
 
   // Read the table a second time once the coordinates are known, because every second value
   // depends on the coordinates of every entry
-  assign read_step = (phase == PHASE_SECOND) && (step < read_groups);
+  assign read_step = (phase == PHASE_SECOND) && (32'(step) < FETCH_GROUPS);
 
   // Sum the coordinates of the high delta bits, which the step number supplies
   always_comb begin

@@ -42,8 +42,8 @@ module nbl_cnu_extract #(
   localparam int unsigned SPLIT = P / 2;
   localparam int unsigned LOW_SIZE = 1 << SPLIT;
   localparam int unsigned HIGH_SIZE = 1 << (P - SPLIT);
-  // Counts of set bits below a position are thermometer codes, saturated at the most picks from
-  // one end in a group, which is 3 at NM 24
+  // Counts of set bits below a position saturate at the most picks from one end in a group,
+  // which is 3 at NM 24
   localparam int unsigned BELOW_W = (LOW_N > 2) ? 3 : 2;
   // Lists shorter than NM occur only when NM exceeds the smallest field
   localparam bit SHORT = (NM > (1 << nbl_pkg::GF_PMIN));
@@ -73,7 +73,7 @@ module nbl_cnu_extract #(
     logic [Q-1:0][BELOW_W-1:0] result;
     logic [BELOW_W-1:0] low;
     logic [BELOW_W-1:0] high;
-    for (int unsigned i = 0; i < Q; i++) prefix[i] = BELOW_W'(bits[i]);
+    for (int unsigned i = 0; i < Q; i++) prefix[i] = {(BELOW_W - 1)'(0), bits[i]};
     for (int unsigned level = 0; level < LEVELS; level++) begin
       for (int unsigned i = 0; i < Q; i++) begin
         if (((i >> level) & 1) == 1) begin
@@ -91,6 +91,16 @@ module nbl_cnu_extract #(
     result[0] = '0;
     for (int unsigned i = 1; i < Q; i++) result[i] = prefix[i-1];
     return result;
+  endfunction
+
+  // Last list entry, which a GF(16) vector on a longer list places at 15
+  function automatic logic [DEC_W-1:0] list_end(logic [nbl_pkg::FIELD_W-1:0] field);
+    logic [DEC_W-1:0] last;
+    last = DEC_W'(NM - 1);
+    for (int unsigned p = nbl_pkg::GF_PMIN; p <= P; p++) begin
+      if ((1 << p) < NM && field == nbl_pkg::FIELD_W'(p)) last = DEC_W'((1 << p) - 1);
+    end
+    return last;
   endfunction
 
   // Encode a one-hot position
@@ -128,7 +138,6 @@ module nbl_cnu_extract #(
   logic [GROUP_N-1:0][DEC_W-1:0] entry;
   logic [GROUP_N-1:0][DEC_W-1:0] position;
   logic [Q-1:0] picked;
-  logic [DEC_W-1:0] list_last;
 
   // Symbol stage
   logic sym_valid;
@@ -181,16 +190,6 @@ module nbl_cnu_extract #(
     else if (busy) remain <= remain & ~picked;
   end
 
-  // Find the last list entry, which a GF(16) vector on a longer list places at 15
-  always_comb begin
-    list_last = DEC_W'(NM - 1);
-    for (int unsigned p = nbl_pkg::GF_PMIN; p <= P; p++) begin
-      if (SHORT && (1 << p) < NM && field_p == nbl_pkg::FIELD_W'(p)) begin
-        list_last = DEC_W'((1 << p) - 1);
-      end
-    end
-  end
-
   // Pick the lowest and highest remaining entries
   always_comb begin
     below  = count_below(remain, LOW_N);
@@ -206,12 +205,24 @@ module nbl_cnu_extract #(
     for (int unsigned s = 0; s < HIGH_N; s++) begin
       for (int unsigned i = 0; i < Q; i++) begin
         pick[LOW_N+s][i] = remain[i] && (above[Q-1-i] == BELOW_W'((1 << s) - 1));
-        // Leave the entries of a short list that the low picks take to them, so that no entry
-        // is picked twice when fewer than GROUP_N remain
-        if (SHORT) pick[LOW_N+s][i] = pick[LOW_N+s][i] && below[i][LOW_N-1];
       end
-      entry[LOW_N+s] = list_last - DEC_W'(32'(group) * HIGH_N + s);
+      entry[LOW_N+s] = DEC_W'(NM - 1 - (32'(group) * HIGH_N + s));
       picked = picked | pick[LOW_N+s];
+    end
+
+    // Shorten the list to min(NM, q) entries. The high picks leave to the low picks the entries
+    // that they take, and a slot left empty takes the decision position, so that it carries no
+    // deviation.
+    if (SHORT) begin
+      picked = '0;
+      for (int unsigned s = 0; s < GROUP_N; s++) begin
+        if (s >= LOW_N) begin
+          for (int unsigned i = 0; i < Q; i++) pick[s][i] = pick[s][i] && below[i][LOW_N-1];
+          entry[s] = list_end(field_p) - DEC_W'(32'(group) * HIGH_N + s - LOW_N);
+        end
+        if (32'(group) * GROUP_N + s > 32'(list_end(field_p))) entry[s] = held_dec;
+        picked = picked | pick[s];
+      end
     end
   end
 
@@ -233,7 +244,7 @@ module nbl_cnu_extract #(
     if (busy) begin
       for (int unsigned s = 0; s < GROUP_N; s++) begin
         sym_index[s] <= encode(pick[s]);
-        sym_keep[s]  <= (entry[s] != held_dec) && (!SHORT || pick[s] != '0);
+        sym_keep[s]  <= (entry[s] != held_dec);
         sym_llr[s]   <= held_llr[position[s]];
       end
       sym_y       <= held_y;
@@ -284,6 +295,9 @@ module nbl_cnu_extract #(
   end
 
 `ifndef SYNTHESIS
+  logic [DEC_W-1:0] list_last;
+  assign list_last = list_end(field_p);
+
   // Count stored symbols
   function automatic int unsigned popcount(logic [Q-1:0] bits);
     int unsigned total = 0;
@@ -310,7 +324,7 @@ module nbl_cnu_extract #(
       in_u.mask
   ) == 32'(list_last) + 1)
   else $error("nbl_cnu_extract: mask does not hold min(NM, q) symbols");
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> in_u.dec <= list_last)
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> 32'(in_u.dec) <= 32'(list_last))
   else $error("nbl_cnu_extract: decision position out of range");
 
   // Every group finds its entries, a short list only while entries remain, and the last group

@@ -42,7 +42,8 @@ module tb_cnu #(
   localparam int unsigned NO_FLUSH = 63;
   localparam int unsigned WATCHDOG = 4000;
   localparam int unsigned FIELD_W = nbl_pkg::FIELD_W;
-  // Basis latency limit, with the register stages of GF_PMAX 8
+  // Limit the basis latency at GF_PMAX 8 to the 64 cycles of a row of degree 16, the smallest
+  // degree at which a GF(256) row must not stall the lane
   localparam int unsigned LATENCY_LIMIT = (P > 6) ? 64 : 44;
 
   // Vectors
