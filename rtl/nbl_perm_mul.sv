@@ -23,11 +23,12 @@ module nbl_perm_mul #(
   localparam int unsigned LIST = NM - 1;
   localparam int unsigned EXTENDED = 2 * NM - 3;
   localparam int unsigned COUNT_W = $clog2(NM + 1);
-  localparam int unsigned HALF = (RING + 1) / 2;
   localparam int unsigned SHIFT_W = $clog2(NM - 1);
   localparam int unsigned PADDED = LIST + (1 << SHIFT_W) - 1;
   localparam int unsigned FIRST_FIELD = nbl_pkg::P_GF16;
-  localparam int unsigned PARTS = 2;
+  localparam int unsigned PARTS = (P > 6) ? 8 : 2;
+  localparam int unsigned PART_LEVELS = $clog2(PARTS);
+  localparam int unsigned PART_W = (RING + PARTS - 1) / PARTS;
 
   input logic clk;
   input logic [nbl_pkg::FIELD_W-1:0] field_p;
@@ -110,22 +111,19 @@ module nbl_perm_mul #(
     end
   end
 
-  // Count them in two halves, the sum is formed after the register for timing
-  nbl_perm_count #(
-      .WIDTH  (HALF),
-      .COUNT_W(COUNT_W)
-  ) u_count_low (
-      .bits (wrapped[HALF-1:0]),
-      .count(wrap_part[0])
-  );
+  // Count them in parts, the sum is formed after the register for timing
+  for (genvar part = 0; part < PARTS; part++) begin : gen_part
+    localparam int unsigned LOW = part * PART_W;
+    localparam int unsigned WIDTH = (part == PARTS - 1) ? RING - LOW : PART_W;
 
-  nbl_perm_count #(
-      .WIDTH  (RING - HALF),
-      .COUNT_W(COUNT_W)
-  ) u_count_high (
-      .bits (wrapped[RING-1:HALF]),
-      .count(wrap_part[1])
-  );
+    nbl_perm_count #(
+        .WIDTH  (WIDTH),
+        .COUNT_W(COUNT_W)
+    ) u_count (
+        .bits (wrapped[LOW+:WIDTH]),
+        .count(wrap_part[part])
+    );
+  end
 
   // Register the rotated mask and the wrap counts
   always_ff @(posedge clk) begin
@@ -145,8 +143,23 @@ module nbl_perm_mul #(
     end
   end
 
+  // Sum the wrap counts pairwise
+  for (genvar level = 0; level <= PART_LEVELS; level++) begin : gen_sum
+    localparam int unsigned NODES = PARTS >> level;
+    logic [NODES-1:0][COUNT_W-1:0] total;
+
+    if (level == 0) begin : gen_input
+      assign total = wrap_part_q;
+    end else begin : gen_add
+      for (genvar node = 0; node < NODES; node++) begin : gen_node
+        assign total[node] = gen_sum[level-1].total[2*node] + gen_sum[level-1].total[2*node+1];
+      end
+    end
+  end
+
+  assign wrap_count = gen_sum[PART_LEVELS].total[0];
+
   // Locate the decision among the rotating entries
-  assign wrap_count = wrap_part_q[0] + wrap_part_q[1];
   assign zero_stored = mask_q[0];
   assign zero_decision = zero_stored && (dec_q == '0);
   assign skip_first = zero_stored && !zero_decision;
