@@ -21,7 +21,7 @@ Package
    * - module
      - contents
    * - ``gf``
-     - GF(2^p) in power order for p = 3 to 6, with the primitive polynomials of the specification
+     - GF(2^p) in power order for p = 3 to 8, with the primitive polynomials of the specification
    * - ``codes``
      - the code family, its generator and the table file format
    * - ``encoder``
@@ -54,7 +54,7 @@ Commands
      - regenerates the committed code tables and test cases
    * - ``frames --code g64_r56 --ebn0 3.5 --frames 200 --seed 7 --out DIR``
      - writes replay frames in the case format, with the information symbols of each frame in ``tx_info.hex`` (``--et``, ``--max-iter``, ``--punct``, ``--short``, ``--nm`` and ``--trace`` are optional)
-   * - ``schedule [--p1 16 --p2 20 --basis 44 --lanes 8 --orders] [--pipes 2] [--read-latency 40]``
+   * - ``schedule [--code g64_r56] [--p1 16 --p2 20 --basis 44 --lanes 8 --orders] [--pipes 2] [--read-latency 40]``
      - prints the edge orders and the predicted cycles of a code, on one core
        and on two cores that share the front end (``--pipes 1`` leaves the
        two-core line out)
@@ -64,7 +64,9 @@ Commands
      - runs the tests of the model itself
 
 Every command is deterministic for a given seed. The file formats of the cases
-are described in ``dv/tests/cases/README.rst``.
+are described in ``dv/tests/cases/README.rst``. The cases of the GF(256)
+build have names that begin with ``nm24_``, and ``frames`` writes frames for
+that build when the code is over GF(128) or GF(256) or ``--nm`` is 24.
 
 Code family
 -----------
@@ -143,6 +145,48 @@ order, except in the two codes marked as shuffled.
      - 3 x 32
      - 93
      - 32 block columns, N = 1,504
+   * - g256_r56
+     - GF(256)
+     - 63
+     - 4 x 24
+     - 90
+     - GF(256) reference code, the default code's shape, no 4-cycle
+   * - g128_r56
+     - GF(128)
+     - 63
+     - 4 x 24
+     - 90
+     - GF(128) code of the reference shape, no 4-cycle
+   * - g256_z8_r1
+     - GF(256)
+     - 8
+     - 1 x 12
+     - 12
+     - one layer, Z = LANES, dc = 12
+   * - g256_z21
+     - GF(256)
+     - 21
+     - 2 x 8
+     - 15
+     - small GF(256) code
+   * - g128_z8_r1
+     - GF(128)
+     - 8
+     - 1 x 8
+     - 8
+     - one layer, Z = LANES, dc = 8
+   * - g128_z21
+     - GF(128)
+     - 21
+     - 2 x 8
+     - 15
+     - small GF(128) code
+
+The GF(128) and GF(256) codes come from the same generator as the default
+code, each with its own draw of shifts and coefficients. Their table words
+carry the exponent in bits [15:8] and the geometry word carries p in bits
+[3:0]. Both fields are wider than those of the GF(64) codes, whose files are
+unchanged because the added bits are 0.
 
 Channel
 -------
@@ -154,6 +198,47 @@ sits outside the block, delivers the stored bit LLR round(1.5 x 2y / sigma^2),
 clipped to -32 to 31. The scale of 1.5 gave the lowest fixed-point FER among
 the scales tried (0.5 to 2.0, see below). It belongs to the demapper, so you
 can change it without touching the stored 6-bit format.
+
+The channel vectors of GF(128) and GF(256) follow the rule of the lower
+fields, so the bit-LLR sum saturates at SAT without scaling. Short runs of
+the fixed-point model at NM = 24 compared it with the sum shifted right by
+one at p >= 7 (the option ``VARIANT_CHANNEL_HALF``, model name
+``fixed:CHANNEL_HALF``), and the shift raised the frame error rate at every
+point. Each point below ran 200 frames with early termination, for example::
+
+   make accuracy ACC_EBN0=4.0 ACC_FRAMES=200 ACC_MODELS="fixed fixed:CHANNEL_HALF" \
+       ACC_PROCESSES=2 ACC_OPTIONS="--code g256_r56 --nm 24"
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - Eb/N0 (dB)
+     - ``fixed`` errors
+     - ``fixed:CHANNEL_HALF`` errors
+   * - g256_r56
+     - 4.0
+     - 1 of 200 (4.30 iterations)
+     - 12 of 200 (5.55 iterations)
+   * - g128_r56
+     - 3.75
+     - 20 of 200 (6.33 iterations)
+     - 121 of 200 (8.85 iterations)
+   * - g128_r56
+     - 4.0
+     - 0 of 200 (3.90 iterations)
+     - 1 of 200 (4.59 iterations)
+
+The rule at p = 7 and 8 is frozen only after the 5,000-frame comparison with
+the floating-point decoder on both codes, as ``make accuracy`` runs it with
+``ACC_OPTIONS="--code g256_r56 --nm 24"`` and
+``ACC_OPTIONS="--code g128_r56 --nm 24"``.
+
+The fixed-point model decodes g256_r56 at NM = 24 and 4.0 dB, with early
+termination and 4.2 iterations on average, at about 3.4 frames per second on
+one process (``make accuracy ACC_EBN0=4.0 ACC_FRAMES=60 ACC_MODELS=fixed
+ACC_PROCESSES=1 ACC_OPTIONS="--code g256_r56 --nm 24"``), about 0.07 s per
+iteration.
 
 HARQ
 ----
@@ -196,8 +281,8 @@ specification.
      - the full vector, the unstored flags and the fill value
    * - ``TVec.multiply(e)``, ``TVec.divide(e)``
      - the vector multiplied or divided by alpha^e
-   * - ``TVec.pack(64)``, ``TVec.unpack(word, q, nm)``
-     - the bits of ``vec_t`` and back
+   * - ``TVec.pack(q_build)``, ``TVec.unpack(word, q, nm)``
+     - the bits of ``vec_t`` of a build whose largest field has q_build elements (64, or 256 at GF_PMAX 8) and back
    * - ``select(values, e, nm)``
      - the radix select of a full check-domain vector of an edge with coefficient alpha^e
    * - ``channel_vector(bits, p, kind)``
@@ -219,6 +304,13 @@ The edge field of a state depends on the arrival order when min1 ties, so pass
 the order in which the hardware presents the edges when you compare states.
 The outputs of ``recover`` do not depend on it.
 
+Every function keeps NM_eff = min(NM, q) entries. A GF(16) vector made with
+NM = 24 has 16 mask bits set, a decision position below 16 and 15 listed
+LLRs. ``pack`` writes its 8 unused list entries as 0, and ``unpack`` reads
+them as 0 whatever the word holds there, as the specification requires of
+every reader. At NM = 24 and q_build = 256 a ``vec_t`` has 399 bits, and
+``State.pack(8)`` gives 212 bits.
+
 Checks
 ------
 
@@ -238,18 +330,42 @@ transmitted word, checked with galois. One more test compares the second values 
 random rows at GF(16), GF(32) and GF(64) with the plain search over every
 delta that the model ran for this rule while it was an option.
 
+The galois check of H c^T runs at p = 7 and 8 wherever it runs at p <= 6:
+on every word that ``encoder.encode`` returns to a case writer, on every OK
+decode of ``cases.make_frame`` and ``harq.decode``, and in the tests. The
+tests also check that galois's own default polynomials of GF(128) and
+GF(256) are those of the specification, compare the decoder with the plain
+implementation on g128_z8_r1 and g256_z8_r1 at NM = 24, and decode GF(16)
+frames at NM = 16 and NM = 24 to the same decisions in every iteration. They
+recompute three committed cases of the GF(256) build and check that each
+HARQ pair of nm24_harq_g256_z21 fails alone and ends OK when combined. On
+the jobs of nm24_rank_g256_z8_r1 they run the plain implementation, which
+must agree bit for bit and reach check rows of rank 1 to 7 in every job
+(ranks 3 to 7 occur). The first decodes of nm24_punct_g256_z21 and
+nm24_tie_g256_z21 are compared with it over their ten iterations as well.
+
 Accuracy
 --------
 
-The comparison decodes the same frames with both decoders on the default
-code, BPSK over AWGN, at most 10 iterations with early termination. A frame is
+The comparison decodes the same frames with both decoders on one code,
+BPSK over AWGN, at most 10 iterations with early termination. A frame is
 in error when any information symbol is wrong. The Eb/N0 at FER 1e-2 is found
 by linear interpolation of log10(FER) between the two points around it.
 
+The floating-point decoder takes the symbols of the two input vectors in
+increasing order and stops the Min-max step once every output has its value,
+which gives exactly the result of the direct step over all q^2 pairs at a
+fraction of the cost. ``dv/model/tests/test_floatmm.py`` compares the two
+steps on random vectors at GF(16), GF(64), GF(128) and GF(256) and whole decodes at
+GF(16).
+
 ``make accuracy`` runs the comparison with 5,000 frames per point and no stop
-at an error count. It splits each point into chunks of 25 frames with fixed
-seeds and spreads every chunk of every point over one process per core. Set
-``ACC_PROCESSES`` to use fewer, ``ACC_EBN0`` and ``ACC_MODELS`` to choose the
+at an error count, and prints the code, the points, the frames per point and
+its wall time. It splits each point into chunks of 25 frames with fixed
+seeds and spreads every chunk of every point over one process per core.
+``ACC_CODE`` names the code and is the default code unless you set it.
+``ACC_NM`` is 24 for the GF(128) and GF(256) codes and 16 for the others.
+Set ``ACC_PROCESSES`` to use fewer, ``ACC_EBN0`` and ``ACC_MODELS`` to choose the
 points and decoders, and ``ACC_OPTIONS`` for any other option of the
 ``accuracy`` command (``--punct 1``, ``--short 40``, ``--out FILE``). The
 result of a chunk does not depend on the number of processes.
@@ -1265,6 +1381,48 @@ stalls and the requirement of at most 32,000 per codeword. Run ``schedule``
 with other depths to see their effect. With P1 = 8 and P2 = 10 the ordering
 rule gives 29,914 per codeword, with a basis latency of 40 it gives 30,228,
 and with 60 it gives 30,848.
+
+GF(256) build
+~~~~~~~~~~~~~
+
+The GF(256) build keeps the slot of four cycles per vector, since its
+trellis takes the NM/4 = 6 deviations of a vector per cycle, and it keeps
+the lanes, the two trellis buffers and the APP init at LANES/4 symbols per
+cycle. Its wider units change only P1, P2 and the basis latency, so the same
+predictor serves it: run ``schedule`` with the depths of that build and
+``--pipes 1``, since the build has one core. NM and GF_PMAX enter only
+through those three depths. For example::
+
+   PYTHONPATH=dv/model python3 -m nblmodel schedule --code g256_r56 --p1 24 --p2 28 --basis 60 --pipes 1
+
+prints the same lines as for the default build, and the ordering-rule line
+gives the cycles per codeword that a throughput test compares with. Run it
+for g256_r56 and for g64_r56, each with the depths that the build has at its
+field. The ordering rule applies to g256_r56 as to the default code (its
+layers feed the next through 4 to 7 columns).
+
+.. list-table::
+   :header-rows: 1
+
+   * - P1, P2, basis
+     - g256_r56 per codeword
+     - g64_r56 per codeword
+   * - 16, 20, 44
+     - 30,272
+     - 30,352
+   * - 20, 24, 60
+     - 31,196
+     - 31,168
+   * - 24, 28, 80
+     - 33,516
+     - 33,488
+
+Phase 1 of a group waits for the basis of the group two before it, so the
+basis latency weighs most. With P1 = 16 and P2 = 20, a basis latency of 80
+already gives 32,036 cycles per codeword on g256_r56, above the target of
+32,000. The predictor does not model the rate of the basis unit, so a code
+whose rows have dc below 16 at GF(128) and GF(256), or below 12 at lower
+fields, may take longer than predicted on that build.
 
 Two decode cores
 ~~~~~~~~~~~~~~~~
