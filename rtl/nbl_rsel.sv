@@ -3,7 +3,8 @@
 module nbl_rsel #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    localparam int unsigned RSEL_LAT = 3
+    localparam int unsigned TIE_STAGE = (CFG.GF_PMAX > 6) ? 1 : 0,
+    localparam int unsigned RSEL_LAT = 3 + TIE_STAGE
 ) (
     clk,
     rst_n,
@@ -98,10 +99,28 @@ module nbl_rsel #(
   logic [Q-1:0] upper;
   logic [Q-1:0] tied_upper;
   logic [Q-1:0] tied_lower;
+
+  // Ties as the take reads them, one cycle later where the build has a tie stage
+  logic t_valid;
+  logic [nbl_pkg::FIELD_W-1:0] t_field;
+  logic [P-1:0] t_dec;
+  logic [K_W-1:0] t_take;
+  logic [SIDE_W-1:0] t_side;
+  full_t t_value;
+  logic [Q-1:0] t_in_field;
+  logic [Q-1:0] t_below;
+  logic [Q-1:0] t_tied_upper;
+  logic [Q-1:0] t_tied_lower;
+  logic t_tied_first;
+  logic [GROUPS-1:0][LOCAL_W-1:0] t_upper_count;
+  logic [GROUPS-1:0][LOCAL_W-1:0] t_lower_count;
   logic [GROUPS-1:0][GROUP-1:0][LOCAL_W-1:0] upper_before;
   logic [GROUPS-1:0][GROUP-1:0][LOCAL_W-1:0] lower_before;
+  // A build with the tie stage counts the groups ahead of it and leaves these totals unread
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUPS-1:0][LOCAL_W-1:0] upper_count;
   logic [GROUPS-1:0][LOCAL_W-1:0] lower_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [GROUPS-1:0][COUNT_W-1:0] upper_groups;
   logic [GROUPS-1:0][COUNT_W-1:0] lower_groups;
   logic [COUNT_W-1:0] upper_total;
@@ -214,7 +233,7 @@ module nbl_rsel #(
     end else begin
       s1_valid  <= in_valid;
       s2_valid  <= s1_valid;
-      out_valid <= s2_valid;
+      out_valid <= t_valid;
     end
   end
 
@@ -254,6 +273,67 @@ module nbl_rsel #(
     tied_lower[0] = 1'b0;
   end
 
+  // Register the tied symbols and their count per group at fields above GF(64), where the whole
+  // take no longer fits one cycle. The values wait with them, because the next vector reloads
+  // the held values in the same cycle.
+  if (TIE_STAGE != 0) begin : gen_tie_stage
+    logic [GROUPS-1:0][LOCAL_W-1:0] upper_group_count;
+    logic [GROUPS-1:0][LOCAL_W-1:0] lower_group_count;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : gen_group_count
+      nbl_vnu_count #(
+          .WIDTH  (GROUP),
+          .COUNT_W(LOCAL_W)
+      ) u_upper (
+          .bits (tied_upper[g*GROUP+:GROUP]),
+          .count(upper_group_count[g])
+      );
+      nbl_vnu_count #(
+          .WIDTH  (GROUP),
+          .COUNT_W(LOCAL_W)
+      ) u_lower (
+          .bits (tied_lower[g*GROUP+:GROUP]),
+          .count(lower_group_count[g])
+      );
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) t_valid <= 1'b0;
+      else t_valid <= s2_valid;
+    end
+
+    always_ff @(posedge clk) begin
+      if (s2_valid) begin
+        t_field <= s2_field;
+        t_dec <= s2_dec;
+        t_take <= s2_take;
+        t_side <= s2_side;
+        t_value <= held_value;
+        t_below <= below;
+        t_tied_upper <= tied_upper;
+        t_tied_lower <= tied_lower;
+        t_tied_first <= tied[0];
+        t_upper_count <= upper_group_count;
+        t_lower_count <= lower_group_count;
+      end
+    end
+  end else begin : gen_tie_direct
+    assign t_valid = s2_valid;
+    assign t_field = s2_field;
+    assign t_dec = s2_dec;
+    assign t_take = s2_take;
+    assign t_side = s2_side;
+    assign t_value = held_value;
+    assign t_below = below;
+    assign t_tied_upper = tied_upper;
+    assign t_tied_lower = tied_lower;
+    assign t_tied_first = tied[0];
+    assign t_upper_count = upper_count;
+    assign t_lower_count = lower_count;
+  end
+
+  assign t_in_field = field_mask(t_field);
+
   // Count the tied symbols before each symbol, first within each group
   for (genvar g = 0; g < GROUPS; g++) begin : gen_group
     nbl_vnu_prefix #(
@@ -261,7 +341,7 @@ module nbl_rsel #(
         .VALUE_W(1),
         .SUM_W  (LOCAL_W)
     ) u_upper (
-        .values(tied_upper[g*GROUP+:GROUP]),
+        .values(t_tied_upper[g*GROUP+:GROUP]),
         .below (upper_before[g]),
         .total (upper_count[g])
     );
@@ -270,7 +350,7 @@ module nbl_rsel #(
         .VALUE_W(1),
         .SUM_W  (LOCAL_W)
     ) u_lower (
-        .values(tied_lower[g*GROUP+:GROUP]),
+        .values(t_tied_lower[g*GROUP+:GROUP]),
         .below (lower_before[g]),
         .total (lower_count[g])
     );
@@ -281,7 +361,7 @@ module nbl_rsel #(
       .VALUE_W(LOCAL_W),
       .SUM_W  (COUNT_W)
   ) u_upper_groups (
-      .values(upper_count),
+      .values(t_upper_count),
       .below (upper_groups),
       .total (upper_total)
   );
@@ -291,14 +371,14 @@ module nbl_rsel #(
       .VALUE_W(LOCAL_W),
       .SUM_W  (COUNT_W)
   ) u_lower_groups (
-      .values(lower_count),
+      .values(t_lower_count),
       .below (lower_groups),
       .total (lower_total)
   );
 
   // Take index 0 first, then the upper side, then the lower side, up to the ties left
   always_comb begin
-    rest = SIGNED_W'(s2_take) - SIGNED_W'(tied[0]);
+    rest = SIGNED_W'(t_take) - SIGNED_W'(t_tied_first);
     for (int unsigned g = 0; g < GROUPS; g++) begin
       upper_limit[g] = rest - SIGNED_W'(upper_groups[g]);
       lower_limit[g] = rest - SIGNED_W'(upper_total) - SIGNED_W'(lower_groups[g]);
@@ -308,31 +388,31 @@ module nbl_rsel #(
           $signed(upper_limit[x/GROUP]);
       lower_take[x] = $signed(SIGNED_W'(lower_before[x/GROUP][x%GROUP])) <
           $signed(lower_limit[x/GROUP]);
-      chosen[x] = (tied_upper[x] && upper_take[x]) || (tied_lower[x] && lower_take[x]);
+      chosen[x] = (t_tied_upper[x] && upper_take[x]) || (t_tied_lower[x] && lower_take[x]);
     end
-    chosen[0] = tied[0];
+    chosen[0] = t_tied_first;
   end
 
   // Keep every field symbol when nothing is truncated
   always_comb begin
-    if ((ORDER_W'(1) << s2_field) <= ORDER_W'(NM)) mask = s2_in_field;
-    else mask = below | chosen;
+    if ((ORDER_W'(1) << t_field) <= ORDER_W'(NM)) mask = t_in_field;
+    else mask = t_below | chosen;
   end
 
   // List the stored symbols but the decision
   always_comb begin
-    for (int unsigned x = 0; x < Q; x++) listed[x] = mask[x] && (P'(x) != s2_dec);
+    for (int unsigned x = 0; x < Q; x++) listed[x] = mask[x] && (P'(x) != t_dec);
   end
 
   // Hand the vector on half by half: the lower half in the output cycle, the upper half in the next
   always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      out_dec <= s2_dec;
-      out_side <= s2_side;
+    if (t_valid) begin
+      out_dec <= t_dec;
+      out_side <= t_side;
       out_half_listed <= listed[HALF-1:0];
-      out_half_value <= held_value[HALF-1:0];
+      out_half_value <= t_value[HALF-1:0];
       upper_listed <= listed[Q-1:HALF];
-      upper_value <= held_value[Q-1:HALF];
+      upper_value <= t_value[Q-1:HALF];
     end else if (out_valid) begin
       out_half_listed <= upper_listed;
       out_half_value  <= upper_value;
@@ -348,7 +428,7 @@ module nbl_rsel #(
 `ifndef SYNTHESIS
   logic [nbl_pkg::FIELD_W-1:0] out_field;
   always_ff @(posedge clk) begin
-    if (s2_valid) out_field <= s2_field;
+    if (t_valid) out_field <= t_field;
   end
 
   // Fixed latency
@@ -361,7 +441,7 @@ module nbl_rsel #(
 
   // Never more ties to take than tied symbols
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid |-> 32'(s2_take) <= 32'(upper_total) + 32'(lower_total) + 32'(tied[0]))
+      t_valid |-> 32'(t_take) <= 32'(upper_total) + 32'(lower_total) + 32'(t_tied_first))
   else $error("nbl_rsel: more ties to take than tied symbols");
 
   // Stored-vector invariants
