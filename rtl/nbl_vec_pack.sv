@@ -3,7 +3,8 @@
 module nbl_vec_pack #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    localparam int unsigned PACK_LAT = 3
+    localparam int unsigned COMPACT_STAGE = (CFG.GF_PMAX > 6) ? 1 : 0,
+    localparam int unsigned PACK_LAT = 3 + COMPACT_STAGE
 ) (
     clk,
     rst_n,
@@ -36,6 +37,7 @@ module nbl_vec_pack #(
   localparam int unsigned LIST = NM - 1;
   localparam int unsigned LIST_COUNT_W = $clog2(LIST + 1);
   localparam int unsigned SHIFTS = $clog2(LIST + 1);
+  localparam int unsigned SPLIT = 2;
 
   input logic clk;
   input logic rst_n;
@@ -62,6 +64,9 @@ module nbl_vec_pack #(
   // Between the cycles
   logic mid_valid;
   logic late_valid;
+  logic list_valid;
+  logic merge_valid;
+  logic [GAP_W-1:0] list_total;
   logic [LIST-1:0][LLR_W-1:0] low_list;
   logic [LIST_COUNT_W-1:0] low_count;
   logic [LIST-1:0][LLR_W-1:0] high_list;
@@ -101,6 +106,18 @@ module nbl_vec_pack #(
       assign source_ok = in_half_listed;
       assign source_value = in_half_value;
       assign source_gap = gap;
+    end else if (COMPACT_STAGE != 0 && s == SPLIT) begin : gen_from_stage
+      // Register each half midway through its compaction at fields above GF(64). The gap bits
+      // already used are never read, so synthesis drops their flops.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [GAP_W-1:0] staged_total;
+      /* verilator lint_on UNUSEDSIGNAL */
+      always_ff @(posedge clk) begin
+        source_ok <= gen_step[s-1].ok;
+        source_value <= gen_step[s-1].value;
+        source_gap <= gen_step[s-1].moved_gap;
+        staged_total <= gap_total;
+      end
     end else begin : gen_from_step
       assign source_ok = gen_step[s-1].ok;
       assign source_value = gen_step[s-1].value;
@@ -125,6 +142,20 @@ module nbl_vec_pack #(
   // Every half lists at most LIST symbols, and the two lists together exactly LIST
   assign compacted = gen_step[STEPS-1].value[LIST-1:0];
 
+  // Time the lists and the merge by the compaction stage
+  if (COMPACT_STAGE != 0) begin : gen_staged_valid
+    assign list_valid = mid_valid;
+    assign list_total = gen_step[SPLIT].gen_from_stage.staged_total;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) merge_valid <= 1'b0;
+      else merge_valid <= late_valid;
+    end
+  end else begin : gen_direct_valid
+    assign list_valid  = in_valid;
+    assign list_total  = gap_total;
+    assign merge_valid = late_valid;
+  end
+
   // Position of the decision among the stored symbols, from the whole mask of the entry cycle
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) stored_below[x] = in_mask[x] && (P'(x) < in_dec);
@@ -146,21 +177,45 @@ module nbl_vec_pack #(
     end else begin
       mid_valid  <= in_valid;
       late_valid <= mid_valid;
-      out_valid  <= late_valid;
+      out_valid  <= merge_valid;
     end
   end
 
   // The lower list waits for the upper one
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      low_list <= compacted;
-      low_count <= LIST_COUNT_W'(HALF - gap_total);
-      late_mask <= in_mask;
-      late_position <= position;
+    if (list_valid) begin
+      low_list  <= compacted;
+      low_count <= LIST_COUNT_W'(HALF - list_total);
     end
-    high_list  <= compacted;
-    late_side  <= in_side;
-    late_floor <= in_floor;
+    high_list <= compacted;
+  end
+
+  // Hold the mask, the position and the side until the merge, one cycle longer with the stage,
+  // where the next vector enters before the merge
+  if (COMPACT_STAGE != 0) begin : gen_staged_hold
+    logic [Q-1:0] early_mask;
+    logic [DEC_W-1:0] early_position;
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        early_mask <= in_mask;
+        early_position <= position;
+      end
+      if (mid_valid) begin
+        late_mask <= early_mask;
+        late_position <= early_position;
+        late_side <= in_side;
+        late_floor <= in_floor;
+      end
+    end
+  end else begin : gen_direct_hold
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        late_mask <= in_mask;
+        late_position <= position;
+      end
+      late_side  <= in_side;
+      late_floor <= in_floor;
+    end
   end
 
   // Append the upper list to the lower one. Places below low_count take the lower list, so nothing
@@ -199,7 +254,7 @@ module nbl_vec_pack #(
   if (NM > (1 << nbl_pkg::P_GF16)) begin : gen_short_field
     logic [nbl_pkg::FIELD_W-1:0] list_field;
     always_ff @(posedge clk) begin
-      if (in_valid) list_field <= field_p;
+      if (list_valid) list_field <= field_p;
     end
     always_comb begin
       for (int unsigned j = 0; j < LIST; j++) begin
@@ -211,7 +266,7 @@ module nbl_vec_pack #(
   end
 
   always_ff @(posedge clk) begin
-    if (late_valid) begin
+    if (merge_valid) begin
       out_vec.mask <= late_mask;
       out_vec.dec  <= late_position;
       for (int unsigned j = 0; j < LIST; j++) out_vec.llr[j] <= unused[j] ? '0 : renormalized[j];
@@ -233,7 +288,7 @@ module nbl_vec_pack #(
   always_ff @(posedge clk) begin
     mid_field  <= field_p;
     late_field <= mid_field;
-    if (late_valid) out_field <= late_field;
+    if (merge_valid) out_field <= late_field;
   end
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) out_field_mask[x] = nbl_pkg::in_field(x, out_field);
@@ -279,7 +334,7 @@ module nbl_vec_pack #(
     for (int unsigned j = 0; j < LIST; j++) below_floor = below_floor || (merged[j] < late_floor);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> !below_floor)
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> !below_floor)
   else $error("nbl_vec_pack: listed entry below the floor");
 
   // Each half lists no more than the list holds
