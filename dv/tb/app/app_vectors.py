@@ -10,6 +10,7 @@ import argparse
 import random
 import sys
 
+from nblmodel.fixed import W as LLR_W
 from nblmodel.fixed import TVec
 
 Z = 63
@@ -50,14 +51,16 @@ def random_vector(rng, p, nm):
         llr = [LLR_MAX] * (stored - 1)
     else:
         llr = [rng.randrange(LLR_MAX + 1) for _ in range(stored - 1)]
-
-    # Leave the unused entries of a field stored whole at 0, or fill them with noise that
-    # every product must clear
-    if rng.random() < 0.25:
-        llr += [rng.randrange(1, LLR_MAX + 1) for _ in range(nm - stored)]
-    else:
-        llr += [0] * (nm - stored)
+    llr += [0] * (nm - stored)
     return TVec(q, nm, mask, dec, llr)
+
+
+def with_noise(rng, vector, word):
+    """Fill the unused list entries of a field stored whole with noise, which the model
+    reads as 0 and every product must clear."""
+    for j in range(vector.nm_eff - 1, vector.nm - 1):
+        word |= rng.randrange(1, LLR_MAX + 1) << (LLR_W * j)
+    return word
 
 
 def main():
@@ -96,6 +99,8 @@ def main():
                         stored = check.divide(e_write)
                         read = stored.multiply(e_read)
                         words = [v.pack(q_build) for v in (check, stored, read)]
+                        if rng.random() < 0.25:
+                            words[0] = with_noise(rng, check, words[0])
                         out.write(f"4 {lane} " + " ".join(f"{w:x}" for w in words) + "\n")
                         records += 1
         out.write("0\n")
