@@ -43,6 +43,9 @@ Testbench structure
      - the tests
    * - ``dv/tb/top/tb_top_pipes.svh``, ``dv/tb/top/tb_top_pipes_err.svh``
      - the tests of the build with two decode pipelines
+   * - ``dv/tb/top/tb_top_gf256.svh``
+     - the tests of the GF(256) build, and the refusal of a GF(256) code by
+       the other builds
    * - ``dv/tb/top/top_cases.py``
      - extra job streams written by the model at test time (encoder
        loopback, HARQ pairs)
@@ -172,7 +175,7 @@ Tests
 The top-level tests run on two builds of ``tb_top``. ``make test_top`` runs
 every test of the first table below on the release build (PIPES = 1).
 ``make test_top2`` compiles a second build with ``-GPIPES=2`` in
-``build/top2`` and runs on it every test of both tables below, the 27 of the
+``build/top2`` and runs on it every test of both tables below, the 28 of the
 first and the ten of the second, written for two pipelines
 (``TOPTB2_TESTS`` in ``dv/mk/top.mk``). It uses the streams of
 ``make top_cases``, which fails when the model's schedule output holds no
@@ -196,7 +199,9 @@ at PIPES = 2), ``load_cpl_full`` submits that many and four more, and
      - reset values, refused writes (read-only registers, partial WSTRB,
        sizes below 2, ring registers while enabled, ``CODE_INDEX`` above 95),
        unmapped offsets, address bits that read 0, ``CODE_DATA``
-       auto-increment and read-back
+       auto-increment and read-back, ``BUILD``, and ``CODE_GEOM.P`` bit 3
+       and ``CODE_DATA.EXPONENT`` bits 15:14, which only a build with
+       GF_PMAX = 8 holds
      -
    * - ``awgn_decode``
      - one model frame on the default code at each of 3.0, 3.5 and 4.0 dB
@@ -339,6 +344,15 @@ at PIPES = 2), ``load_cpl_full`` submits that many and four more, and
        without a HARQ buffer and an op of 2 end BAD_CODE without moving data,
        between good jobs. Commits are refused with each reason from FIELD to
        DIAGONAL, with the reported index, and leave the slot unchanged
+     -
+   * - ``gf256_refused``
+     - the model's GF(256) reference code ``g256_r56`` on a build whose
+       GF_PMAX is below 8. Its load with ``nbl_load_code(slot=2, gf=256,
+       z=63, rows=4, cols=24)`` into an empty slot ends BAD_CODE with reason
+       FIELD and sets ``INT_STATUS.LOAD``, ``SLOT_GEOM[2]`` stays 0, and a
+       DECODE and an ENCODE on slot 2 end BAD_CODE without moving data. The
+       same table committed over the GF(64) code of slot 1 is refused with
+       FIELD, and the slot keeps its code and decodes with it
      -
    * - ``layer_hazard``
      - every job of the one-layer codes with Z = LANES (GF(16) with dc = 4
@@ -523,6 +537,113 @@ and handshakes, counted from the later of its staging and the free core.
 ran at once. A decode whose output starts sooner after the output of the
 decode ahead of it than its own iterations take at the lane rate cannot have
 waited for the core of that decode.
+
+Tests of the GF(256) build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test_top256`` compiles the GF(256) build (LANES = 8, NM = 24,
+GF_PMAX = 8, PIPES = 1) with ``+define+NBL_GF_PMAX=8 -GNM=24 -GPMAX=8`` in
+``build/top256``, with line coverage as ``make test_top``, and runs the
+tests of the table below and ``regs``. Every case that these tests read is
+one of the ``nm24_`` cases that the model writes for this build, and
+``nbl_init`` checks that ``CONFIG`` reads NM 24 and GF_PMAX 8. ``make
+top256_cases`` writes the loopback streams of ``gf256_codes`` and
+``gf128_codes``. ``make top256_predicted`` runs ``python -m nblmodel
+schedule --pipes 1`` for ``g256_r56`` and ``g64_r56`` at the depths (P1, P2
+and basis latency) of this build, which you give as the schedule options in
+``TOPTB256_DEPTHS_G256`` and ``TOPTB256_DEPTHS_G64`` from the design
+chapter. Without them there is no prediction, and ``throughput256`` fails
+its comparison with the model. Known issues of this build go in
+``TOPTB256_KNOWN``, and its summary lines begin with ``test_top256``.
+
+The short tests of this build run with ``make test_top256_ci``
+(``TOPTB256_CI_TESTS``). The long tests
+(``TOPTB256_LONG_TESTS``) run only in ``make test_top256``, outside CI,
+because they decode the 1,512-symbol reference codes at 10 iterations, or
+many jobs, on the widest build, whose simulation is the slowest of the
+suite, and CI aims at half an hour on 8 cores. ``axi_err_llr256`` is the one
+test in CI that decodes ``g256_r56``, because its error must fall in the
+middle of a long LLR fetch while another job decodes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 12
+
+   * - test
+     - what it checks
+     - review row
+   * - ``fields256`` (CI)
+     - ``small_codes`` on this build: small GF(16), GF(32), GF(64), GF(128)
+       and GF(256) codes four slots at a time, jobs interleaved across
+       slots. GF(16) runs with NM_eff = 16, its vectors stored whole
+     -
+   * - ``punct256`` (CI)
+     - every job of a GF(256) case with one fully punctured block column on
+       random codewords, so every punctured vector starts with all 256
+       symbols tied. At least one decode must match the model from such
+       ties
+     -
+   * - ``short256`` (CI)
+     - every job of a GF(256) case with 40 shortened symbols, alone and with
+       a punctured column
+     -
+   * - ``axi_err_llr256`` (CI)
+     - ``axi_err_llr`` on ``g256_r56``: SLVERR at beat 300 of the LLR fetch
+       of job 1 while job 0 decodes ten iterations, DECERR at beat 2 of job
+       3, with jobs queued
+     - 3
+   * - ``gf256_codes``
+     - every job of ``nm24_g256_r56``: decodes at 10 iterations, with early
+       termination and with 40 shortened symbols, every other one with HARQ
+       write-back, and two encodes (one punctured and shortened) against the
+       model, whose codewords as the block wrote them are then decoded in
+       loopback
+     -
+   * - ``gf128_codes``
+     - the same on the GF(128) code ``g128_r56`` (``nm24_g128_r56``)
+     -
+   * - ``throughput256``
+     - ``throughput`` on ``g256_r56``: three jobs at 10 iterations without
+       early termination or AXI stalls, the case's two such frames taken in
+       turn. The steady-state cycles per codeword must be at most 32,000 and
+       within 2 % of the model's prediction
+     -
+   * - ``throughput256_g64``
+     - ``throughput`` on the default code ``g64_r56`` at NM = 24, at most
+       32,000 cycles per codeword
+     -
+   * - ``rank256`` (CI)
+     - every job of ``nm24_rank_g256_z8_r1``, whose strong high bits and
+       weak low bits give check rows of rank 3 to 7 in every job
+     -
+   * - ``harq256`` (CI)
+     - ``harq`` on the three attempt pairs of ``nm24_harq_g256_z21``, the
+       second of each combining the write-back of the first
+     -
+   * - ``mixed256``
+     - two rounds of eight jobs behind one doorbell, four codes of different
+       fields in the four slots taken in turn, so that every job changes the
+       field: the one-layer codes with Z = 8 of GF(256), GF(16), GF(128) and
+       GF(64), then GF(256) and GF(128) codes with Z = 21, GF(32) with Z = 31
+       and GF(16) with Z = 15
+     -
+   * - ``reset_mid256``
+     - ``reset_mid`` while a ``g256_r56`` decode runs and the next stages
+     -
+
+The rank of a check row is not seen at the ports, and the model does not
+report it. ``rank256`` runs GF(256) jobs only, so the design's own
+``rank_below_p`` count in that run (``nbl_basis``) shows a GF(256) row of
+rank below 8, and its summary requires at least one such hit in that run.
+
+Replays of ``make sim`` pick the build from the field of ``CODE`` in the
+model's code table. A GF(128) or GF(256) code replays on a build of the
+GF(256) configuration of its own (``build/top256/obj_sim``) with frames
+that the model writes for NM = 24, for example::
+
+   make sim TEST=awgn_decode CODE=g256_r56 EBN0=3.0 FRAMES=200 SEED=7
+
+Every other code replays on the default build as before.
 
 Checks in every test
 --------------------
@@ -725,6 +846,40 @@ counts 5. When you run a subset of the tests, a point none of whose tests is
 in the subset is printed as not checked and does not fail the summary. The
 summary of ``make test_top2`` also fails when ``throughput2`` passes
 without printing its figure.
+
+The GF(256) build prints four more kinds of cover point, counted by the
+scoreboard over jobs that matched the model, and its summary checks them and
+the points below against ``EXPECTED_COVER_GF256`` (run with ``--build
+gf256``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - meaning
+     - test
+   * - ``nm_eff_below_nm``
+     - a decode of a field with q below NM, so NM_eff = q
+     - ``fields256``, ``mixed256``
+   * - ``ties_all_256``
+     - a GF(256) decode with a punctured block column or a symbol whose
+       bit LLRs are all 0, so all 256 symbols tie
+     - ``punct256``
+   * - ``gf16_decodes`` to ``gf256_decodes``
+     - a decode of each field
+     - ``fields256``, ``mixed256``
+   * - ``gf128_encodes``, ``gf256_encodes``
+     - an encode of GF(128) and of GF(256)
+     - ``gf128_codes``, ``gf256_codes``
+   * - ``rank_below_p``
+     - as above, and at least once in ``rank256`` alone
+     - ``rank256``, ``fields256``
+   * - ``read_slverr``, ``read_decerr``, ``llr_error_mid_fetch``
+     - as above
+     - ``axi_err_llr256``
+   * - ``punctured_decodes``, ``shortened_decodes``, ``wrap_z63``
+     - as above
+     - ``punct256``, ``short256``, ``gf256_codes``
 
 DMA unit test
 -------------
@@ -1678,8 +1833,8 @@ Continuous integration
 turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
 and it fails when any step fails. The test step runs every target of ``make
 test``, which includes ``make test_top2`` beside ``make test_top``, so CI
-runs the whole top-level suite on both builds, 27 tests with one pipeline
-and 37 with two. Every job count follows the number
+runs the whole top-level suite on both builds, 28 tests with one pipeline
+and 38 with two. Every job count follows the number
 of cores that ``nproc`` reports, so the same command suits a machine of 2
 cores and one of 8:
 

@@ -7,7 +7,12 @@ TOPTB_SEED ?= 3
 TOPTB_CASES := dv/tests/cases
 TOPTB_BFM := dv/bfm/nbl_bfm_pkg.sv dv/bfm/nbl_axil_master_bfm.sv dv/bfm/nbl_axi_mem_bfm.sv dv/bfm/nbl_axi_checker.sv
 TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_sb.svh dv/tb/top/tb_top_tests.svh \
-	dv/tb/top/tb_top_pipes.svh dv/tb/top/tb_top_pipes_err.svh
+	dv/tb/top/tb_top_pipes.svh dv/tb/top/tb_top_pipes_err.svh dv/tb/top/tb_top_gf256.svh
+
+# The GF(256) build (LANES 8, NM 24, GF_PMAX 8, PIPES 1) and its replays. Every GF_PMAX 8 compile sets the field
+# envelope of the package with NBL_GF_PMAX as well as the configuration.
+TOPTB256_BUILD := $(BUILD)/top256
+TOPTB256_VFLAGS := +define+NBL_GF_PMAX=8 -GNM=24 -GPMAX=8
 
 # Compile the top-level build with every core, because the runs wait for it
 TOPTB_JOBS ?= $(NPROC)
@@ -31,7 +36,7 @@ TOPTB_SIM_OPT ?= -O2
 TOPTB_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_codes awgn_decode back_to_back \
 	early_stop_next throughput commit_behind_full dec_enc_dec encode short_after_long reset_mid axi_err_llr \
 	axi_err_wstrb axi_err_out handover_bubble bubble_field_change load_cpl_full fetch_err cpl_err read_limit \
-	axi_err_aw bad_code harq regs
+	axi_err_aw bad_code gf256_refused harq regs
 TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 
 # Tests that fail on the design for a listed reason: they run and are reported, and their failure does not fail
@@ -56,6 +61,13 @@ SIM_JOBS ?= $(NPROC)
 SIM_RUN_FRAMES ?= $(shell echo $$(( ($(FRAMES) + $(SIM_JOBS) - 1) / $(SIM_JOBS) )))
 SIM_RUN_COUNT := $(shell echo $$(( ($(FRAMES) + $(SIM_RUN_FRAMES) - 1) / $(SIM_RUN_FRAMES) )))
 SIM_RUNS := $(addprefix sim_run_,$(shell seq 0 $$(( $(SIM_RUN_COUNT) - 1 )) 2>/dev/null))
+
+# A code over GF(128) or GF(256) replays on the GF(256) build at NM 24, every other code on the default build.
+# The field comes from the model's code table, and only when a replay asks for it.
+SIM_P = $(shell $(PYTHON) -c "from nblmodel import codes; print(codes.by_name('$(CODE)').p)" 2>/dev/null)
+SIM_GF256 = $(filter 7 8,$(SIM_P))
+SIM_TB = $(if $(SIM_GF256),$(TOPTB256_BUILD),$(TOPTB_BUILD))/obj_sim/tb_top
+SIM_NM = $(if $(SIM_GF256),24,16)
 
 .PHONY: test_bfm test_top test_top_wip top_build top_cases sim coverage $(TOPTB_RUNS) $(SIM_RUNS)
 
@@ -125,6 +137,17 @@ $(TOPTB_BUILD)/obj_sim/tb_top: $(TOPTB_DEPS)
 	  || { tail -30 $(TOPTB_BUILD)/build_sim.log; echo "sim: build failed"; rm -f $@; exit 1; }; \
 	echo "sim: build took $$(( $$(date +%s) - start )) s"
 
+$(TOPTB256_BUILD)/obj_sim/tb_top: $(TOPTB_DEPS)
+	@mkdir -p $(TOPTB256_BUILD)
+	@echo "sim: build of the GF(256) configuration, log in $(TOPTB256_BUILD)/build_sim.log"
+	@start=$$(date +%s); rm -rf $(TOPTB256_BUILD)/obj_sim; \
+	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) $(TOPTB256_VFLAGS) -f $(RTL_F) $(TOPTB_BFM) dv/tb/top/tb_top_pkg.sv \
+	    dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB256_BUILD)/obj_sim -o tb_top \
+	  && dv/tb/top/tb_compile.sh $(TOPTB256_BUILD)/obj_sim Vtb_top $(TOPTB_SIM_OPT) $(TOPTB_JOBS); } \
+	  > $(TOPTB256_BUILD)/build_sim.log 2>&1 \
+	  || { tail -30 $(TOPTB256_BUILD)/build_sim.log; echo "sim: build failed"; rm -f $@; exit 1; }; \
+	echo "sim: build took $$(( $$(date +%s) - start )) s"
+
 # Run one test on its build and keep its log, exit status and start and end times in milliseconds
 $(TOPTB_RUNS): $(TOPTB_BUILD)/obj/tb_top top_cases
 
@@ -157,7 +180,7 @@ TOPTB2_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_co
 	throughput2 et_alternate axi_err_out_cores commit_behind_full commit_unused commit_core1 dec_enc_dec_dec \
 	early_stop_next throughput encode short_after_long stage_err_busy dec_enc_dec reset_busy fields_cpl_full \
 	axi_err_wstrb bubble_field_change axi_err_llr dispatch_beside_output handover_bubble axi_err_out reset_mid \
-	load_cpl_full fetch_err cpl_err read_limit bad_code axi_err_aw harq regs
+	load_cpl_full fetch_err cpl_err read_limit bad_code gf256_refused axi_err_aw harq regs
 TOPTB2_RUNS := $(TOPTB2_TESTS:%=top2_run_%)
 TOPTB2_KNOWN ?=
 
@@ -201,6 +224,94 @@ test_top2: $(TOPTB2_RUNS)
 	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB2_BUILD) --tests "$(TOPTB2_TESTS)" --known "$(TOPTB2_KNOWN)" \
 	  --pipes 2
 
+# Tests of the GF(256) build on a build of its own: the short runs that CI takes through make test, then the long
+# ones that only make test_top256 adds
+TOPTB256_CI_TESTS := axi_err_llr256 fields256 punct256 short256 harq256 rank256 regs
+TOPTB256_LONG_TESTS := throughput256 throughput256_g64 gf256_codes gf128_codes mixed256 reset_mid256
+TOPTB256_TESTS := $(TOPTB256_LONG_TESTS) $(TOPTB256_CI_TESTS)
+TOPTB256_RUNS := $(TOPTB256_TESTS:%=top256_run_%)
+
+# Tests that fail on the design for a listed reason, reported as those of test_top. Empty once they pass.
+TOPTB256_KNOWN ?=
+
+# Depths of the GF(256) build at GF(256) and at GF(64) (P1, P2 and basis latency, as the design chapter states
+# them), from which the model predicts the cycles per codeword of throughput256 and throughput256_g64
+TOPTB256_DEPTHS_G256 ?=
+TOPTB256_DEPTHS_G64 ?=
+
+.PHONY: test_top256 test_top256_ci top256_build top256_cases top256_predicted $(TOPTB256_RUNS)
+
+top256_build: $(TOPTB256_BUILD)/obj/tb_top
+
+$(TOPTB256_BUILD)/obj/tb_top: $(TOPTB_DEPS)
+	@mkdir -p $(TOPTB256_BUILD)
+	@echo "test_top256: build of the GF(256) configuration, log in $(TOPTB256_BUILD)/build.log"
+	@start=$$(date +%s); rm -rf $(TOPTB256_BUILD)/obj; \
+	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_COVERAGE) $(TOPTB_SPLIT) $(TOPTB256_VFLAGS) -f $(RTL_F) $(TOPTB_BFM) \
+	    dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB256_BUILD)/obj -o tb_top \
+	  && dv/tb/top/tb_compile.sh $(TOPTB256_BUILD)/obj Vtb_top $(TOPTB_OPT) $(TOPTB_JOBS); } \
+	  > $(TOPTB256_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(TOPTB256_BUILD)/build.log; echo "test_top256: build failed"; rm -f $@; exit 1; }; \
+	echo "test_top256: build took $$(( $$(date +%s) - start )) s"
+
+# Loopback streams of the GF(256) build, written by the model
+top256_cases: $(TOPTB256_BUILD)/cases/streams.done
+
+$(TOPTB256_BUILD)/cases/streams.done: dv/tb/top/top_cases.py $(wildcard dv/model/nblmodel/*.py) $(TOPTB_CASES)/manifest.txt
+	@rm -f $@
+	@mkdir -p $(TOPTB256_BUILD)/cases
+	@echo "top256_cases: loopback streams from the model"
+	@set -e; for name in nm24_g256_r56 nm24_g128_r56; do \
+	  $(PYTHON) dv/tb/top/top_cases.py loopback --case $(TOPTB_CASES)/$$name \
+	    --out $(TOPTB256_BUILD)/cases/loop_$$name; \
+	done
+	@touch $@
+
+# Cycle predictions of the model at the depths of the build. Without the depths the files stay empty, and the
+# throughput tests fail their comparison with the model.
+top256_predicted:
+	@rm -f $(TOPTB256_BUILD)/predicted_g256_r56.txt $(TOPTB256_BUILD)/predicted_g64_r56.txt
+	@mkdir -p $(TOPTB256_BUILD)
+	@set -e; for code in g256_r56 g64_r56; do \
+	  depths="$(TOPTB256_DEPTHS_G256)"; [ $$code = g64_r56 ] && depths="$(TOPTB256_DEPTHS_G64)"; \
+	  touch $(TOPTB256_BUILD)/predicted_$$code.txt; \
+	  if [ -z "$$depths" ]; then \
+	    echo "top256_predicted: no depths of the GF(256) build for $$code, so no prediction"; continue; fi; \
+	  $(PYTHON) -m nblmodel schedule --code $$code $$depths --pipes 1 > $(TOPTB256_BUILD)/schedule_$$code.txt; \
+	  sed -n 's/^  ordering rule:.* = \([0-9]*\) per codeword.*/\1/p' $(TOPTB256_BUILD)/schedule_$$code.txt \
+	    > $(TOPTB256_BUILD)/predicted_$$code.txt; \
+	  echo "top256_predicted: model predicts $$(cat $(TOPTB256_BUILD)/predicted_$$code.txt) cycles per codeword of $$code ($$depths)"; \
+	done
+
+top256_run_throughput256 top256_run_throughput256_g64: top256_predicted
+
+$(TOPTB256_RUNS): $(TOPTB256_BUILD)/obj/tb_top top256_cases
+
+$(TOPTB256_RUNS): top256_run_%:
+	@rm -f $(TOPTB256_BUILD)/$*.log $(TOPTB256_BUILD)/$*.status $(TOPTB256_BUILD)/$*.time $(TOPTB256_BUILD)/cov/$*.dat
+	@mkdir -p $(TOPTB256_BUILD)/cov
+	@echo "test_top256: $* started (seed $(TOPTB_SEED))"
+	@start=$$(date +%s%3N); \
+	timeout $(TOPTB_TIMEOUT) $(TOPTB256_BUILD)/obj/tb_top +TEST=$* +SEED=$(TOPTB_SEED) +CASES=$(TOPTB_CASES) \
+	  +WORK=$(TOPTB256_BUILD)/cases +PREDICTED=$$(cat $(TOPTB256_BUILD)/predicted_g256_r56.txt 2>/dev/null) \
+	  +PREDICTED_G64=$$(cat $(TOPTB256_BUILD)/predicted_g64_r56.txt 2>/dev/null) \
+	  +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(TOPTB256_BUILD)/cov/$*.dat \
+	  > $(TOPTB256_BUILD)/$*.log 2>&1; \
+	echo $$? > $(TOPTB256_BUILD)/$*.status; \
+	end=$$(date +%s%3N); \
+	echo "$$start $$end" > $(TOPTB256_BUILD)/$*.time; \
+	grep -E "FAIL|throughput:|watchdog|Assertion|%Error" $(TOPTB256_BUILD)/$*.log | head -20 | sed "s/^/[256:$*] /"; \
+	tally=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TOPTB256_BUILD)/$*.log | tail -n 1); \
+	echo "test_top256: $* finished in $$(( (end - start) / 1000 )) s: $${tally:-no tally, exit status $$(cat $(TOPTB256_BUILD)/$*.status)}"
+
+test_top256: $(TOPTB256_RUNS)
+	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB256_BUILD) --tests "$(TOPTB256_TESTS)" --known "$(TOPTB256_KNOWN)" \
+	  --build gf256
+
+test_top256_ci: $(TOPTB256_CI_TESTS:%=top256_run_%)
+	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB256_BUILD) --tests "$(TOPTB256_CI_TESTS)" \
+	  --known "$(TOPTB256_KNOWN)" --build gf256
+
 # Merge the coverage of the top-level runs of each build and compare it with the target
 coverage:
 	@echo "coverage: RTL lines and branches over the top-level runs in $(TOPTB_BUILD)/cov"
@@ -216,12 +327,12 @@ sim:
 	  || { echo "sim: FAILED, TEST=$(TEST) does not replay frames, only awgn_decode does"; exit 1; }
 	@start=$$(date +%s); $(MAKE) --no-print-directory $(SIM_DIR)/frames.done; \
 	echo "sim: frames ready after $$(( $$(date +%s) - start )) s"
-	@echo "sim: build of tb_top, several minutes on first use"
-	@$(MAKE) --no-print-directory $(TOPTB_BUILD)/obj_sim/tb_top
+	@sim_tb=$(SIM_TB); echo "sim: build of $$sim_tb, several minutes on first use"; \
+	$(MAKE) --no-print-directory $$sim_tb
 	@rm -f $(SIM_DIR)/$(TEST).log $(SIM_DIR)/$(TEST)_run*.log $(SIM_DIR)/$(TEST)_run*.status \
 	  $(SIM_DIR)/coverage_run*.dat
 	@echo "sim: $(TEST) replays $(SIM_DIR) in $(SIM_RUN_COUNT) runs of up to $(SIM_RUN_FRAMES) frames, $(SIM_JOBS) at once"
-	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(SIM_JOBS) $(SIM_RUNS); \
+	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(SIM_JOBS) $(SIM_RUNS) SIM_TB=$(SIM_TB); \
 	echo "sim: runs took $$(( $$(date +%s) - start )) s"
 	@set -o pipefail; $(PYTHON) dv/tb/top/sim_summary.py --dir $(SIM_DIR) --test $(TEST) --runs $(SIM_RUN_COUNT) \
 	  --frames $(FRAMES) | tee $(SIM_DIR)/$(TEST).log \
@@ -235,7 +346,7 @@ $(SIM_RUNS): sim_run_%:
 	@first=$$(( $* * $(SIM_RUN_FRAMES) )); last=$$(( first + $(SIM_RUN_FRAMES) < $(FRAMES) ? \
 	  first + $(SIM_RUN_FRAMES) - 1 : $(FRAMES) - 1 )); log=$(SIM_DIR)/$(TEST)_run$*; start=$$(date +%s); \
 	echo "sim: run $* started, frames $$first to $$last, seed $$(( $(SEED) + $* )), log in $$log.log"; \
-	timeout $(TOPTB_TIMEOUT) $(TOPTB_BUILD)/obj_sim/tb_top +TEST=$(TEST) +SEED=$$(( $(SEED) + $* )) \
+	timeout $(TOPTB_TIMEOUT) $(SIM_TB) +TEST=$(TEST) +SEED=$$(( $(SEED) + $* )) \
 	  +CASE=$(SIM_DIR) +CASES=$(TOPTB_CASES) +WORK=$(TOPTB_BUILD)/cases +FIRST=$$first +FRAMES=$(SIM_RUN_FRAMES) \
 	  +WATCHDOG=$$(( $(SIM_RUN_FRAMES) * 200000 + 2000000 )) +verilator+seed+$$(( $(SEED) + $* )) \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(SIM_DIR)/coverage_run$*.dat > $$log.log 2>&1; \
@@ -248,8 +359,8 @@ $(SIM_RUNS): sim_run_%:
 $(BUILD)/sim/%/frames.done: $(wildcard dv/model/nblmodel/*.py)
 	@rm -f $@
 	@mkdir -p $(@D)
-	@echo "sim: model writes $(FRAMES) frames of $(CODE) at $(EBN0) dB with seed $(SEED) into $(@D)"
-	@$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --out $(@D) \
+	@nm=$(SIM_NM); echo "sim: model writes $(FRAMES) frames of $(CODE) at $(EBN0) dB with seed $(SEED) for NM $$nm into $(@D)"; \
+	$(PYTHON) -m nblmodel frames --code $(CODE) --ebn0 $(EBN0) --frames $(FRAMES) --seed $(SEED) --nm $$nm --out $(@D) \
 	  || { echo "sim: FAILED, the model wrote no frames (it needs the packages of dv/model/requirements.txt)"; \
 	       exit 1; }
 	@touch $@

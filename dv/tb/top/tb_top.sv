@@ -128,6 +128,7 @@ module tb_top;
 
   `include "tb_top_fw.svh"
   `include "tb_top_sb.svh"
+  `include "tb_top_gf256.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_pipes.svh"
   `include "tb_top_pipes_err.svh"
@@ -269,6 +270,14 @@ module tb_top;
     if (PIPES > 1)
       cover_point("dispatch_beside_output", dut.u_host.u_jobs.dispatch_beside_output_hits);
 `endif
+    if (PMAX == 8) begin
+      cover_point("nm_eff_below_nm", sb.nm_eff_below_nm_decodes);
+      cover_point("ties_all_256", sb.ties_all_256_decodes);
+      for (int unsigned p = 4; p <= 8; p++) begin
+        cover_point($sformatf("gf%0d_decodes", 1 << p), sb.field_decodes[p]);
+        cover_point($sformatf("gf%0d_encodes", 1 << p), sb.field_encodes[p]);
+      end
+    end
   endtask
 
   // Finish with the tally
@@ -312,6 +321,7 @@ module tb_top;
     report.test_name = test_name;
     sb = new(report, mem.store);
     sb.lanes = LANES;
+    sb.nm = NM;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     $display("tb_top: TEST=%s SEED=%0d LANES=%0d NM=%0d GF_PMAX=%0d", test_name, seed, LANES, NM,
              PMAX);

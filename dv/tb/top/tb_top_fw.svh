@@ -24,6 +24,7 @@ localparam logic [11:0] REG_CODE_DATA = 12'h04C;
 localparam logic [11:0] REG_CODE_COMMIT = 12'h050;
 localparam logic [11:0] REG_LOAD_STATUS = 12'h054;
 localparam logic [11:0] REG_SLOT_GEOM = 12'h060;
+localparam logic [11:0] REG_BUILD = 12'h074;
 
 // Depth of the job table as the interface chapter gives it for the build
 localparam logic [7:0] JOB_TABLE_DEPTH = (PIPES > 1) ? 8'd8 : 8'd4;
@@ -278,6 +279,6 @@ task automatic nbl_load_code(input int unsigned slot, input int unsigned gf, inp
     load_status = '0;
     return;
   end
-  geom = {2'b00, 6'(cols), 4'h0, 4'(rows), 2'b00, 6'(z), 5'h0, 3'(p)};
+  geom = {2'b00, 6'(cols), 4'h0, 4'(rows), 2'b00, 6'(z), 4'h0, 4'(p)};
   nbl_load_table(slot, geom, entries, entries.size(), load_status);
 endtask

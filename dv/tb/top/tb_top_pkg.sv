@@ -157,6 +157,11 @@ package tb_top_pkg;
     int unsigned tied_decodes = 0;
     int unsigned lanes_wide_decodes = 0;
     int unsigned eight_layer_decodes = 0;
+    int unsigned nm = 16;
+    int unsigned nm_eff_below_nm_decodes = 0;
+    int unsigned ties_all_256_decodes = 0;
+    int unsigned field_decodes[9];
+    int unsigned field_encodes[9];
 
     function new(tb_report report_handle, nbl_bfm_pkg::nbl_host_memory host_handle);
       report = report_handle;
@@ -193,7 +198,7 @@ package tb_top_pkg;
         return -1;
       end
       entry.geom = words[0];
-      entry.p = words[0][2:0];
+      entry.p = words[0][3:0];
       entry.q = 1 << entry.p;
       entry.z = words[0][13:8];
       entry.rows = words[0][19:16];
@@ -439,6 +444,11 @@ package tb_top_pkg;
       if (entry.short_syms != 0) shortened_decodes++;
       if (code.z == lanes) lanes_wide_decodes++;
       if (code.rows == 8) eight_layer_decodes++;
+      field_decodes[p]++;
+      if (code.q < nm) nm_eff_below_nm_decodes++;
+
+      // A punctured symbol reads zero bit LLRs, so all 256 symbols of a GF(256) vector tie at init
+      if (code.q == 256 && entry.punct_cols != 0) ties_all_256_decodes++;
 
       // Find a transmitted symbol whose bit LLRs are all zero, so all q symbols tie
       for (int unsigned s = 0; s < entry.in_bytes / p; s++) begin
@@ -448,6 +458,7 @@ package tb_top_pkg;
         if (llr_pool[job_llr_at[entry.job]+s*p+b][5:0] != 0) all_zero = 1'b0;
         if (all_zero) begin
           tied_decodes++;
+          if (code.q == 256 && entry.punct_cols == 0) ties_all_256_decodes++;
           break;
         end
       end
@@ -547,6 +558,8 @@ package tb_top_pkg;
                    ));
       if (problems == "" && entry.job >= 0 && entry.op == DECODE && status <= MAX_ITER)
         count_decode(entry);
+      if (problems == "" && entry.job >= 0 && entry.op == ENCODE && status == OK)
+        field_encodes[cases[job_case[entry.job]].p]++;
       if (problems == "") begin
         report.note($sformatf(
                     "tag %h %s %s, %0d iterations, %0d changed, done at cycle %0d",

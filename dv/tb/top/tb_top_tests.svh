@@ -7,6 +7,7 @@ string replay_dir = "";
 int unsigned frames_limit = 0;
 int unsigned frames_first = 0;
 int unsigned predicted_cycles = 0;
+int unsigned predicted_g64_cycles = 0;
 bit stalls = 1'b1;
 
 task automatic read_options();
@@ -16,6 +17,7 @@ task automatic read_options();
   void'($value$plusargs("FRAMES=%d", frames_limit));
   void'($value$plusargs("FIRST=%d", frames_first));
   void'($value$plusargs("PREDICTED=%d", predicted_cycles));
+  void'($value$plusargs("PREDICTED_G64=%d", predicted_g64_cycles));
   if ($test$plusargs("NO_STALLS")) stalls = 1'b0;
   mem.set_stalls(stalls);
 endtask
@@ -190,7 +192,8 @@ task automatic test_small_codes();
   int unsigned slots[$];
   int unsigned order[$];
   nbl_init();
-  if (NM == 8) names = '{"nm8_g64_z21", "nm8_g16_z15"};
+  if (PMAX == 8) names = fields256_cases();
+  else if (NM == 8) names = '{"nm8_g64_z21", "nm8_g16_z15"};
   else if (NM == 12) names = '{"nm12_g32_z31"};
   else if (PMAX == 5)
     names = '{
@@ -268,6 +271,12 @@ task automatic test_encode();
   nbl_init();
   names = '{"enc_g16_z8_r1", "enc_small", "enc_g64_r56"};
   if (PMAX == 5) names = '{"enc_g16_z8_r1", "enc_small"};
+  encode_cases(names);
+  end_checks();
+endtask
+
+// Encode the jobs of each case, then decode the codewords that the block wrote
+task automatic encode_cases(input string names[$], input bit use_harq = 1'b0);
   foreach (names[n]) begin
     int c;
     int loop;
@@ -281,8 +290,8 @@ task automatic test_encode();
     load_case_code(c, n % 4);
     case_jobs(c, 0, jobs, slots, n % 4);
     first = sb.finished.size();
-    note($sformatf("%s: %0d ENCODE jobs", names[n], jobs.size()));
-    run_jobs(jobs, slots, 3);
+    note($sformatf("%s: %0d jobs", names[n], jobs.size()));
+    run_jobs(jobs, slots, 3, use_harq);
 
     // Decode each codeword as the block wrote it
     loop_index = 0;
@@ -315,7 +324,6 @@ task automatic test_encode();
     end
     nbl_drain();
   end
-  end_checks();
 endtask
 
 // DECODE, ENCODE, DECODE: order kept and the second decode staged during the first
@@ -429,17 +437,18 @@ task automatic test_commit_behind_full();
 endtask
 
 // SLVERR in the middle of an LLR fetch with jobs queued, DECERR at the start of another
-task automatic test_axi_err_llr();
+task automatic test_axi_err_llr(input string long_name = "awgn_g64_r56_3p5",
+                                input string quick_name = "et1_hi_g64_r56");
   int c;
   expect_t batch[$];
   logic [31:0] error_at;
   longint error_done;
   int quick;
   nbl_init();
-  c = committed("awgn_g64_r56_3p5");
-  quick = committed("et1_hi_g64_r56");
+  c = committed(long_name);
+  quick = committed(quick_name);
   if (!case_fits(c) || !case_fits(quick)) return;
-  check(same_code(c, quick), "the frames of both cases use the default code");
+  check(same_code(c, quick), "the frames of both cases use one code");
   load_case_code(c, 0);
 
   // Job 0 decodes ten iterations while job 1 stages; jobs 2 and 3 wait behind
@@ -534,7 +543,8 @@ task automatic test_axi_err_aw();
 endtask
 
 // Reset of the block and its bus models in mid-traffic
-task automatic test_reset_mid();
+task automatic test_reset_mid(input string long_name = "awgn_g64_r56_3p5",
+                              input string quick_name = "et1_hi_g64_r56");
   int c;
   expect_t batch[$];
   logic [31:0] value;
@@ -550,10 +560,10 @@ task automatic test_reset_mid();
   int unsigned open_writes;
   int quick;
   nbl_init();
-  c = committed("awgn_g64_r56_3p5");
-  quick = committed("et1_hi_g64_r56");
+  c = committed(long_name);
+  quick = committed(quick_name);
   if (!case_fits(c) || !case_fits(quick)) return;
-  check(same_code(c, quick), "both cases use the default code");
+  check(same_code(c, quick), "both cases use one code");
   load_case_code(c, 1);
   for (int unsigned j = 0; j < 3; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 1, 1'b1));
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
@@ -904,10 +914,12 @@ task automatic test_bad_code();
   end_checks();
 endtask
 
-// Cycles per codeword on the default code without AXI stalls
-task automatic test_throughput();
+// Cycles per codeword without AXI stalls. A tolerance above 0 also bounds the distance from the model's prediction.
+task automatic test_throughput(input string name, input int unsigned predicted,
+                               input real tolerance = 0.0);
   int c;
   int unsigned count;
+  int unsigned plain[$];
   expect_t batch[$];
   longint unsigned first_done;
   longint unsigned last_done;
@@ -917,13 +929,27 @@ task automatic test_throughput();
   lite.skew_max = 0;
   lite.ready_pct = 100;
   nbl_init();
-  c = committed("awgn_g64_r56_3p5");
+  c = committed(name);
   if (!case_fits(c)) return;
   load_case_code(c, 0);
   count = frames_limit == 0 ? 3 : frames_limit;
   if (count < 3) count = 3;
+
+  // Take the plain ten-iteration decodes of the case in turn, again from the first when there are too few
+  for (int unsigned j = 0; j < sb.cases[c].jobs; j++) begin
+    logic [31:0] word;
+    int unsigned shortened;
+    word = sb.job_word[sb.job_of(c, j)];
+    shortened = sb.job_short[sb.job_of(c, j)];
+    if (word[0] == 1'b0 && !word[1] && word[15:8] == 10 && word[21:16] == 0 && shortened == 0)
+      plain.push_back(j);
+  end
+  if (plain.size() == 0) begin
+    check(1'b0, $sformatf("%s holds no ten-iteration decode without early termination", name));
+    return;
+  end
   for (int unsigned j = 0; j < count; j++) begin
-    batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
+    batch.push_back(sb.prepare_job(sb.job_of(c, plain[j%plain.size()]), 0));
     check(batch[j].max_iter == 10 && !batch[j].et,
           "throughput job runs 10 iterations without early termination");
   end
@@ -937,19 +963,29 @@ task automatic test_throughput();
       sb.finished[sb.finished.size()-count].done_cycle - sb.finished[sb.finished.size()-count].submit_cycle);
   $display(
       "throughput: %0.1f cycles per codeword in steady state, jobs 1 to %0d (target %0d, model %0d)",
-      per_codeword, count - 1, CYCLES_TARGET, predicted_cycles);
+      per_codeword, count - 1, CYCLES_TARGET, predicted);
   check(per_codeword <= real'(CYCLES_TARGET), $sformatf(
         "%0.1f cycles per codeword within %0d", per_codeword, CYCLES_TARGET));
+  if (tolerance > 0.0)
+    check(
+        predicted > 0 && per_codeword <= real'(predicted) * (1.0 + tolerance) &&
+              per_codeword >= real'(predicted) * (1.0 - tolerance),
+        $sformatf(
+        "%0.1f cycles per codeword within %0.0f%% of the model's %0d",
+        per_codeword,
+        100.0 * tolerance,
+        predicted
+        ));
   end_checks();
 endtask
 
 // Two attempts on one HARQ buffer, the second combined with the first
-task automatic test_harq();
+task automatic test_harq(input string stream = "harq_g64_z21", input bit from_cases = 1'b0);
   int c;
   expect_t first;
   expect_t second;
   nbl_init();
-  c = generated("harq_g64_z21");
+  c = from_cases ? committed(stream) : generated(stream);
   if (!case_fits(c)) return;
   load_case_code(c, 2);
   for (int unsigned pair = 0; 2 * pair + 1 < sb.cases[c].jobs; pair++) begin
@@ -1117,6 +1153,21 @@ task automatic test_regs();
   check(value == 32'h0102_0304, $sformatf("CODE_DATA reads back entry 94 (%h)", value));
   reg_read(REG_CODE_INDEX, value);
   check(value == 94, "a CODE_DATA read does not increment CODE_INDEX");
+
+  // Field bits that only a GF_PMAX 8 build holds
+  reg_read(REG_BUILD, value);
+  check(value == {8'h00, 4'(PIPES), 4'(PMAX), 8'(NM), 8'(LANES)}, $sformatf("BUILD reads %h", value
+        ));
+  reg_write(REG_CODE_GEOM, 32'h0000_3F08);
+  reg_read(REG_CODE_GEOM, value);
+  check(value[3:0] == (PMAX == 8 ? 4'd8 : 4'd0), $sformatf(
+        "CODE_GEOM.P of 8 reads %0d at GF_PMAX %0d", value[3:0], PMAX));
+  reg_write(REG_CODE_INDEX, 94);
+  reg_write(REG_CODE_DATA, 32'h0102_FE04);
+  reg_write(REG_CODE_INDEX, 94);
+  reg_read(REG_CODE_DATA, value);
+  check(value[15:8] == (PMAX == 8 ? 8'hFE : 8'h3E), $sformatf(
+        "CODE_DATA.EXPONENT of FE reads %h at GF_PMAX %0d", value[15:8], PMAX));
   end_checks();
 endtask
 
@@ -1658,7 +1709,7 @@ task automatic run_test(input string name);
     "cpl_err": test_cpl_err();
     "load_cpl_full": test_load_cpl_full();
     "bad_code": test_bad_code();
-    "throughput": test_throughput();
+    "throughput": test_throughput("awgn_g64_r56_3p5", predicted_cycles);
     "harq": test_harq();
     "regs": test_regs();
     "short_after_long": test_short_after_long();
@@ -1682,6 +1733,19 @@ task automatic run_test(input string name);
     "reset_busy": test_reset_busy();
     "commit_core1": test_commit_core1();
     "commit_unused": test_commit_unused();
+    "gf256_refused": test_gf256_refused();
+    "fields256": test_small_codes();
+    "gf256_codes": test_field_codes(G256_CASE);
+    "gf128_codes": test_field_codes(G128_CASE);
+    "throughput256": test_throughput(G256_CASE, predicted_cycles, THROUGHPUT_TOLERANCE);
+    "throughput256_g64": test_throughput(G64_NM24_CASE, predicted_g64_cycles);
+    "punct256": test_punct256();
+    "short256": test_short256();
+    "rank256": test_rank256();
+    "harq256": test_harq(HARQ256_CASE, 1'b1);
+    "mixed256": test_mixed256();
+    "axi_err_llr256": test_axi_err_llr(G256_CASE, G256_CASE);
+    "reset_mid256": test_reset_mid(G256_CASE, G256_CASE);
     default: check(1'b0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -29,9 +29,9 @@ def read_words(path):
 
 def load_case_code(directory):
     (geom,) = read_words(os.path.join(directory, "geom.hex"))
-    entries = [codes.Entry(row=(w >> 24) & 0x7, col=(w >> 16) & 0x1F, shift=w & 0x3F, exp=(w >> 8) & 0x3F)
+    entries = [codes.Entry(row=(w >> 24) & 0x7, col=(w >> 16) & 0x1F, shift=w & 0x3F, exp=(w >> 8) & 0xFF)
                for w in read_words(os.path.join(directory, "code.hex"))]
-    return codes.Code(name=os.path.basename(os.path.normpath(directory)), p=geom & 0x7, z=(geom >> 8) & 0x3F,
+    return codes.Code(name=os.path.basename(os.path.normpath(directory)), p=geom & 0xF, z=(geom >> 8) & 0x3F,
                       rows=(geom >> 16) & 0xF, cols=(geom >> 24) & 0x3F, entries=entries)
 
 
@@ -52,7 +52,9 @@ def loopback(args):
     info_at = 0
     sent_at = 0
     for word, short_syms in zip(jobs, shorts):
+        # Step over the output record of a DECODE, which cases of both ops hold in job order
         if word & 1 == 0:
+            sent_at += code.k - short_syms
             continue
         punct_cols = (word >> 16) & 0x3F
         count = code.k - short_syms

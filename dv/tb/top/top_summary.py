@@ -92,16 +92,45 @@ COVER_MINIMUM_PIPES2 = {
     ("dispatch_beside_output", "dispatch_beside_output"): 4,
 }
 
+# Cover points that the test plan expects of the GF(256) build
+EXPECTED_COVER_GF256 = {
+    "nm_eff_below_nm": ["fields256", "mixed256"],
+    "ties_all_256": ["punct256"],
+    "punctured_decodes": ["punct256", "fields256"],
+    "shortened_decodes": ["short256", "fields256"],
+    "gf16_decodes": ["fields256", "mixed256"],
+    "gf32_decodes": ["fields256", "mixed256"],
+    "gf64_decodes": ["fields256", "mixed256", "throughput256_g64"],
+    "gf128_decodes": ["fields256", "gf128_codes", "mixed256"],
+    "gf256_decodes": ["fields256", "gf256_codes", "punct256", "short256", "rank256", "mixed256"],
+    "gf128_encodes": ["gf128_codes"],
+    "gf256_encodes": ["gf256_codes"],
+    "rank_below_p": ["rank256", "fields256"],
+    "llr_error_mid_fetch": ["axi_err_llr256"],
+    "read_slverr": ["axi_err_llr256"],
+    "read_decerr": ["axi_err_llr256"],
+    "wrap_z63": ["throughput256", "gf256_codes", "gf128_codes"],
+}
+
+# Only GF(256) jobs run in rank256, so its own count of rank_below_p shows a GF(256) row of rank below 8
+COVER_MINIMUM_GF256 = {
+    ("rank256", "rank_below_p"): 1,
+}
+
 # Test that measures the throughput of the build with two pipelines, and its target
 THROUGHPUT_PIPES2 = "throughput2"
 TARGET_PIPES2 = 16000
+
+# Tests that measure the throughput of the GF(256) build, and its target
+THROUGHPUT_GF256 = ("throughput256", "throughput256_g64")
+TARGET_GF256 = 32000
 
 TALLY = re.compile(r"^(\d+) passed, (\d+) failed$")
 COVER = re.compile(r"^cover: (\w+) (\d+)$")
 FIGURE = re.compile(r"^throughput: ([0-9.]+) cycles per codeword")
 
 
-PREFIX = {1: "test_top", 2: "test_top2"}
+PREFIX = {1: "test_top", 2: "test_top2", "gf256": "test_top256"}
 prefix = PREFIX[1]
 
 
@@ -166,11 +195,16 @@ def main(argv=None):
     parser.add_argument("--tests", required=True)
     parser.add_argument("--known", default="")
     parser.add_argument("--pipes", type=int, choices=(1, 2), default=1, help="decode pipelines of the build")
+    parser.add_argument("--build", choices=("default", "gf256"), default="default", help="field envelope of the build")
     args = parser.parse_args(argv)
     expected_cover = EXPECTED_COVER_PIPES2 if args.pipes == 2 else EXPECTED_COVER
     cover_minimum = COVER_MINIMUM_PIPES2 if args.pipes == 2 else {}
     global prefix
     prefix = PREFIX[args.pipes]
+    if args.build == "gf256":
+        expected_cover = EXPECTED_COVER_GF256
+        cover_minimum = COVER_MINIMUM_GF256
+        prefix = PREFIX["gf256"]
     tests = args.tests.split()
     known = set(args.known.split())
     results = [summarize(args.dir, name) for name in tests]
@@ -250,6 +284,18 @@ def main(argv=None):
         if result["passed"] and not result["figure"]:
             log(f"{THROUGHPUT_PIPES2} passed but printed no throughput line")
             failed += 1
+
+    # Throughput of the GF(256) build, which a passing run must print
+    if args.build == "gf256":
+        for name in THROUGHPUT_GF256:
+            result = next((result for result in results if result["name"] == name), None)
+            if result is None:
+                continue
+            if result["figure"]:
+                log(f"{name}: {result['figure']} in steady state (target {TARGET_GF256})")
+            if result["passed"] and not result["figure"]:
+                log(f"{name} passed but printed no throughput line")
+                failed += 1
 
     # Wall time
     walls = [result["wall"] for result in results if result["wall"] is not None]

@@ -1,0 +1,220 @@
+// Tests of the GF(256) build
+
+// Model cases of the GF(256) build, all for NM 24
+localparam string G256_CASE = "nm24_g256_r56";
+localparam string G128_CASE = "nm24_g128_r56";
+localparam string G64_NM24_CASE = "nm24_g64_r56";
+localparam string PUNCT256_CASE = "nm24_punct_g256_z21";
+localparam string SHORT256_CASE = "nm24_short_g256_z21";
+localparam string RANK256_CASE = "nm24_rank_g256_z8_r1";
+localparam string HARQ256_CASE = "nm24_harq_g256_z21";
+
+typedef string name_list_t[$];
+
+// Small codes of every field for small_codes on the GF(256) build
+function automatic name_list_t fields256_cases();
+  name_list_t names;
+  names = '{
+      "nm24_g16_z15",
+      "nm24_g32_z31",
+      "nm24_g64_z21",
+      "nm24_g256_z21",
+      "nm24_g128_z21",
+      "nm24_g256_z8_r1",
+      "nm24_g128_z8_r1",
+      "nm24_g16_z8_r1",
+      "nm24_g64_z8_r1",
+      "nm24_tie_g256_z21",
+      "nm24_et1_g256_z21"
+  };
+  return names;
+endfunction
+
+// Largest distance of the measured throughput from the model's prediction
+localparam real THROUGHPUT_TOLERANCE = 0.02;
+
+// Shortening that the test plan asks of the GF(256) build
+localparam int unsigned SHORT256_SYMBOLS = 40;
+
+// The GF(256) reference code on a build without GF(256): the commit is refused for its field, and jobs on the
+// slot end BAD_CODE without moving data
+task automatic test_gf256_refused();
+  int c;
+  int encodes;
+  logic [31:0] load_status;
+  logic [31:0] geom_before;
+  logic [31:0] value;
+  logic [31:0] table_words[$];
+  logic [31:0] geom_words[$];
+  expect_t entry;
+  string table_file;
+  nbl_init();
+  c = committed("core_g64_z21");
+  encodes = committed("enc_g16_z8_r1");
+  if (!case_fits(c) || !case_fits(encodes)) return;
+  table_file = {cases_dir, "/codes/g256_r56.hex"};
+  if (read_hex(
+          table_file, table_words
+      ) <= 0 || read_hex(
+          {cases_dir, "/codes/g256_r56.geom"}, geom_words
+      ) != 1) begin
+    check(1'b0, "the model's g256_r56 table and geometry are readable");
+    return;
+  end
+  check(geom_words[0][3:0] == 4'd8, $sformatf(
+        "the model's g256_r56 geometry names GF(256) (%h)", geom_words[0]));
+
+  // Load through the firmware call into an empty slot
+  note("nbl_load_code(slot=2, gf=256, z=63, rows=4, cols=24) on an empty slot");
+  nbl_load_code(2, 256, 63, 4, 24, table_file, load_status);
+  check(load_status[1:0] == LOAD_BAD && load_status[7:4] == 2 && load_status[9:8] == 2, $sformatf(
+        "GF(256) load refused with FIELD (LOAD_STATUS %h)", load_status));
+  reg_read(REG_SLOT_GEOM + 12'd8, value);
+  check(value == 0, $sformatf("SLOT_GEOM[2] stays empty (%h)", value));
+  reg_read(REG_INT_STATUS, value);
+  check(value[2] == 1'b1, $sformatf("INT_STATUS.LOAD set by the refused commit (%h)", value));
+  reg_write(REG_INT_STATUS, INT_LOAD);
+
+  // Jobs on the slot of the refused code
+  note("DECODE and ENCODE on the slot of the refused code");
+  entry = sb.prepare_job(sb.job_of(c, 0), 2);
+  entry.status = BAD_CODE;
+  launch(entry);
+  entry = sb.prepare_job(sb.job_of(encodes, 0), 2);
+  entry.status = BAD_CODE;
+  launch(entry);
+  nbl_drain();
+
+  // A slot with a GF(64) code keeps it, and its jobs decode with it
+  load_case_code(c, 1);
+  reg_read(REG_SLOT_GEOM + 12'd4, geom_before);
+  note("commit of the model's g256_r56 words over the GF(64) code of slot 1");
+  nbl_load_table(1, geom_words[0], table_words, table_words.size(), load_status);
+  check(load_status[1:0] == LOAD_BAD && load_status[7:4] == 2 && load_status[9:8] == 1, $sformatf(
+        "GF(256) commit over a loaded slot refused with FIELD (LOAD_STATUS %h)", load_status));
+  reg_read(REG_SLOT_GEOM + 12'd4, value);
+  check(value == geom_before, $sformatf("slot 1 keeps its code (%h, was %h)", value, geom_before));
+  launch(sb.prepare_job(sb.job_of(c, 2), 1));
+  entry = sb.prepare_job(sb.job_of(c, 3), 2);
+  entry.status = BAD_CODE;
+  launch(entry);
+  nbl_drain();
+  end_checks();
+endtask
+
+// Every job of a case, decodes with HARQ write-back at every other job, then its codewords decoded in loopback
+task automatic test_field_codes(input string name);
+  string names[$];
+  nbl_init();
+  names = '{name};
+  encode_cases(names, 1'b1);
+  end_checks();
+endtask
+
+// One fully punctured block column on random codewords, so every punctured vector starts with 256 ties
+task automatic test_punct256();
+  int c;
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  int unsigned punctured;
+  int unsigned ties_before;
+  nbl_init();
+  c = committed(PUNCT256_CASE);
+  if (!case_fits(c)) return;
+  check(sb.cases[c].p == 8, $sformatf("%s is a GF(256) case", PUNCT256_CASE));
+  punctured = 0;
+  for (int unsigned j = 0; j < sb.cases[c].jobs; j++)
+    if (sb.job_word[sb.job_of(c, j)][21:16] == 1) punctured++;
+  check(punctured > 0, $sformatf(
+        "%0d jobs of %s puncture one block column", punctured, PUNCT256_CASE));
+  load_case_code(c, 1);
+  case_jobs(c, frames_limit, jobs, slots, 1);
+  ties_before = sb.ties_all_256_decodes;
+  note($sformatf("%0d jobs of %s, three in flight", jobs.size(), PUNCT256_CASE));
+  run_jobs(jobs, slots, 3, 1'b1);
+  check(sb.ties_all_256_decodes > ties_before, $sformatf(
+        "%0d decodes matched the model from 256-way ties", sb.ties_all_256_decodes - ties_before));
+  end_checks();
+endtask
+
+// Forty shortened symbols on a GF(256) code, alone and with a punctured column
+task automatic test_short256();
+  int c;
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  int unsigned shortened;
+  nbl_init();
+  c = committed(SHORT256_CASE);
+  if (!case_fits(c)) return;
+  check(sb.cases[c].p == 8, $sformatf("%s is a GF(256) case", SHORT256_CASE));
+  shortened = 0;
+  for (int unsigned j = 0; j < sb.cases[c].jobs; j++)
+    if (sb.job_short[sb.job_of(c, j)] == SHORT256_SYMBOLS) shortened++;
+  check(shortened > 0, $sformatf(
+        "%0d jobs of %s shorten %0d symbols", shortened, SHORT256_CASE, SHORT256_SYMBOLS));
+  load_case_code(c, 3);
+  case_jobs(c, frames_limit, jobs, slots, 3);
+  note($sformatf("%0d jobs of %s, three in flight", jobs.size(), SHORT256_CASE));
+  run_jobs(jobs, slots, 3, 1'b1);
+  end_checks();
+endtask
+
+// A GF(256) row whose most reliable messages span fewer than 8 dimensions. Only GF(256) jobs run here, so the
+// design's rank_below_p count of this run belongs to GF(256) rows.
+task automatic test_rank256();
+  int c;
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  nbl_init();
+  c = committed(RANK256_CASE);
+  if (!case_fits(c)) return;
+  check(sb.cases[c].p == 8, $sformatf("%s is a GF(256) case", RANK256_CASE));
+  load_case_code(c, 0);
+  case_jobs(c, frames_limit, jobs, slots, 0);
+  note($sformatf("%0d jobs of %s, two in flight", jobs.size(), RANK256_CASE));
+  run_jobs(jobs, slots, 2);
+  end_checks();
+endtask
+
+// Codes of every field back to back, so that each job changes the field of the one before it
+task automatic test_mixed256();
+  string names[2][4];
+  int unsigned fields_seen[9];
+  expect_t launched[$];
+  nbl_init();
+  names = '{
+      '{"nm24_g256_z8_r1", "nm24_g16_z8_r1", "nm24_g128_z8_r1", "nm24_g64_z8_r1"},
+      '{"nm24_et1_g256_z21", "nm24_g32_z31", "nm24_g128_z21", "nm24_g16_z15"}
+  };
+  for (int unsigned round = 0; round < 2; round++) begin
+    int c[4];
+    int unsigned jobs[$];
+    int unsigned slots[$];
+    for (int unsigned s = 0; s < 4; s++) begin
+      c[s] = committed(names[round][s]);
+      if (!case_fits(c[s])) return;
+      load_case_code(c[s], s);
+    end
+
+    // Take the slots in turn, two jobs of each
+    for (int unsigned j = 0; j < 2; j++) begin
+      for (int unsigned s = 0; s < 4; s++) begin
+        jobs.push_back(sb.job_of(c[s], j % sb.cases[c[s]].jobs));
+        slots.push_back(s);
+      end
+    end
+    note($sformatf(
+         "round %0d: %s, %s, %s and %s in turn",
+         round,
+         names[round][0],
+         names[round][1],
+         names[round][2],
+         names[round][3]
+         ));
+    run_batches(jobs, slots, 8, launched);
+    foreach (launched[i]) fields_seen[sb.cases[sb.job_case[launched[i].job]].p]++;
+  end
+  for (int unsigned p = 4; p <= 8; p++)
+    check(fields_seen[p] > 0, $sformatf("jobs of GF(%0d) ran (%0d)", 1 << p, fields_seen[p]));
+  end_checks();
+endtask
