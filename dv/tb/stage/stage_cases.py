@@ -171,6 +171,16 @@ def field_of(directory):
     return int(words[0], 16) & 0xF
 
 
+def pairs_attempts(directory):
+    """True when a case combines a DECODE with the buffer of an earlier job but has no
+    harq.hex. The testbench gives such a job a buffer of its own, so it cannot run it."""
+    if os.path.isfile(os.path.join(directory, "harq.hex")):
+        return False
+    with open(os.path.join(directory, "jobs.hex")) as handle:
+        words = [int(line, 16) for line in handle if line.strip() and not line.startswith("//")]
+    return any(word & 0x5 == 0x4 for word in words)
+
+
 def nm_of(directory):
     """NM of a case folder."""
     with open(os.path.join(directory, "nm.hex")) as handle:
@@ -178,9 +188,11 @@ def nm_of(directory):
     return int(words[0], 16)
 
 
-# Long cases that only the default build runs
+# Long cases, which only the default build runs. The GF_PMAX 8 builds skip the 1512-symbol
+# cases of NM 24 and measure the GF(256) reference code on init_g256_r56 and enc_g256_r56.
 LONG_CASES = ("awgn_g64_r56_3p0", "awgn_g64_r56_3p5", "awgn_g64_r56_4p0", "et1_g64_r56",
-              "punct_g64_r56")
+              "punct_g64_r56", "nm24_g64_r56", "nm24_g128_r56", "nm24_g256_r56",
+              "nm24_punct_g256_r56")
 
 
 # Narrower cases that the GF_PMAX 8 builds also run
@@ -199,6 +211,7 @@ def write_list(path, pmax, committed, generated, short):
                 folders[name] = directory
     usable = {name: d for name, d in folders.items()
               if field_of(d) <= pmax and not (short and name in LONG_CASES)
+              and not pairs_attempts(d)
               and (nm_of(d) <= 16 if pmax < 8 else nm_of(d) > 16 or name in NARROW_CASES)}
     lines = ["# folder, stall percent, error job, error kind"]
     lines += [f"{d} 30 -1 {ERR_NONE}" for name, d in usable.items() if name not in MEASURE_ONLY]
