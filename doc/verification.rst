@@ -556,8 +556,8 @@ chapter. Without them there is no prediction, and ``throughput256`` fails
 its comparison with the model. Known issues of this build go in
 ``TOPTB256_KNOWN``, and its summary lines begin with ``test_top256``.
 
-The short tests of this build run with ``make test_top256_ci``
-(``TOPTB256_CI_TESTS``). The long tests
+CI runs the short tests of this build through ``make test_top256_ci``
+(``TOPTB256_CI_TESTS``), which ``make test`` includes. The long tests
 (``TOPTB256_LONG_TESTS``) run only in ``make test_top256``, outside CI,
 because they decode the 1,512-symbol reference codes at 10 iterations, or
 many jobs, on the widest build, whose simulation is the slowest of the
@@ -1832,9 +1832,10 @@ Continuous integration
 ``make ci`` runs the steps of ``CI_STEPS`` (``test coverage mutants``) in
 turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
 and it fails when any step fails. The test step runs every target of ``make
-test``, which includes ``make test_top2`` beside ``make test_top``, so CI
-runs the whole top-level suite on both builds, 28 tests with one pipeline
-and 38 with two. Every job count follows the number
+test``, which includes ``make test_top2`` and ``make test_top256_ci``
+beside ``make test_top``, so CI runs the whole top-level suite on both
+builds of GF_PMAX 6, 28 tests with one pipeline and 38 with two, and the
+seven short tests of the GF(256) build. Every job count follows the number
 of cores that ``nproc`` reports, so the same command suits a machine of 2
 cores and one of 8:
 

@@ -252,8 +252,9 @@ def main(argv=None):
             log(f"cover: {point} {total}")
         elif not set(hitters) & set(tests):
             log(f"cover point {point} not checked, because none of {', '.join(hitters)} ran")
-        elif set(hitters) <= failed_known:
-            log(f"known issue: cover point {point} not hit, because {' '.join(hitters)} failed")
+        elif set(hitters) & set(tests) <= failed_known:
+            ran = [name for name in hitters if name in tests]
+            log(f"known issue: cover point {point} not hit, because {' '.join(ran)} failed")
         else:
             log(f"cover point {point} never hit (expected from {', '.join(hitters)})")
             failed += 1
