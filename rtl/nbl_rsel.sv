@@ -116,8 +116,11 @@ module nbl_rsel #(
   logic [GROUPS-1:0][LOCAL_W-1:0] t_lower_count;
   logic [GROUPS-1:0][GROUP-1:0][LOCAL_W-1:0] upper_before;
   logic [GROUPS-1:0][GROUP-1:0][LOCAL_W-1:0] lower_before;
+  // A build with the tie stage counts the groups ahead of it and leaves these totals unread
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUPS-1:0][LOCAL_W-1:0] upper_count;
   logic [GROUPS-1:0][LOCAL_W-1:0] lower_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [GROUPS-1:0][COUNT_W-1:0] upper_groups;
   logic [GROUPS-1:0][COUNT_W-1:0] lower_groups;
   logic [COUNT_W-1:0] upper_total;
