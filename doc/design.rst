@@ -387,6 +387,104 @@ GF(128) code of the same shape, because the channel rule at p = 7 is only
 exercised by a GF(128) code. Both builds must meet 400 MHz at the slow
 corner.
 
+Units at GF(256)
+~~~~~~~~~~~~~~~~
+
+Every unit keeps its structure, and most of them needed only their widths.
+``nbl_enc``, ``nbl_out``, ``nbl_ratemat`` and ``nbl_dma`` were already
+written in terms of P: the encoder multiplies by exponent addition modulo
+q - 1, a 128-bit beat holds two symbols of 8 LLR bytes, and the staging word
+is 96 bits. The changes are these:
+
+- ``nbl_symllr`` sums the bit-LLR magnitudes of a symbol in two groups of 4
+  bits at p = 7 and 8 and caps each half just above SAT, so the final adds stay
+  8 bits wide even when HARQ-combined LLRs saturate. It keeps its latency and
+  its rate of two channel vectors per cycle.
+- ``nbl_perm_mul`` counts the wrapped mask bits of its 255-bit rotation in
+  eight parts and adds them after its existing register, so the read and
+  write latencies stay at 2 cycles. A field below NM rotates its list over
+  its own q - 1 entries and clears the unused ones.
+- ``nbl_rsel`` registers the tied symbols and their group counts ahead of the
+  take at P > 6, and ``nbl_vec_pack`` registers each half of its compaction
+  midway. Each adds one cycle, so ``VNU_LAT`` is 14 and ``INIT_LAT`` 11 at
+  P = 8 (12 and 9 at P <= 6).
+- ``nbl_cnu_extract`` takes three entries from each end of the mask to feed
+  NM/4 = 6 deviations per cycle, and a slot beyond the list of a small field
+  sends no deviation. ``nbl_basis`` splits its minimum search 256 to 16 to 1
+  over its two cycles, and its second-value pass reads 16 table entries per
+  cycle at P = 8 and skips the parts of the table that a smaller field leaves
+  empty.
+
+Each added stage exists only at P > 6, and the NM_eff logic only where NM
+exceeds 16, so the default build elaborates none of it.
+
+.. list-table:: Depths of the lane units
+   :header-rows: 1
+
+   * - figure
+     - default build
+     - GF(256) build
+     - measured by
+   * - ``nbl_perm`` read and write latency
+     - 2 and 2 cycles
+     - 2 and 2 cycles
+     - ``make test_app``
+   * - ``VNU_LAT``, ``INIT_LAT``
+     - 12, 9 cycles
+     - 14, 11 cycles
+     - ``make test_vnu``
+   * - basis latency at GF(16), GF(32), GF(64)
+     - 38, 41, 44 cycles
+     - 33, 37, 42 cycles
+     - ``make test_cnu``
+   * - basis latency at GF(128), GF(256)
+     -
+     - 49, 60 cycles
+     - ``make test_cnu``
+
+.. list-table:: Units synthesized alone at the GF(256) build, slow corner
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - flop bits
+     - worst slack (ns)
+     - longest stage logic (ns)
+   * - ``nbl_vnu``, one lane
+     - 238,770
+     - 29,065
+     - 15,246
+     - +0.378
+     - 1.911
+   * - ``nbl_cnu``, one lane
+     - 131,620
+     - 15,733
+     - 11,538
+     - +1.364
+     - 0.924
+   * - ``nbl_perm``, 8 lanes
+     - 273,187
+     - 30,334
+     - 13,432
+     - +0.819
+     - 1.424
+   * - ``nbl_symllr``
+     - 26,639
+     - 3,977
+     - 3,791
+     - +1.452
+     - 0.826
+
+Each row comes from ``make synth SYN_TOP=<unit> SYN_GF_PMAX=8 SYN_NM=24``.
+The lane of ``nbl_vnu`` meets its area goal of 32,000 um2. Six of its stages
+hold more than 1.6 ns of logic at P = 8 (the take of ``nbl_rsel`` at 1.91 ns,
+the minimum trees of the front and of the 256 sums at 1.71 to 1.77 ns, the
+high-digit counters at 1.73 ns and the update at 1.66 ns), with positive slack
+on every path. The counters serve both digits every two cycles and the front
+minimum feeds the shared recovery, whose parity a one-cycle shift would break,
+so those stages were not split.
+
 Memories
 ~~~~~~~~
 
