@@ -141,6 +141,17 @@ elab:
 	@echo "  yosys nbl_top with two decode pipelines"
 	@TOP=nbl_lint_build RTL_F=$(RTL_F) ELAB_EXTRA="$(LINT_WRAPPER) -G PIPES=2" TMPDIR=/tmp \
 	  yosys -q -l $(BUILD)/elab/nbl_top_pipes_2.log -c syn/elab.tcl
+	@echo "  yosys nbl_top of the GF(256) build"
+	@TOP=nbl_lint_build RTL_F=$(RTL_F) ELAB_EXTRA="$(LINT_WRAPPER) -D NBL_GF_PMAX=8 -G NM=24 -G PMAX=8" TMPDIR=/tmp \
+	  yosys -q -l $(BUILD)/elab/nbl_top_gf256.log -c syn/elab.tcl
+	@echo "  yosys nbl_top with two decode pipelines at GF_PMAX 8, which the configuration check must refuse"
+	@if TOP=nbl_lint_build RTL_F=$(RTL_F) ELAB_EXTRA="$(LINT_WRAPPER) -D NBL_GF_PMAX=8 -G NM=24 -G PMAX=8 -G PIPES=2" \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/nbl_top_gf256_pipes_2.log -c syn/elab.tcl > /dev/null 2>&1; then \
+	  echo "elab: two pipelines at GF_PMAX 8 elaborated, the configuration check did not refuse them"; exit 1; \
+	fi; \
+	grep -q "two decode pipelines are not offered" $(BUILD)/elab/nbl_top_gf256_pipes_2.log \
+	  || { echo "elab: two pipelines at GF_PMAX 8 failed without the refusal of the configuration check"; exit 1; }; \
+	echo "  refused as expected"
 	@echo "elab: done"
 
 mutants:

@@ -602,6 +602,10 @@ module nbl_core #(
   );
 
 `ifndef SYNTHESIS
+  // Time the check-state and edge reads with the read latency that nbl_perm has in this build
+  assert property (@(posedge clk) disable iff (!rst_n) perm_rd_valid |-> ##PERM_RD_LAT perm_rd_out_valid)
+  else $error("nbl_core: PERM_RD_LAT %0d differs from the read latency of nbl_perm", PERM_RD_LAT);
+
   // Check a stored vector for the run-time field
   function automatic logic stored_formed(logic [FIELD_W-1:0] p, logic [Q-1:0] mask,
                                          logic [DEC_W-1:0] dec);
@@ -629,6 +633,12 @@ module nbl_core #(
   else $error("nbl_core: init row %0d holds malformed vectors %b", init_row, ~init_formed);
   assert property (@(posedge clk) disable iff (!rst_n) (vnu_p2_out_valid & ~update_formed) == '0)
   else $error("nbl_core: VNU lanes %b return malformed vectors", vnu_p2_out_valid & ~update_formed);
+  assert property (@(posedge clk) disable iff (!rst_n) (vnu_p1_out_valid & ~update_formed) == '0)
+  else
+    $error(
+        "nbl_core: VNU lanes %b send malformed vectors to the CNU",
+        vnu_p1_out_valid & ~update_formed
+    );
 
   // Keep the lanes of a row in step: every lane holds its vector of the row being written
   for (genvar lane = 0; lane < LANES - 1; lane++) begin : gen_row_check

@@ -442,9 +442,10 @@ module nbl_ctrl_issue #(
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_read.valid && edge_write))
   else $error("nbl_ctrl_issue: edge read and write in one cycle");
 
-  // Enter phase-1 vectors in cycle 0 and phase-2 vectors in cycle 2 of the slot
-  assert property (@(posedge clk) disable iff (!rst_n)
-      vnu_in.valid |-> slot_cycle == (vnu_in.phase2 ? SLOT_CYCLE_W'(2) : SLOT_CYCLE_W'(0)))
+  // Enter the lanes DELAY cycles after the issue in cycle 0 (phase 1) or cycle 2 (phase 2), which is
+  // cycles 0 and 2 again at the read latency of the default build
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_in.valid |->
+      slot_cycle == (vnu_in.phase2 ? SLOT_CYCLE_W'(DELAY + 2) : SLOT_CYCLE_W'(DELAY)))
   else $error("nbl_ctrl_issue: vector enters the lanes in slot cycle %0d", slot_cycle);
 
   // Count APP writes in the cycle in which a phase-2 vector reads the check-state and edge RAMs

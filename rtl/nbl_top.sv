@@ -28,7 +28,11 @@ module nbl_top #(
 
   // Refuse builds that were never synthesized or that the package cannot carry
   if (P > nbl_pkg::P_MAX) begin : gen_field_check
-    $error("nbl_top: GF_PMAX %0d exceeds the field envelope %0d of the compile, set NBL_GF_PMAX", P, nbl_pkg::P_MAX);
+    $error(
+        "nbl_top: GF_PMAX %0d exceeds the field envelope %0d of the compile, set NBL_GF_PMAX",
+        P,
+        nbl_pkg::P_MAX
+    );
   end
   if (PIPES > 1 && P > nbl_pkg::P_GF64) begin : gen_pipes_check
     $error("nbl_top: two decode pipelines are not offered with GF_PMAX %0d, only up to GF(64)", P);
@@ -39,6 +43,7 @@ module nbl_top #(
   localparam int unsigned CIRC_W = nbl_pkg::CIRC_W;
   localparam int unsigned SYM_W = nbl_pkg::SYM_W;
   localparam int unsigned CHAN_SYMS = (LANES >= 8) ? 2 : 1;
+  localparam int unsigned POLY_W = nbl_pkg::P_MAX;
   localparam int unsigned ITER_W = nbl_pkg::ITER_W;
   localparam int unsigned ADDR_W = CFG.AXI_ADDR_W;
   localparam int unsigned DATA_W = CFG.AXI_DATA_W;
@@ -64,140 +69,140 @@ module nbl_top #(
   localparam int unsigned RD_CLIENT_BEATS[N_RD] = nbl_pkg::DMA_RD_BEATS;
   localparam int unsigned WR_CLIENT_BEATS[N_WR] = nbl_pkg::DMA_WR_BEATS;
 
-  logic                                                  rst_n_sync;
+  logic                                                         rst_n_sync;
 
   // DMA client arrays
-  logic             [        N_RD-1:0]                   rd_req_valid;
-  logic             [        N_RD-1:0]                   rd_req_ready;
-  logic             [        N_RD-1:0][ ADDR_W-1:0]      rd_req_addr;
-  logic             [        N_RD-1:0][BYTES_W-1:0]      rd_req_bytes;
-  logic             [        N_RD-1:0]                   rd_data_valid;
-  logic             [        N_RD-1:0]                   rd_data_ready;
-  logic             [        N_RD-1:0][ DATA_W-1:0]      rd_data;
-  logic             [        N_RD-1:0]                   rd_data_last;
-  logic             [        N_RD-1:0]                   rd_done_valid;
-  logic             [        N_RD-1:0]                   rd_done_err;
-  logic             [        N_RD-1:0]                   rd_cancel;
-  logic             [        N_WR-1:0]                   wr_req_valid;
-  logic             [        N_WR-1:0]                   wr_req_ready;
-  logic             [        N_WR-1:0][ ADDR_W-1:0]      wr_req_addr;
-  logic             [        N_WR-1:0][BYTES_W-1:0]      wr_req_bytes;
-  logic             [        N_WR-1:0]                   wr_data_valid;
-  logic             [        N_WR-1:0]                   wr_data_ready;
-  logic             [        N_WR-1:0][ DATA_W-1:0]      wr_data;
-  logic             [        N_WR-1:0]                   wr_done_valid;
-  logic             [        N_WR-1:0]                   wr_done_err;
-  logic             [        N_WR-1:0]                   wr_cancel;
+  logic             [        N_RD-1:0]                          rd_req_valid;
+  logic             [        N_RD-1:0]                          rd_req_ready;
+  logic             [        N_RD-1:0][ ADDR_W-1:0]             rd_req_addr;
+  logic             [        N_RD-1:0][BYTES_W-1:0]             rd_req_bytes;
+  logic             [        N_RD-1:0]                          rd_data_valid;
+  logic             [        N_RD-1:0]                          rd_data_ready;
+  logic             [        N_RD-1:0][ DATA_W-1:0]             rd_data;
+  logic             [        N_RD-1:0]                          rd_data_last;
+  logic             [        N_RD-1:0]                          rd_done_valid;
+  logic             [        N_RD-1:0]                          rd_done_err;
+  logic             [        N_RD-1:0]                          rd_cancel;
+  logic             [        N_WR-1:0]                          wr_req_valid;
+  logic             [        N_WR-1:0]                          wr_req_ready;
+  logic             [        N_WR-1:0][ ADDR_W-1:0]             wr_req_addr;
+  logic             [        N_WR-1:0][BYTES_W-1:0]             wr_req_bytes;
+  logic             [        N_WR-1:0]                          wr_data_valid;
+  logic             [        N_WR-1:0]                          wr_data_ready;
+  logic             [        N_WR-1:0][ DATA_W-1:0]             wr_data;
+  logic             [        N_WR-1:0]                          wr_done_valid;
+  logic             [        N_WR-1:0]                          wr_done_err;
+  logic             [        N_WR-1:0]                          wr_cancel;
 
   // Code slots
-  nbl_pkg::geom_t   [       SLOTS-1:0]                   slot_geom;
-  logic                                                  commit_valid;
-  logic             [      SLOT_W-1:0]                   commit_slot;
-  logic                                                  commit_busy;
-  logic             [       PIPES-1:0]                   core_commit_busy;
-  logic             [       PIPES-1:0]                   code_req_valid;
-  logic             [       PIPES-1:0][ SLOT_W-1:0]      code_req_slot;
-  logic             [       PIPES-1:0][ CIRC_W-1:0]      code_req_index;
-  logic             [       PIPES-1:0]                   code_rsp_valid;
-  nbl_pkg::entry_t  [       PIPES-1:0]                   code_rsp_entry;
-  logic                                                  enc_req_valid;
-  logic             [      SLOT_W-1:0]                   enc_req_slot;
-  logic             [      CIRC_W-1:0]                   enc_req_index;
-  logic                                                  enc_rsp_valid;
-  nbl_pkg::entry_t                                       enc_rsp_entry;
+  nbl_pkg::geom_t   [       SLOTS-1:0]                          slot_geom;
+  logic                                                         commit_valid;
+  logic             [      SLOT_W-1:0]                          commit_slot;
+  logic                                                         commit_busy;
+  logic             [       PIPES-1:0]                          core_commit_busy;
+  logic             [       PIPES-1:0]                          code_req_valid;
+  logic             [       PIPES-1:0][ SLOT_W-1:0]             code_req_slot;
+  logic             [       PIPES-1:0][ CIRC_W-1:0]             code_req_index;
+  logic             [       PIPES-1:0]                          code_rsp_valid;
+  nbl_pkg::entry_t  [       PIPES-1:0]                          code_rsp_entry;
+  logic                                                         enc_req_valid;
+  logic             [      SLOT_W-1:0]                          enc_req_slot;
+  logic             [      CIRC_W-1:0]                          enc_req_index;
+  logic                                                         enc_rsp_valid;
+  nbl_pkg::entry_t                                              enc_rsp_entry;
 
   // Job commands
-  logic                                                  dec_stage_valid;
-  logic                                                  dec_stage_ready;
-  nbl_pkg::job_t                                         dec_stage_job;
-  logic                                                  dec_stage_done_valid;
-  logic                                                  dec_stage_done_err;
-  logic                                                  enc_stage_valid;
-  logic                                                  enc_stage_ready;
-  nbl_pkg::job_t                                         enc_stage_job;
-  logic                                                  enc_stage_done_valid;
-  logic                                                  enc_stage_done_err;
-  logic                                                  exec_valid;
-  logic                                                  exec_ready;
-  nbl_pkg::job_t                                         exec_job;
-  logic             [      CORE_W-1:0]                   exec_core;
-  logic                                                  ret_valid;
-  logic                                                  ret_ready;
-  nbl_pkg::job_t                                         ret_job;
-  logic             [      CORE_W-1:0]                   ret_core;
-  logic                                                  ret_done_valid;
-  logic                                                  ret_done_err;
-  logic             [            15:0]                   ret_done_changed;
+  logic                                                         dec_stage_valid;
+  logic                                                         dec_stage_ready;
+  nbl_pkg::job_t                                                dec_stage_job;
+  logic                                                         dec_stage_done_valid;
+  logic                                                         dec_stage_done_err;
+  logic                                                         enc_stage_valid;
+  logic                                                         enc_stage_ready;
+  nbl_pkg::job_t                                                enc_stage_job;
+  logic                                                         enc_stage_done_valid;
+  logic                                                         enc_stage_done_err;
+  logic                                                         exec_valid;
+  logic                                                         exec_ready;
+  nbl_pkg::job_t                                                exec_job;
+  logic             [      CORE_W-1:0]                          exec_core;
+  logic                                                         ret_valid;
+  logic                                                         ret_ready;
+  nbl_pkg::job_t                                                ret_job;
+  logic             [      CORE_W-1:0]                          ret_core;
+  logic                                                         ret_done_valid;
+  logic                                                         ret_done_err;
+  logic             [            15:0]                          ret_done_changed;
 
   // Decode cores
-  logic                                                  core_job_valid;
-  logic                                                  core_job_ready;
-  nbl_pkg::job_t                                         core_job;
-  logic             [      CORE_W-1:0]                   init_core;
-  logic             [       PIPES-1:0]                   pipe_job_valid;
-  logic             [       PIPES-1:0]                   pipe_job_ready;
-  logic                                                  chan_valid;
-  logic             [       SYM_W-1:0]                   chan_sym;
-  full_t            [   CHAN_SYMS-1:0]                   chan_value;
-  logic                                                  chan_last;
-  logic             [       PIPES-1:0]                   pipe_chan_valid;
-  logic             [       SYM_W-1:0]                   pipe_chan_sym;
-  full_t            [   CHAN_SYMS-1:0]                   pipe_chan_value;
-  logic                                                  pipe_chan_last;
-  logic             [       PIPES-1:0]                   done_valid;
-  logic                                                  done_ready;
-  nbl_pkg::status_e [       PIPES-1:0]                   done_status;
-  logic             [       PIPES-1:0][ ITER_W-1:0]      done_iterations;
+  logic                                                         core_job_valid;
+  logic                                                         core_job_ready;
+  nbl_pkg::job_t                                                core_job;
+  logic             [      CORE_W-1:0]                          init_core;
+  logic             [       PIPES-1:0]                          pipe_job_valid;
+  logic             [       PIPES-1:0]                          pipe_job_ready;
+  logic                                                         chan_valid;
+  logic             [       SYM_W-1:0]                          chan_sym;
+  full_t            [   CHAN_SYMS-1:0]                          chan_value;
+  logic                                                         chan_last;
+  logic             [       PIPES-1:0]                          pipe_chan_valid;
+  logic             [       SYM_W-1:0]                          pipe_chan_sym;
+  full_t            [   CHAN_SYMS-1:0]                          pipe_chan_value;
+  logic                                                         pipe_chan_last;
+  logic             [       PIPES-1:0]                          done_valid;
+  logic                                                         done_ready;
+  nbl_pkg::status_e [       PIPES-1:0]                          done_status;
+  logic             [       PIPES-1:0][ ITER_W-1:0]             done_iterations;
 
   // Output reads of the core that nbl_out retires
-  logic                                                  out_valid;
-  logic                                                  out_ready;
-  logic             [       SYM_W-1:0]                   out_row;
-  logic                                                  out_rsp_valid;
-  logic             [       LANES-1:0][nbl_pkg::P_MAX-1:0] out_poly;
-  logic             [       LANES-1:0]                   out_changed;
-  logic             [       PIPES-1:0]                   out_hold;
-  logic             [       SYM_W-1:0]                   out_frontier;
-  logic             [      CORE_W-1:0]                   out_core;
-  logic             [       PIPES-1:0]                   pipe_out_valid;
-  logic             [       PIPES-1:0]                   pipe_out_ready;
-  logic             [       PIPES-1:0]                   pipe_out_rsp_valid;
-  logic             [       PIPES-1:0][  LANES-1:0][nbl_pkg::P_MAX-1:0] pipe_out_poly;
-  logic             [       PIPES-1:0][  LANES-1:0]      pipe_out_changed;
-  logic                                                  init_hold;
-  logic             [       SYM_W-1:0]                   init_frontier;
+  logic                                                         out_valid;
+  logic                                                         out_ready;
+  logic             [       SYM_W-1:0]                          out_row;
+  logic                                                         out_rsp_valid;
+  logic             [       LANES-1:0][ POLY_W-1:0]             out_poly;
+  logic             [       LANES-1:0]                          out_changed;
+  logic             [       PIPES-1:0]                          out_hold;
+  logic             [       SYM_W-1:0]                          out_frontier;
+  logic             [      CORE_W-1:0]                          out_core;
+  logic             [       PIPES-1:0]                          pipe_out_valid;
+  logic             [       PIPES-1:0]                          pipe_out_ready;
+  logic             [       PIPES-1:0]                          pipe_out_rsp_valid;
+  logic             [       PIPES-1:0][  LANES-1:0][POLY_W-1:0] pipe_out_poly;
+  logic             [       PIPES-1:0][  LANES-1:0]             pipe_out_changed;
+  logic                                                         init_hold;
+  logic             [       SYM_W-1:0]                          init_frontier;
 
   // Staging RAM
-  logic                                                  stage_free;
-  logic                                                  sym_release;
-  logic                                                  enc_claim;
-  logic                                                  enc_release;
-  logic                                                  sym_rd_en;
-  logic             [STAGE_ADDR_W-1:0]                   sym_rd_addr;
-  logic                                                  enc_en;
-  logic                                                  enc_we;
-  logic             [STAGE_ADDR_W-1:0]                   enc_addr;
-  logic             [     STAGE_W-1:0]                   enc_wdata;
-  logic             [     STAGE_W-1:0]                   stage_rdata;
+  logic                                                         stage_free;
+  logic                                                         sym_release;
+  logic                                                         enc_claim;
+  logic                                                         enc_release;
+  logic                                                         sym_rd_en;
+  logic             [STAGE_ADDR_W-1:0]                          sym_rd_addr;
+  logic                                                         enc_en;
+  logic                                                         enc_we;
+  logic             [STAGE_ADDR_W-1:0]                          enc_addr;
+  logic             [     STAGE_W-1:0]                          enc_wdata;
+  logic             [     STAGE_W-1:0]                          stage_rdata;
 
   // Input read shared by the LLR and information streams
-  logic                                                  llr_req_valid;
-  logic                                                  llr_req_ready;
-  logic             [            31:0]                   llr_req_addr;
-  logic             [     BYTES_W-1:0]                   llr_req_bytes;
-  logic                                                  llr_data_valid;
-  logic                                                  llr_data_ready;
-  logic                                                  llr_done_valid;
-  logic                                                  llr_cancel;
-  logic                                                  info_req_valid;
-  logic                                                  info_req_ready;
-  logic             [            31:0]                   info_req_addr;
-  logic             [     BYTES_W-1:0]                   info_req_bytes;
-  logic                                                  info_data_valid;
-  logic                                                  info_data_ready;
-  logic                                                  info_done_valid;
-  logic                                                  info_cancel;
-  logic                                                  input_owner_enc;
+  logic                                                         llr_req_valid;
+  logic                                                         llr_req_ready;
+  logic             [            31:0]                          llr_req_addr;
+  logic             [     BYTES_W-1:0]                          llr_req_bytes;
+  logic                                                         llr_data_valid;
+  logic                                                         llr_data_ready;
+  logic                                                         llr_done_valid;
+  logic                                                         llr_cancel;
+  logic                                                         info_req_valid;
+  logic                                                         info_req_ready;
+  logic             [            31:0]                          info_req_addr;
+  logic             [     BYTES_W-1:0]                          info_req_bytes;
+  logic                                                         info_data_valid;
+  logic                                                         info_data_ready;
+  logic                                                         info_done_valid;
+  logic                                                         info_cancel;
+  logic                                                         input_owner_enc;
 
   // Synchronize the reset release
   nbl_sync_reset u_sync_reset (

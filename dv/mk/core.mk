@@ -22,8 +22,9 @@ CORE_PARALLEL ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 STOP_FIRST ?= 0
 CORE_PLUSARGS := $(if $(filter 1,$(STOP_FIRST)),+stop_first=1)
 
-# Builds as LANES-NM-GF_PMAX, each with the cases it replays as case:jobs (0 for all jobs)
-CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5
+# Builds as LANES-NM-GF_PMAX, each with the cases it replays as case:jobs (0 for all jobs). A build with
+# GF_PMAX above 6 is compiled with that field envelope.
+CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5 8-24-8 4-24-8
 CORE_CASES_8-16-6 := core_g16_z8_r1:0 core_g64_z8_r1:0 core_g32_z8_r2:0 core_g64_z8_r2:0 core_g16_z15:0 \
 	core_g32_z31:0 core_g64_z21:0 core_g32_r8:0 core_g16_c32:2 punct_g64_z21:0 short_g32_z31:0 \
 	tie_g64_z21:0 tie_g16_z8_r1:0 tie_g32_z8_r2:0 et1_g64_z21:3 et1_g64_z8_r1:0 mixed_g64_z21:0 \
@@ -33,13 +34,26 @@ CORE_CASES_4-16-5 := core_g32_z31:0 core_g16_z15:0 core_g32_z8_r2:0 short_g32_z3
 	et_g32_z31:0
 CORE_CASES_2-8-6 := nm8_g64_z21:0 nm8_g16_z15:0
 CORE_CASES_8-12-5 := nm12_g32_z31:0
+CORE_CASES_8-24-8 := nm24_g256_z8_r1:0 nm24_g256_z21:0 nm24_g128_z21:0 nm24p_g256_z21:0 nm24_g64_z21:0 \
+	nm24_g32_z31:0 nm24_g16_z15:0 nm24_g256_r56:0 nm24_g64_r56:0
+CORE_CASES_4-24-8 := nm24_g256_z21:0 nm24_g128_z21:0 nm24_g16_z15:0 nm24_g256_r56:0
 
-# Special runs: cycle measurement on the default code, reset in mid-decode with max_iter 0
-CORE_THROUGHPUT_CASE := awgn_g64_r56_3p5
+# Builds whose failures are listed as known issues and do not fail test_core, each with its reason in the
+# known issues of the README
+CORE_KNOWN ?=
+
+# Special runs: cycle measurement on the default code at each NM, reset in mid-decode with max_iter 0
+CORE_THROUGHPUT_CASES := awgn_g64_r56_3p5 nm24_g256_r56 nm24_g64_r56
 CORE_RESET_CASE := core_g64_z21
 
 # Frames with early termination that converge, made by the model at test time as code:Eb/N0
 CORE_FRAMES := g64_r56:6 g32_z31:6 g16_z15:6 g64_z21:8 g32_r8:8 g64_z8_r2:8
+
+# Frames of the NM 24 build, made by the model at test time as case:code:Eb/N0:frames:et:punct_cols
+CORE_FRAMES_NM24 := nm24_g256_z8_r1:g256_z8_r1:4:3:1:0 nm24_g256_z21:g256_z21:4:3:1:0 \
+	nm24_g128_z21:g128_z21:4:3:1:0 nm24p_g256_z21:g256_z21:6:2:1:1 nm24_g64_z21:g64_z21:4:3:1:0 \
+	nm24_g32_z31:g32_z31:4:3:1:0 nm24_g16_z15:g16_z15:4:3:1:0 nm24_g256_r56:g256_r56:3.5:1:0:0 \
+	nm24_g64_r56:g64_r56:3.5:1:0:0
 
 CORE_ALL_CASES := $(sort $(foreach cfg,$(CORE_CONFIGS),$(foreach spec,$(CORE_CASES_$(cfg)),$(firstword $(subst :, ,$(spec))))))
 CORE_RUNS := $(CORE_CONFIGS:%=test_core_%)
@@ -56,6 +70,13 @@ test_core_cases:
 	    || { cat $(CORE_BUILD)/frames/et_$$code.log; exit 1; }; \
 	  echo "test_core: frames et_$$code made at $$ebn0 dB"; \
 	done
+	@set -e; for spec in $(if $(filter %-24-8,$(CORE_CONFIGS)),$(CORE_FRAMES_NM24)); do \
+	  set -- $$(echo $$spec | tr : ' '); \
+	  $(PYTHON) -m nblmodel frames --code $$2 --ebn0 $$3 --frames $$4 --seed 5 --et $$5 --punct $$6 --nm 24 \
+	    --out $(CORE_BUILD)/frames/$$1 > $(CORE_BUILD)/frames/$$1.log 2>&1 \
+	    || { cat $(CORE_BUILD)/frames/$$1.log; exit 1; }; \
+	  echo "test_core: frames $$1 made on $$2 at $$3 dB, NM 24"; \
+	done
 	@set -e; for case in $(CORE_ALL_CASES); do \
 	  source=$(CORE_CASES_IN)/$$case; [ -d $$source ] || source=$(CORE_BUILD)/frames/$$case; \
 	  $(PYTHON) dv/tb/core/core_case.py $$source $(CORE_BUILD)/cases/$$case \
@@ -67,10 +88,10 @@ test_core_cases:
 # Build one configuration and replay its cases
 $(CORE_RUNS): test_core_%: test_core_cases
 	@mkdir -p $(CORE_BUILD)
-	@cfg=$*; set -- $$(echo $$cfg | tr - ' '); \
+	@cfg=$*; set -- $$(echo $$cfg | tr - ' '); envelope=$$(( $$3 > 6 ? $$3 : 6 )); \
 	rm -f $(CORE_BUILD)/$$cfg.log $(CORE_BUILD)/$$cfg.*.log; \
 	echo "test_core: LANES=$$1 NM=$$2 GF_PMAX=$$3 build"; \
-	if ! $(VERILATOR) $(CORE_VFLAGS) -Irtl -f $(RTL_F) $(CORE_TB) --top-module tb_core \
+	if ! $(VERILATOR) $(CORE_VFLAGS) +define+NBL_GF_PMAX=$$envelope -Irtl -f $(RTL_F) $(CORE_TB) --top-module tb_core \
 	  -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(CORE_BUILD)/obj_$$cfg -o tb_core \
 	  > $(CORE_BUILD)/$$cfg.build.log 2>&1; then \
 	  echo "[$$cfg] build failed, see $(CORE_BUILD)/$$cfg.build.log"; \
@@ -82,7 +103,7 @@ $(CORE_RUNS): test_core_%: test_core_cases
 	xargs -P $(CORE_PARALLEL) -I{} sh -c ' \
 	  spec={}; case=$${spec%%:*}; jobs=$${spec##*:}; extra=""; \
 	  [ "$$jobs" != 0 ] && extra="+jobs=$$jobs"; \
-	  [ "$$case" = "$(CORE_THROUGHPUT_CASE)" ] && extra="$$extra +throughput=1"; \
+	  case " $(CORE_THROUGHPUT_CASES) " in *" $$case "*) extra="$$extra +throughput=1";; esac; \
 	  [ "$$case" = "$(CORE_RESET_CASE)" ] && extra="$$extra +reset_after=300 +zero_iter=1"; \
 	  log=$(CORE_BUILD)/$(*).$$case.log; \
 	  $(CORE_BUILD)/obj_$(*)/tb_core +case=$(CORE_BUILD)/cases/$$case +name=$$case $(CORE_PLUSARGS) $$extra 2>&1 \
@@ -94,16 +115,22 @@ $(CORE_RUNS): test_core_%: test_core_cases
 	  case "$$line" in *" 0 failed") ;; *) [ "$(STOP_FIRST)" != 1 ] || exit 255 ;; esac' \
 	  | tee $(CORE_BUILD)/$$cfg.log
 
-# Sum the results of every configuration
+# Sum the results of every configuration, the known issues apart
 test_core: $(CORE_RUNS)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for cfg in $(CORE_CONFIGS); do \
+	  cfg_failed=0; \
 	  lines=$$(grep -cE '^\[[-0-9]+\] [0-9]+ passed, [0-9]+ failed' $(CORE_BUILD)/$$cfg.log 2>/dev/null); \
-	  [ "$${lines:-0}" -gt 0 ] || { echo "test_core: $$cfg produced no results"; failed=$$((failed + 1)); }; \
+	  [ "$${lines:-0}" -gt 0 ] || { echo "test_core: $$cfg produced no results"; cfg_failed=1; }; \
 	  while read -r tag pass word1 fail word2 rest; do \
-	    passed=$$((passed + pass)); failed=$$((failed + fail)); \
+	    passed=$$((passed + pass)); cfg_failed=$$((cfg_failed + fail)); \
 	  done < <(grep -E '^\[[-0-9]+\] [0-9]+ passed, [0-9]+ failed' $(CORE_BUILD)/$$cfg.log 2>/dev/null | tr -d ','); \
+	  case " $(CORE_KNOWN) " in \
+	    *" $$cfg "*) [ $$cfg_failed -eq 0 ] || echo "test_core: $$cfg failed $$cfg_failed checks, a known issue"; \
+	      known=$$((known + cfg_failed));; \
+	    *) failed=$$((failed + cfg_failed));; \
+	  esac; \
 	done; \
 	echo "test_core: $(words $(CORE_CONFIGS)) configurations"; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$failed failed, $$known failed in known issues"; \
 	[ $$failed -eq 0 ]

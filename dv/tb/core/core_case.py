@@ -63,9 +63,11 @@ def main(argv=None):
     staged = read_words(os.path.join(args.case, "staged.hex"))
     outputs = read_words(os.path.join(args.case, "out.hex"))
 
+    # Size the words for the vectors of GF(64) builds, or of the code's field above GF(64)
+    q_words = max(64, code.q)
     app0 = HexFile(os.path.join(args.out, "app0.hex"), HEADER,
-                   (fixed.TVec.pack_width(nm, 64) + 3) // 4)
-    chan = HexFile(os.path.join(args.out, "chan.hex"), HEADER, 96)
+                   (fixed.TVec.pack_width(nm, q_words) + 3) // 4)
+    chan = HexFile(os.path.join(args.out, "chan.hex"), HEADER, q_words * fixed.W // 4)
     iter_dec = HexFile(os.path.join(args.out, "iter_dec.hex"), HEADER, 2)
     staged_at = 0
     out_at = 0
@@ -84,7 +86,7 @@ def main(argv=None):
         bits = np.where(bits >= 32, bits - 64, bits).reshape(code.n, code.p)
         result = fixed.decode(code, bits, max_iter, bool(et), punct, short, nm)
         stored, val, dec = result.app0
-        app0.write([fixed.TVec.from_expanded(stored[s], val[s], dec[s], nm).pack(64) for s in range(code.n)])
+        app0.write([fixed.TVec.from_expanded(stored[s], val[s], dec[s], nm).pack(q_words) for s in range(code.n)])
         kinds = fixed.symbol_kinds(code, punct, short)
         full = []
         for s in range(code.n):
