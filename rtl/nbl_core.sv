@@ -39,6 +39,17 @@ module nbl_core #(
   localparam int unsigned LANES = CFG.LANES;
   `include "nbl_types.svh"
 
+  // Refuse a compile whose package widths differ from the core's
+  localparam int unsigned ENVELOPE = nbl_pkg::envelope_of(P);
+  if (nbl_pkg::P_MAX != ENVELOPE) begin : gen_field_check
+    $error(
+        "nbl_core: GF_PMAX %0d needs the field envelope %0d, the compile has %0d (set NBL_GF_PMAX)",
+        P,
+        ENVELOPE,
+        nbl_pkg::P_MAX
+    );
+  end
+
   localparam int unsigned SLOTS = nbl_pkg::SLOTS;
   localparam int unsigned SLOT_W = nbl_pkg::SLOT_W;
   localparam int unsigned FIELD_W = nbl_pkg::FIELD_W;

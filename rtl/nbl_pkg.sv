@@ -186,6 +186,11 @@ package nbl_pkg;
   localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF128 = make_log(P_GF128);
   localparam logic [Q_MAX-1:0][P_MAX-1:0] LOG_GF256 = make_log(P_GF256);
 
+  // Field envelope that a build of largest field p needs from the compile
+  function automatic int unsigned envelope_of(int unsigned p);
+    return (p > P_GF64) ? p : P_GF64;
+  endfunction
+
   // Index widths of the two largest fields, clipped to the envelope so that their dead branches still elaborate
   localparam int unsigned SEL_GF128 = (P_MAX < P_GF128) ? P_MAX : P_GF128;
   localparam int unsigned SEL_GF256 = (P_MAX < P_GF256) ? P_MAX : P_GF256;

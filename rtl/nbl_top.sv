@@ -27,10 +27,12 @@ module nbl_top #(
   /* verilator lint_on UNUSEDPARAM */
 
   // Refuse builds that were never synthesized or that the package cannot carry
-  if (P > nbl_pkg::P_MAX) begin : gen_field_check
+  localparam int unsigned ENVELOPE = nbl_pkg::envelope_of(P);
+  if (nbl_pkg::P_MAX != ENVELOPE) begin : gen_field_check
     $error(
-        "nbl_top: GF_PMAX %0d exceeds the field envelope %0d of the compile, set NBL_GF_PMAX",
+        "nbl_top: GF_PMAX %0d needs the field envelope %0d, the compile has %0d (set NBL_GF_PMAX)",
         P,
+        ENVELOPE,
         nbl_pkg::P_MAX
     );
   end
