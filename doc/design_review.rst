@@ -28,9 +28,13 @@ on the plan alone before its design work. Rows 56 to 63 come from a review of
 the same kind of sections "Job pipeline" and "Second decoder pipeline" of the
 design chapter, made on the chapter and the requirements alone after the RTL
 was written. The fix column of these rows says what the RTL does where that
-was read. Rows 64 onwards come from a read of the two-pipeline RTL and its
+was read. Rows 64 to 70 come from a read of the two-pipeline RTL and its
 tests as they landed, which found gaps in the tests and the proof rather than
-in the design. The README lists which tests fail today.
+in the design. Rows 71 to 75 come from the review of the plan's GF(256) build,
+made on the plan alone before its design work. Rows 76 to 85 come from a
+review of the same kind of section "GF(256) build" of the design chapter,
+made on the chapter and the requirements alone while the units were being
+widened. The README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -590,3 +594,78 @@ in the design. The README lists which tests fail today.
      - medium
      - No change to the design. The harness parameter ``CORE_WAIT`` lets a fair core hold its done report. Task ``progress2slow`` (``CORE_WAIT`` = 10) proves 47 cycles, and its trace at 46 shows the younger decode written out first for 8 cycles.
      - ``make formal_host`` (task ``progress2slow``) and ``make test_host_fv`` runs 2-8-0 and 2-8-1-10-47, which count both finish orders and fail without either.
+   * - 71
+     - The plan said both that an unstored symbol reads as the largest stored LLR and that it stays saturated in u. Read the first way with the old message subtracted, an unstored x with c2v_old(x) = 45 and fill 20 becomes the best symbol by 25. Read the second way, a fully punctured GF(256) column keeps the 24 lowest indices as its support forever.
+     - high
+     - The algorithm chapter states one rule: an unstored symbol reads as the fill value, passes the phase-1 subtraction unchanged, and phase 2 adds c2v_new to it, so the support can move. The model and ``nbl_vnu`` implement it at every field.
+     - Top-level test ``punct256`` (a fully punctured block column of ``nm24_punct_g256_z21`` on random codewords, bit-exact with the model) and the core replay of the punctured GF(256) case in ``make test_core`` at 8-24-8. The accuracy run with one punctured column on ``g256_r56`` has not been run.
+   * - 72
+     - A GF(16) code on the NM = 24 build: the select must keep 24 of 16 symbols, the mask cannot have 24 bits set, and 8 list entries carry undefined LLRs and deltas into the trellis, where a 0 becomes a min1 of 0 and enters the basis.
+     - high
+     - Every unit and the model keep NM_eff = min(NM, q) entries. The unused list entries are written as 0, every reader ignores them, and ``nbl_cnu_extract`` sends no deviation for a slot beyond the list.
+     - ``make test_vnu``, ``make test_app`` and ``make test_cnu`` at NM 24 with GF(16) vectors (``test_app`` with noise in the unused entries), ``make test_core`` at 8-24-8 and 4-24-8 (GF(16) and GF(32) cases), and the GF(16) and GF(32) decodes of the top-level test ``fields256``, all with the vector-form assertions on.
+   * - 73
+     - The plan said only "under 100 minutes on 2 cores" for CI with the GF(256) tests added, where the requirements aim at half an hour.
+     - medium
+     - CI keeps its aim of half an hour on 8 cores and stays under 100 minutes on 2. It runs lint and elaboration of the GF(256) build, the widened units' tests and short top-level runs on it, and the long runs are make targets outside CI, named in the README.
+     - .ci/run timed on a clean clone on 8 cores and on 2 cores (README).
+   * - 74
+     - PIPES = 2 with GF_PMAX = 8 was offered but never synthesized, with 3,072 bits per cycle on the channel-vector fan-out between two cores of 715,736 bits of SRAM each.
+     - medium
+     - ``nbl_top`` refuses PIPES = 2 with a GF_PMAX above 6 at elaboration, with its reason.
+     - ``make elab``, whose elaboration of that configuration must fail with the check's message.
+   * - 75
+     - The channel scaling at p = 7 would be frozen on an accuracy run of a GF(256) code, which never uses p = 7.
+     - low
+     - The 0.3 dB rule is also required on ``g128_r56``, a GF(128) code of the reference shape, before the rule at p = 7 is frozen. The rule chosen (no scaling at any p) came from short fixed-point runs that compared it with a halved sum at both fields.
+     - ``make accuracy ACC_CODE=g128_r56``, 5,000 frames per point, not yet run (README).
+   * - 76
+     - At GF(256) a basis pass that reads 8 table entries per cycle takes 33 cycles alone, which pushes the basis latency past 60 cycles and the busy time per row above 4 x dc for dc below 16, and if the pass length followed the build, the default code on the GF(256) build would pay it too.
+     - high
+     - The second-value pass reads 16 entries per cycle at P = 8 and skips the parts of the table that the job's field leaves empty. The basis latency is 60 cycles at GF(256) and 42 at GF(64) on that build.
+     - ``make test_cnu`` at 24-8 (every row of dc 16 or more within 4 x dc cycles) and ``make test_core`` at 8-24-8: 31,233 cycles per codeword on ``g256_r56`` and 30,477 on ``g64_r56``, against 32,000.
+   * - 77
+     - The chapter said that the output rows, the slot exponent in ``CODE_DATA`` and the window exponents of ``nbl_ctrl`` keep 6 bits in every build, so a GF(256) decision 0xC1 would leave the core as 0x01.
+     - high
+     - These paths follow ``nbl_pkg::P_MAX``, 8 bits in the GF(256) build, and the chapter now says so. The output-row signals of ``nbl_top`` had a fixed width of 6 bits in the RTL as well, and were widened before any GF(256) test ran.
+     - Top-level tests ``gf256_codes``, ``gf128_codes`` and ``fields256`` (output bytes compared with the model) and ``make test_core`` at 8-24-8.
+   * - 78
+     - A compile with NBL_GF_PMAX at 8 and a configuration at GF_PMAX 6 elaborated, with package types of 8 bits and core types of 6, and a unit synthesized alone without the define would carry mismatched widths silently.
+     - medium
+     - ``nbl_top`` and ``nbl_core`` refuse at elaboration any compile whose envelope differs from max(6, GF_PMAX). The host validates fields against ``CFG.GF_PMAX``, and every make target that builds GF_PMAX 8 sets the define from the build. Units synthesized alone below ``nbl_core`` carry no check of their own.
+     - ``make lint`` (builds 8-24-8 and 4-24-8) and ``make elab`` (the GF(256) build elaborates). No run elaborates a mismatched compile on purpose.
+   * - 79
+     - A GF(256) code submitted to the default build: p = 8 cannot be written into a 3-bit field and reads back as 0, and firmware could not tell which fields a build takes.
+     - medium
+     - The commit refuses the table with BAD_CODE (p below 4 or above GF_PMAX), and a job on the slot completes with BAD_CODE. ``CONFIG`` already gave LANES, NM and GF_PMAX, and the new ``BUILD`` register gives LANES, NM, GF_PMAX and PIPES in one word. The register layout is unchanged: p and the exponent have a byte each.
+     - The top-level test ``gf256_refused`` in ``make test_top`` and ``make test_top2``, and ``make test_host`` (p of 7, 8, 9 and 15 and the largest exponents at every build, ``BUILD`` read back).
+   * - 80
+     - The chapter said that the default build's netlist is the release's by construction, but the NM_eff logic is new in the units and q comes from a 3-bit field that synthesis cannot bound.
+     - medium
+     - The chapter now says that ``make synth`` measures the default build. The NM_eff logic and the added stages are generated only where NM exceeds 16 or P exceeds 6.
+     - ``make synth`` of the default build against release 1.1 (README, section Memory and results).
+   * - 81
+     - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the requirements.
+     - medium
+     - None in the design. The plan applies the 380,000-bit limit to the default build, and the README lists the GF(256) build's memories beside the default build's, with the excess as a known issue.
+     - ``make synth SYN_GF_PMAX=8 SYN_NM=24`` (its RAM line).
+   * - 82
+     - The envelope in symbols, rows and edges seemed not to bound the RAM depths: 91 circulants at Z = 63 (5,733 edges) and 7 layers at Z = 36 (252 rows).
+     - low
+     - No change. The commit counts check rows and edges per group of LANES (rows x ceil(Z/LANES) x LANES and circulants x ceil(Z/LANES) x LANES), so both tables are refused (5,824 edges and 280 rows).
+     - ``make test_host`` (91 circulants at Z = 63 refused with the edge reason, and five layers of Z = 63 refused).
+   * - 83
+     - No synthesis or timing result was given for the GF(256) build, whose lane adds stages to a P1 already at its limit.
+     - medium
+     - The units were synthesized alone at the GF(256) build and the whole block once (design chapter, section "GF(256) build"). P1 and P2 are 18 and 21 at P = 8. Six stages of the lane hold more than 1.6 ns of logic at P = 8, with positive slack, and are listed in the README.
+     - ``make synth SYN_TOP=<unit> SYN_GF_PMAX=8 SYN_NM=24`` and ``make synth SYN_GF_PMAX=8 SYN_NM=24``.
+   * - 84
+     - The define that sets the field envelope is a second source of configuration beside the configuration struct.
+     - low
+     - None. A package takes no parameter, and type parameters for ``entry_t``, ``geom_t`` and ``job_t`` on every module that carries them would add three type parameters to about twenty modules. The elaboration checks of row 78 tie the define to the struct.
+     - As row 78.
+   * - 85
+     - At p = 8 the LLR and HARQ streams grow from 567 to 756 beats, so the read round trip that staging tolerates within one decode shrinks from about 406 to 305 cycles.
+     - low
+     - No change. Staging takes 12,108 cycles at the GF(256) build against a decode of about 31,000.
+     - ``make test_stage`` at 8-24-8 (staging of ``g256_r56``) and ``make test_core`` (decode cycles).
