@@ -232,9 +232,9 @@ TOPTB256_TESTS := $(TOPTB256_LONG_TESTS) $(TOPTB256_CI_TESTS)
 TOPTB256_RUNS := $(TOPTB256_TESTS:%=top256_run_%)
 
 # Tests that fail on the design for a listed reason, reported as those of test_top. Empty once they pass.
-# fields256: job 0 of nm24_tie_g256_z21 (et=0, max_iter 10) ends OK after 10 iterations, and the model says
-# MAX_ITER.
-TOPTB256_KNOWN ?= fields256
+# throughput256: the design chapter gives no depths of the GF(256) build yet, so the model has no prediction to
+# compare with.
+TOPTB256_KNOWN ?= throughput256
 
 # Depths of the GF(256) build at GF(256) and at GF(64) (P1, P2 and basis latency, as the design chapter states
 # them), from which the model predicts the cycles per codeword of throughput256 and throughput256_g64
