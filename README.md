@@ -6,7 +6,9 @@ systematic encoder, takes descriptors from rings in host memory, moves data
 over a 128-bit AXI4 master and has AXI4-Lite registers. Codes of up to 1,512
 symbols are loaded at run time into four code slots. A build with a second
 decode pipeline (`CFG.PIPES = 2`) decodes two codewords at once behind the
-same front end, output writer and DMA.
+same front end, output writer and DMA. The GF(256) build (`CFG_GF256`,
+LANES = 8, NM = 24, GF_PMAX = 8) decodes and encodes codes over every field
+from GF(16) to GF(256).
 
 ```
  AXI4-Lite --> nbl_host --- registers, rings, job table, code slots, irq
@@ -68,6 +70,21 @@ talks to. Its netlist leaves reset from X with every control output known
 and runs the gate-level decode and encode as the RTL does, and `nbl_host`
 and `nbl_out` pass their layouts at both builds.
 
+The GF(256) build is the next feature of the later work and is not yet a
+release. It is compiled with the define `NBL_GF_PMAX=8`, which sets the field
+envelope of the shared package, and takes codes over GF(16) to GF(256) with
+the primitive polynomials x^7+x+1 and x^8+x^4+x^3+x^2+1 at p = 7 and 8. It
+keeps the slot, the lanes, the schedule and the job pipeline of the default
+build and widens every unit of the decode core to 256-entry vectors, with
+NM_eff = min(NM, q) entries for fields below NM. It decodes the GF(256)
+reference code `g256_r56` in 31,184 cycles per codeword and the default code
+in 30,429, both against the target of 32,000, bit-exact with the model on
+every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
+PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
+with BAD_CODE. Its closure (accuracy at 5,000 frames per point, layouts,
+gate-level runs, mutant rows and coverage of its runs) is not done, and the
+section "GF(256) build" below gives what was measured.
+
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
 descriptors, rings, code loading, errors and reset), `model.rst` (the
@@ -109,21 +126,22 @@ counts from `nproc`. Other targets:
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX), 8-16-6-2-48 (two slots of 48 entries) and 8-16-6-4-96-2 and 4-12-5-4-96-2 (two decode pipelines), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
-| `make test` | every unit test, the top-level tests of both builds and the tests of the model |
+| `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX), 8-16-6-2-48 (two slots of 48 entries), 8-16-6-4-96-2 and 4-12-5-4-96-2 (two decode pipelines) and 8-24-8 and 4-24-8 (GF(256)), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
+| `make test` | every unit test, the top-level tests of the default and two-pipeline builds, the short top-level tests of the GF(256) build (`make test_top256_ci`) and the tests of the model |
 | `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
-| `make test_top2` | every top-level test on the build with two decode pipelines, the 27 of the suite and the 10 written for it (`TOPTB2_TESTS`), on a build of its own with line coverage |
+| `make test_top2` | every top-level test on the build with two decode pipelines, the 28 of the suite and the 10 written for it (`TOPTB2_TESTS`), on a build of its own with line coverage |
+| `make test_top256` | the 13 top-level tests of the GF(256) build on a build of its own with line coverage: the 7 that CI runs (`make test_top256_ci`) and 6 long ones (`throughput256`, `throughput256_g64`, `gf256_codes`, `gf128_codes`, `mixed256`, `reset_mid256`) that only this target runs, to keep CI within its time |
 | `make coverage` | line and branch coverage of the RTL over the top-level runs of each build, after `make test_top` and `make test_top2` |
-| `make elab` | Yosys `read_slang` on the units and on `nbl_top` with one and with two pipelines, no latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys `read_slang` on the units and on `nbl_top` with one and with two pipelines and at the GF(256) build, no latch, loop, undriven or multiply driven net, and an elaboration of two pipelines at GF_PMAX 8 that must fail |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
 | `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it |
-| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, split into runs that go at once (`SIM_JOBS`, `SIM_RUN_FRAMES`), on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, the FER of the RTL and of the model, and their undetected errors (OK with a word other than the one sent) |
-| `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner (`SYN_PIPES=2` for the whole block with two pipelines), outside CI |
+| `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, split into runs that go at once (`SIM_JOBS`, `SIM_RUN_FRAMES`), on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, the FER of the RTL and of the model, and their undetected errors (OK with a word other than the one sent). Codes over GF(128) and GF(256) replay on the GF(256) build (`CODE=g256_r56`) |
+| `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner (`SYN_PIPES=2` for the whole block with two pipelines, `SYN_GF_PMAX=8 SYN_NM=24` for the GF(256) build), outside CI |
 | `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX`, `PNR_SLOTS`, `PNR_SLOT_ENTRIES`, `PNR_PIPES` and `PNR_PARAMS` set a reduced build), outside CI |
 | `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, with the same variables and into the folder that `make pnr` resumes from, printing the standard cells, macros and area from the flow's report, outside CI |
 | `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays, outside CI |
 | `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus (`make gate_reset`) and one decode and encode in Verilator (`make gate_test`), compared line by line with the same test on the RTL (`make gate_rtl`), after `make synth`, outside CI |
-| `make accuracy` | fixed point against floating point, 5,000 frames per point on one process per core, outside CI |
+| `make accuracy` | fixed point against floating point, 5,000 frames per point on one process per core, on the code `ACC_CODE` (`g64_r56` unless given), outside CI |
 | `make cases` | regenerates `dv/tests/cases` from the model |
 
 ## Measured results
@@ -224,16 +242,52 @@ figures, on 0711ccb.
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`), both builds with their whole top-level suites | 66 minutes (3,971 s), of which the test step 3,636 s and the mutant step 333 s, on 49d9e6c, while a layout of `nbl_host` with 3 threads and gate-level builds ran on other cores | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 23 minutes (1,396 s), of which the test step 1,252 s and the mutant step 141 s, with the proofs alongside in 565 s, on c38534c (before task `progress2slow` joined the host proof), while a whole-block synthesis and a layout ran with 3 threads each on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
 
+## GF(256) build
+
+Build `CFG_GF256` (LANES = 8, NM = 24, GF_PMAX = 8, PIPES = 1), compiled with
+`NBL_GF_PMAX=8`, on the GF(256) reference code `g256_r56` (the default
+code's shape over GF(256): Z = 63, 4 x 24 base, 90 circulants, 1,512
+symbols, rate 5/6) unless a row names another code. The build is not yet a
+release, and the figures of its closure are not measured yet (see Known
+issues).
+
+| figure | result | requirement | measured by |
+|---|---|---|---|
+| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,184 (steady state, jobs 1 to 2 of 3), model 30,996 | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
+| the same on the default code `g64_r56` | 30,429, model 30,383 | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
+| decode only, last init row to done | 31,233 on `g256_r56`, 30,477 on `g64_r56` | | `make test_core` (8-24-8) |
+| decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56` | none | `make test_core` (4-24-8) |
+| phase-1 depth P1, phase-2 depth P2 | 18 and 21 cycles (16 and 19 in the default build) | | `make test_core` |
+| basis latency, last vector to check state | 60 cycles at GF(256), 49 at GF(128), 42 at GF(64), 37 at GF(32), 33 at GF(16), and up to 85 on rows of low degree (`g256_z21`) | | `make test_cnu`, `make test_core` |
+| channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 to 775 cycles (1,529 to 1,531 at LANES = 4) | at least LANES/4 per cycle | `make test_stage` |
+| staging of 12,096 bit LLRs, encode | 12,108 to 12,112 cycles, 8,615 to 8,619 cycles | | `make test_stage` |
+| top-level tests | 13 of 13 pass, bit-exact with the model, with the cover points `nm_eff_below_nm`, `ties_all_256`, `rank_below_p` (103 hits in `rank256`) and the decodes of each field hit | every test passes | `make test_top256` |
+| replay of model frames | 4 frames of `g256_r56` at 4.0 dB, seed 7, all bit-exact (a 200-frame replay was not run) | RTL bit-exact with the model | `make sim TEST=awgn_decode CODE=g256_r56 EBN0=4.0 FRAMES=4 SEED=7` |
+| one `nbl_vnu` lane | 238,770 cells, 29,065 um2, 15,246 flop bits, +0.378 ns, longest stage 1.911 ns of logic | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
+| one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
+| `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
+| `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
+| SRAM | 788,312 bits (section Memory) | the 380,000 bits of the requirements apply to the default build | plan, section Memories of the GF(256) build |
+
+The fixed point at p = 7 and 8 uses the channel rule of GF(64), a sum that
+saturates at SAT without scaling, because a halved sum gave a higher FER in
+runs of 200 and 300 frames on `g256_r56` and `g128_r56` (model chapter). The
+floating-point reference now runs an exact sorted Min-max step, about 7 times
+faster than the compiled direct step at GF(256), and a 5,000-frame point of
+`g256_r56` near FER 1e-2 is estimated at 4 to 8 minutes on 8 cores
+(`make accuracy ACC_CODE=g256_r56`). The comparison itself has not been
+run.
+
 ## Memory
 
-| memory | organization | bits |
-|---|---|---|
-| APP | 8 banks x 189 words x 158 bits | 238,896 |
-| check state | 32 words x 8 lanes x 147 bits | 37,632 |
-| edge decisions | 720 words x 8 lanes x 6 bits | 34,560 |
-| staging | 756 words x 72 bits | 54,432 |
-| channel decisions | 189 words x 8 x 6 bits | 9,072 |
-| total SRAM | | 374,592 |
+| memory | default build | bits | GF(256) build | bits |
+|---|---|---|---|---|
+| APP | 8 banks x 189 words x 158 bits | 238,896 | 8 banks x 189 words x 399 bits | 603,288 |
+| check state | 32 words x 8 lanes x 147 bits | 37,632 | 32 words x 8 lanes x 212 bits | 54,272 |
+| edge decisions | 720 words x 8 lanes x 6 bits | 34,560 | 720 words x 8 lanes x 8 bits | 46,080 |
+| staging | 756 words x 72 bits | 54,432 | 756 words x 96 bits | 72,576 |
+| channel decisions | 189 words x 8 x 6 bits | 9,072 | 189 words x 8 x 8 bits | 12,096 |
+| total SRAM | | 374,592 | | 788,312 |
 
 The target is 380,000 bits. The build with two decode pipelines adds one
 core's APP, check-state, edge and channel-decision RAMs (320,160 bits), for
@@ -244,6 +298,12 @@ ASAP7 register file has one. The largest flop arrays are that storage and the
 shadow table (1,920 bits), the pending marks (1,544), the trellis tables and
 their snapshots (about 3,300 per lane), the DMA client buffers (3,328) and the
 edge-order bits of `nbl_code` (768).
+
+The GF(256) build widens these five memories and adds none. Its 380,000-bit
+limit does not apply, as the plan sets it, and the excess is listed in the
+known issues. Its largest flop arrays are the trellis tables and the basis
+copy of the table (255 entries of 17 bits each, about 8,700 bits per lane),
+and the slot storage grows to 8-bit exponents.
 
 ## Known issues
 
