@@ -4,7 +4,8 @@ module nbl_rsel #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
     localparam int unsigned TIE_STAGE = (CFG.GF_PMAX > 6) ? 1 : 0,
-    localparam int unsigned RSEL_LAT = 3 + TIE_STAGE
+    localparam int unsigned LIMIT_STAGE = (CFG.GF_PMAX > 6) ? 1 : 0,
+    localparam int unsigned RSEL_LAT = 3 + TIE_STAGE + LIMIT_STAGE
 ) (
     clk,
     rst_n,
@@ -127,6 +128,11 @@ module nbl_rsel #(
   logic [COUNT_W-1:0] lower_total;
   logic [GROUPS-1:0][SIGNED_W-1:0] upper_limit;
   logic [GROUPS-1:0][SIGNED_W-1:0] lower_limit;
+
+  // Limits as the take reads them, one cycle later where the build has a limit stage
+  logic take_valid;
+  logic [GROUPS-1:0][SIGNED_W-1:0] take_upper_limit;
+  logic [GROUPS-1:0][SIGNED_W-1:0] take_lower_limit;
   logic [SIGNED_W-1:0] rest;
   logic [Q-1:0] upper_take;
   logic [Q-1:0] lower_take;
@@ -233,7 +239,7 @@ module nbl_rsel #(
     end else begin
       s1_valid  <= in_valid;
       s2_valid  <= s1_valid;
-      out_valid <= t_valid;
+      out_valid <= take_valid;
     end
   end
 
@@ -383,11 +389,36 @@ module nbl_rsel #(
       upper_limit[g] = rest - SIGNED_W'(upper_groups[g]);
       lower_limit[g] = rest - SIGNED_W'(upper_total) - SIGNED_W'(lower_groups[g]);
     end
+  end
+
+  // Register the limits of each group at fields above GF(64), where the group prefix and the take
+  // no longer fit one cycle together. The take then reads the tie registers a cycle later, which
+  // still hold, because vectors come no closer than two cycles apart.
+  if (LIMIT_STAGE != 0) begin : gen_limit_stage
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) take_valid <= 1'b0;
+      else take_valid <= t_valid;
+    end
+
+    always_ff @(posedge clk) begin
+      if (t_valid) begin
+        take_upper_limit <= upper_limit;
+        take_lower_limit <= lower_limit;
+      end
+    end
+  end else begin : gen_limit_direct
+    assign take_valid = t_valid;
+    assign take_upper_limit = upper_limit;
+    assign take_lower_limit = lower_limit;
+  end
+
+  // Take the ties within each limit
+  always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
       upper_take[x] = $signed(SIGNED_W'(upper_before[x/GROUP][x%GROUP])) <
-          $signed(upper_limit[x/GROUP]);
+          $signed(take_upper_limit[x/GROUP]);
       lower_take[x] = $signed(SIGNED_W'(lower_before[x/GROUP][x%GROUP])) <
-          $signed(lower_limit[x/GROUP]);
+          $signed(take_lower_limit[x/GROUP]);
       chosen[x] = (t_tied_upper[x] && upper_take[x]) || (t_tied_lower[x] && lower_take[x]);
     end
     chosen[0] = t_tied_first;
@@ -406,7 +437,7 @@ module nbl_rsel #(
 
   // Hand the vector on half by half: the lower half in the output cycle, the upper half in the next
   always_ff @(posedge clk) begin
-    if (t_valid) begin
+    if (take_valid) begin
       out_dec <= t_dec;
       out_side <= t_side;
       out_half_listed <= listed[HALF-1:0];
@@ -428,7 +459,7 @@ module nbl_rsel #(
 `ifndef SYNTHESIS
   logic [nbl_pkg::FIELD_W-1:0] out_field;
   always_ff @(posedge clk) begin
-    if (t_valid) out_field <= t_field;
+    if (take_valid) out_field <= t_field;
   end
 
   // Fixed latency

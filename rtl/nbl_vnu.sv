@@ -3,7 +3,7 @@
 module nbl_vnu #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    localparam int unsigned WIDE_STAGES = (CFG.GF_PMAX > 6) ? 2 : 0,
+    localparam int unsigned WIDE_STAGES = (CFG.GF_PMAX > 6) ? 3 : 0,
     localparam int unsigned VNU_LAT = 12 + WIDE_STAGES,
     localparam int unsigned INIT_LAT = 9 + WIDE_STAGES
 ) (
