@@ -405,9 +405,12 @@ is 96 bits. The changes are these:
   write latencies stay at 2 cycles. A field below NM rotates its list over
   its own q - 1 entries and clears the unused ones.
 - ``nbl_rsel`` registers the tied symbols and their group counts ahead of the
-  take at P > 6, and ``nbl_vec_pack`` registers each half of its compaction
-  midway. Each adds one cycle, so ``VNU_LAT`` is 14 and ``INIT_LAT`` 11 at
-  P = 8 (12 and 9 at P <= 6).
+  take at P > 6, and then the upper and lower limit of each group after the
+  group prefix, so the prefix and the take each fit one cycle. The take reads
+  the tie registers in place, because vectors arrive at least two cycles
+  apart. ``nbl_vec_pack`` registers each half of its compaction midway. The
+  three stages make ``VNU_LAT`` 15 and ``INIT_LAT`` 12 at P = 8 (12 and 9 at
+  P <= 6), and P1 and P2 19 and 22 cycles (16 and 19).
 - ``nbl_cnu_extract`` takes three entries from each end of the mask to feed
   NM/4 = 6 deviations per cycle, and a slot beyond the list of a small field
   sends no deviation. ``nbl_basis`` splits its minimum search 256 to 16 to 1
@@ -431,8 +434,12 @@ exceeds 16, so the default build elaborates none of it.
      - ``make test_app``
    * - ``VNU_LAT``, ``INIT_LAT``
      - 12, 9 cycles
-     - 14, 11 cycles
+     - 15, 12 cycles
      - ``make test_vnu``
+   * - P1, P2
+     - 16, 19 cycles
+     - 19, 22 cycles
+     - ``make test_core``
    * - basis latency at GF(16), GF(32), GF(64)
      - 38, 41, 44 cycles
      - 33, 37, 42 cycles
@@ -452,11 +459,11 @@ exceeds 16, so the default build elaborates none of it.
      - worst slack (ns)
      - longest stage logic (ns)
    * - ``nbl_vnu``, one lane
-     - 238,770
-     - 29,065
-     - 15,246
-     - +0.378
-     - 1.911
+     - 242,456
+     - 29,686
+     - 15,887
+     - +0.519
+     - 1.742
    * - ``nbl_cnu``, one lane
      - 131,620
      - 15,733
@@ -477,13 +484,16 @@ exceeds 16, so the default build elaborates none of it.
      - 0.826
 
 Each row comes from ``make synth SYN_TOP=<unit> SYN_GF_PMAX=8 SYN_NM=24``.
-The lane of ``nbl_vnu`` meets its area goal of 32,000 um2. Six of its stages
-hold more than 1.6 ns of logic at P = 8 (the take of ``nbl_rsel`` at 1.91 ns,
-the minimum trees of the front and of the 256 sums at 1.71 to 1.77 ns, the
-high-digit counters at 1.73 ns and the update at 1.66 ns), with positive slack
-on every path. The counters serve both digits every two cycles and the front
-minimum feeds the shared recovery, whose parity a one-cycle shift would break,
-so those stages were not split.
+The lane of ``nbl_vnu`` meets its area goal of 32,000 um2. Before the limit
+stage of ``nbl_rsel`` it measured 238,770 cells, 29,065 um2 and 1.911 ns of
+logic in the take. Some of its stages still hold more than 1.6 ns of logic at
+P = 8 (the minimum over the 256 sums at 1.742 ns, the front minimum tree at
+1.708 ns and the high-digit counters at 1.694 ns), with positive slack on
+every path. The counters serve both digits every two cycles and the front
+minimum feeds the shared recovery, whose parity a one-cycle shift would break.
+The minimum over the sums holds its input for two cycles only, so a split
+needs a copy of the 256 sums or the key step moved into ``nbl_rsel``. None of
+these was built.
 
 Memories
 ~~~~~~~~

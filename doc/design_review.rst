@@ -623,7 +623,7 @@ widened. The README lists which tests fail today.
      - At GF(256) a basis pass that reads 8 table entries per cycle takes 33 cycles alone, which pushes the basis latency past 60 cycles and the busy time per row above 4 x dc for dc below 16, and if the pass length followed the build, the default code on the GF(256) build would pay it too.
      - high
      - The second-value pass reads 16 entries per cycle at P = 8 and skips the parts of the table that the job's field leaves empty. The basis latency is 60 cycles at GF(256) and 42 at GF(64) on that build.
-     - ``make test_cnu`` at 24-8 (every row of dc 16 or more within 4 x dc cycles) and ``make test_core`` at 8-24-8: 31,233 cycles per codeword on ``g256_r56`` and 30,477 on ``g64_r56``, against 32,000.
+     - ``make test_cnu`` at 24-8 (every row of dc 16 or more within 4 x dc cycles) and ``make test_core`` at 8-24-8: 31,354 cycles of decode on ``g256_r56`` and 30,598 on ``g64_r56``, against 32,000.
    * - 77
      - The chapter said that the output rows, the slot exponent in ``CODE_DATA`` and the window exponents of ``nbl_ctrl`` keep 6 bits in every build, so a GF(256) decision 0xC1 would leave the core as 0x01.
      - high
@@ -657,7 +657,7 @@ widened. The README lists which tests fail today.
    * - 83
      - No synthesis or timing result was given for the GF(256) build, whose lane adds stages to a P1 already at its limit.
      - medium
-     - The units were synthesized alone at the GF(256) build and the whole block once (design chapter, section "GF(256) build"). P1 and P2 are 18 and 21 at P = 8. Six stages of the lane hold more than 1.6 ns of logic at P = 8, with positive slack, and are listed in the README.
+     - The units were synthesized alone at the GF(256) build and the whole block once (design chapter, section "GF(256) build"). P1 and P2 are 19 and 22 at P = 8. Stages of the lane hold up to 1.742 ns of logic at P = 8, over the budget of about 1.6 ns with positive slack, and are listed in the README.
      - ``make synth SYN_TOP=<unit> SYN_GF_PMAX=8 SYN_NM=24`` and ``make synth SYN_GF_PMAX=8 SYN_NM=24``.
    * - 84
      - The define that sets the field envelope is a second source of configuration beside the configuration struct.

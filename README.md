@@ -77,8 +77,8 @@ the primitive polynomials x^7+x+1 and x^8+x^4+x^3+x^2+1 at p = 7 and 8. It
 keeps the slot, the lanes, the schedule and the job pipeline of the default
 build and widens every unit of the decode core to 256-entry vectors, with
 NM_eff = min(NM, q) entries for fields below NM. It decodes the GF(256)
-reference code `g256_r56` in 31,184 cycles per codeword and the default code
-in 30,429, both against the target of 32,000, bit-exact with the model on
+reference code `g256_r56` in 31,305 cycles per codeword and the default code
+in 30,550, both against the target of 32,000, bit-exact with the model on
 every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
 PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
 with BAD_CODE. Its closure (accuracy at 5,000 frames per point, layouts,
@@ -168,7 +168,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `nbl_code` | 18,700 cells, 2,436 um2, 2,440 flop bits (before: 63,371 cells, 7,234 um2, 5,535 flop bits) | | `make synth SYN_TOP=nbl_code` |
 | `nbl_dma` | 48,028 cells, 6,342 um2, 6,669 flop bits (before the buffers were sized: 78,077 cells, 10,449 um2, 12,121 flop bits) | | `make synth SYN_TOP=nbl_dma` |
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| whole block `nbl_top` at 400 MHz, slow corner | 896,738 cells, 112,839 um2, 91,909 flop bits and 12 RAM macros on 5fa41d6 (the RTL with the second pipeline as a build option), worst setup slack +0.662 ns, longest stage 1.618 ns of logic (`nbl_vnu`); 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the RTL of release 1.0, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
+| whole block `nbl_top` at 400 MHz, slow corner | 893,668 cells, 112,595 um2, 91,909 flop bits, 12 RAM macros and 374,592 bits of SRAM on HASH_DEF (the RTL with the GF(256) build as a build option), worst setup slack +0.661 ns, longest stage 1.628 ns of logic (`nbl_perm`), against 896,829 cells, 112,850 um2, the same flop bits, RAM macros and SRAM bits and +0.662 ns on c0cf784 (release 1.1) with the same flow, so the default netlist did not grow; 896,738 cells, 112,839 um2, 91,909 flop bits and 12 RAM macros on 5fa41d6 (the RTL with the second pipeline as a build option), worst setup slack +0.662 ns, longest stage 1.618 ns of logic (`nbl_vnu`); 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the RTL of release 1.0, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
 | layout of one unit, WC and BC | passed by every unit: at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` (one lane), `nbl_app` and `nbl_code`, and at reduced builds by `nbl_vnu` (one lane), `nbl_perm`, `nbl_dma` and `nbl_host`; 0 DRC, 0 unrouted nets, worst setup +341.0 ps (`nbl_vnu` at WC), worst hold +10.0 ps (`nbl_ratemat` at BC); the layout of `nbl_cnu` was run on earlier RTL (see Known issues) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` with the builds of the design chapter (sections Layout and Reduced builds) |
 | whole-block netlist at gate level, RTL of release 1.0 | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all, the same 32 lines of events, bus cover counts and cycle count as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` (which runs `make gate_rtl` and compares) |
@@ -253,17 +253,17 @@ issues).
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
-| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,184 (steady state, jobs 1 to 2 of 3), model 30,996 | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
-| the same on the default code `g64_r56` | 30,429, model 30,383 | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
-| decode only, last init row to done | 31,233 on `g256_r56`, 30,477 on `g64_r56` | | `make test_core` (8-24-8) |
-| decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56` | none | `make test_core` (4-24-8) |
-| phase-1 depth P1, phase-2 depth P2 | 18 and 21 cycles (16 and 19 in the default build) | | `make test_core` |
+| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,305 (steady state, jobs 1 to 2 of 3), model 31,076 | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
+| the same on the default code `g64_r56` | 30,550, model 30,445 | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
+| decode only, last init row to done | 31,354 on `g256_r56`, 30,598 on `g64_r56` | | `make test_core` (8-24-8) |
+| decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56`, measured before the limit stage of `nbl_rsel`, which adds about 120 | none | `make test_core` (4-24-8) |
+| phase-1 depth P1, phase-2 depth P2 | 19 and 22 cycles (16 and 19 in the default build) | | `make test_core` |
 | basis latency, last vector to check state | 60 cycles at GF(256), 49 at GF(128), 42 at GF(64), 37 at GF(32), 33 at GF(16), and up to 85 on rows of low degree (`g256_z21`) | | `make test_cnu`, `make test_core` |
 | channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 to 775 cycles (1,529 to 1,531 at LANES = 4) | at least LANES/4 per cycle | `make test_stage` |
 | staging of 12,096 bit LLRs, encode | 12,108 to 12,112 cycles, 8,615 to 8,619 cycles | | `make test_stage` |
 | top-level tests | 13 of 13 pass, bit-exact with the model, with the cover points `nm_eff_below_nm`, `ties_all_256`, `rank_below_p` (103 hits in `rank256`) and the decodes of each field hit | every test passes | `make test_top256` |
 | replay of model frames | 4 frames of `g256_r56` at 4.0 dB, seed 7, all bit-exact (a 200-frame replay was not run) | RTL bit-exact with the model | `make sim TEST=awgn_decode CODE=g256_r56 EBN0=4.0 FRAMES=4 SEED=7` |
-| one `nbl_vnu` lane | 238,770 cells, 29,065 um2, 15,246 flop bits, +0.378 ns, longest stage 1.911 ns of logic | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
+| one `nbl_vnu` lane | 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns, longest stage 1.742 ns of logic | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
@@ -309,6 +309,45 @@ and the slot storage grows to 8-bit exponents.
 
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
+
+- The GF(256) build is not closed: its accuracy against floating point at
+  5,000 frames per point on `g256_r56` and `g128_r56`, the layouts of its
+  changed units, its gate-level runs, mutant rows on its changed lines, and
+  line and branch coverage of its runs (`make coverage` reads the runs of the
+  default and two-pipeline builds only) have not been done. Its channel rule
+  at p = 7 and 8 is therefore not frozen.
+- The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
+  requirements, which the plan applies to the default build.
+- Stages of the `nbl_vnu` lane hold up to 1.742 ns of logic at GF_PMAX 8
+  when the lane is synthesized alone (the minimum over the 256 sums, the
+  front minimum tree and the high-digit counters), over the budget of about
+  1.6 ns, with +0.519 ns of slack. Splitting the counters or the front
+  minimum costs a second counter set or two cycles of P1, because the
+  counters serve both digits and the front minimum keeps the parity of the
+  shared recovery, and the minimum over the sums needs a copy of them.
+- CI runs the short GF(256) top-level tests only (`make test_top256_ci`).
+  `throughput256`, `throughput256_g64`, `gf256_codes`, `gf128_codes`,
+  `mixed256` and `reset_mid256` run in `make test_top256` outside CI,
+  because together they take about 30 minutes of CPU, and so do the GF(256)
+  replays of `make sim` and the accuracy runs.
+- The staging test of the GF(256) build skips the four NM 24 cases of 1,512
+  symbols and the paired HARQ attempts of `nm24_harq_g256_z21`, which its
+  testbench cannot run. An overflow of the channel sum of `nbl_symllr` at
+  p = 8 was first found by the top-level test `fields256`, not by the unit
+  test. The top-level tests cover both.
+- `nbl_core` copies the read latency of `nbl_perm` into its own
+  `PERM_RD_LAT`, because neither Verilator nor slang takes a parameter of a
+  submodule by hierarchical name, and an assertion in `nbl_core` checks that
+  the two agree.
+- A default build ignores bit 3 of `CODE_GEOM.P`, so a code written with
+  p = 12 is taken as GF(16), as in the release. p = 8 reads as 0 and is
+  refused.
+- The netlist of the default build is compared with release 1.1 by cells,
+  flop bits and SRAM bits only (section Measured results). The units of the
+  decode core gained logic that the default build elaborates as constants,
+  and synthesis maps some units of the default build to a few hundred cells
+  more or fewer than before. No equivalence check of the whole default block
+  was run; `nbl_perm_mul` alone was proved equivalent with Yosys.
 
 - The front end of the two-pipeline build stages one beat in 16 cycles, so
   it starts a decode only about every 9,900 cycles. Decodes shorter than
