@@ -495,6 +495,17 @@ The minimum over the sums holds its input for two cycles only, so a split
 needs a copy of the 256 sums or the key step moved into ``nbl_rsel``. None of
 these was built.
 
+``make synth SYN_GF_PMAX=8 SYN_NM=24`` synthesized the whole block on
+116491e, before the limit stage of ``nbl_rsel``, to 3,166,844 cells, 390,772
+um2 of standard cells, 270,979 flop bits and 12 RAM macros holding 788,312
+bits, in 58 minutes of Yosys. The eight lanes of ``nbl_vnu`` take 204,092
+um2 of it and those of ``nbl_cnu`` 116,917. OpenSTA was stopped for want of
+memory while two CI runs shared the machine, so the whole block has not been
+timed. ``make synth`` of the default build on 63bd40c gave 893,668 cells,
+112,595 um2, 91,909 flop bits and 374,592 bits of SRAM with +0.661 ns of
+slack, against 896,829 cells, 112,850 um2 and the same flop and SRAM bits on
+the RTL of release 1.1 with the same flow.
+
 Memories
 ~~~~~~~~
 

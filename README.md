@@ -267,7 +267,28 @@ issues).
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
-| SRAM | 788,312 bits (section Memory) | the 380,000 bits of the requirements apply to the default build | plan, section Memories of the GF(256) build |
+| SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
+| whole block `nbl_top`, slow corner | 3,166,844 cells, 390,772 um2 of standard cells, 270,979 flop bits and 12 RAM macros on 116491e (before the limit stage of `nbl_rsel`), in 58 minutes of Yosys. Its timing was not measured: OpenSTA was killed for want of memory beside two CI runs | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
+
+Area by unit in the whole GF(256) block of that run, in um2 of standard
+cells, beside the default build's (section Measured results):
+
+| unit | GF(256) build | default build |
+|---|---|---|
+| `nbl_vnu`, 8 lanes | 204,092 | 45,024 |
+| `nbl_cnu`, 8 lanes | 116,917 | 29,341 |
+| `nbl_perm` | 28,864 | 9,384 |
+| `nbl_host` | 11,424 | 10,498 |
+| `nbl_dma` | 6,196 | 6,250 |
+| `nbl_ctrl` | 3,403 | 2,760 |
+| `nbl_ctrl_out` (the output reads of `nbl_core`) | 5,050 | inside the glue of 4,191 |
+| `nbl_symllr` | 3,985 | 1,265 |
+| `nbl_code` | 2,426 | 2,347 |
+| `nbl_enc` | 1,173 | 816 |
+| `nbl_ratemat` | 481 | 447 |
+| `nbl_out` | 238 | 230 |
+| `nbl_app` | 44 | 45 |
+| whole block | 390,772 | 112,595 |
 
 The fixed point at p = 7 and 8 uses the channel rule of GF(64), a sum that
 saturates at SAT without scaling, because a halved sum gave a higher FER in
