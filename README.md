@@ -524,7 +524,10 @@ or a weakness found by a probe.
   the shortest test found to kill it. M43 to M52 were drawn on the lines of
   the host and output units that the second pipeline changed, and M47 and M51
   did not build and stay as comments. Every line drawn also acts with one
-  pipeline, so each row is killed by a one-pipeline build.
+  pipeline, so each row is killed by a one-pipeline build. M36 was retired when the
+  GF(256) changes of `nbl_rsel` removed its line, M53 drawn in its place
+  (seed 13) did not build, and M54 (seed 14) replaces it. No rows were drawn
+  yet on the other lines that the GF(256) build changed.
 - The changed lines of `nbl_top` (core select, init core and output rows)
   carry no mutant row, because no unit test reaches them and a top-level
   build costs about 12 minutes of CPU. A probe changed the core compare of
