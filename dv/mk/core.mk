@@ -23,8 +23,10 @@ STOP_FIRST ?= 0
 CORE_PLUSARGS := $(if $(filter 1,$(STOP_FIRST)),+stop_first=1)
 
 # Builds as LANES-NM-GF_PMAX, each with the cases it replays as case:jobs (0 for all jobs). A build with
-# GF_PMAX above 6 is compiled with that field envelope.
-CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5 8-24-8 4-24-8
+# GF_PMAX above 6 is compiled with that field envelope. The GF(256) build at LANES 4 runs outside CI
+# (make test_core CORE_CONFIGS=4-24-8), because its build and its decode of g256_r56 at half the lanes would push
+# CI on 2 cores past its time.
+CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5 8-24-8
 CORE_CASES_8-16-6 := core_g16_z8_r1:0 core_g64_z8_r1:0 core_g32_z8_r2:0 core_g64_z8_r2:0 core_g16_z15:0 \
 	core_g32_z31:0 core_g64_z21:0 core_g32_r8:0 core_g16_c32:2 punct_g64_z21:0 short_g32_z31:0 \
 	tie_g64_z21:0 tie_g16_z8_r1:0 tie_g32_z8_r2:0 et1_g64_z21:3 et1_g64_z8_r1:0 mixed_g64_z21:0 \

@@ -350,7 +350,11 @@ or a weakness found by a probe.
   `throughput256`, `throughput256_g64`, `gf256_codes`, `gf128_codes`,
   `mixed256` and `reset_mid256` run in `make test_top256` outside CI,
   because together they take about 30 minutes of CPU, and so do the GF(256)
-  replays of `make sim` and the accuracy runs.
+  replays of `make sim` and the accuracy runs. The core and staging tests of
+  the GF(256) build at LANES 4 also run outside CI (`make test_core
+  CORE_CONFIGS=4-24-8`, `make test_stage STAGE_CONFIGS=4-24-8`), and both
+  passed before they left it. Without these cuts a 2-core `.ci/run` had run
+  79 minutes and was still in its top-level tests.
 - The staging test of the GF(256) build skips the four NM 24 cases of 1,512
   symbols and the paired HARQ attempts of `nm24_harq_g256_z21`, which its
   testbench cannot run. An overflow of the channel sum of `nbl_symllr` at
