@@ -500,8 +500,14 @@ these was built.
 um2 of standard cells, 270,979 flop bits and 12 RAM macros holding 788,312
 bits, in 58 minutes of Yosys. The eight lanes of ``nbl_vnu`` take 204,092
 um2 of it and those of ``nbl_cnu`` 116,917. OpenSTA was stopped for want of
-memory while two CI runs shared the machine, so the whole block has not been
-timed. ``make synth`` of the default build on 63bd40c gave 893,668 cells,
+memory while two CI runs shared the machine, and a second timing run on the
+same netlist gave a worst setup slack of -0.188 ns at 400 MHz. The failing
+path runs from an APP RAM to the first prefix register of the output reads
+in ``nbl_ctrl_out`` (2.350 ns of logic), which counts the set bits of a
+256-bit mask below the decision. Synthesized alone, with 0.5 ns of input
+delay, the unit had shown +0.860 ns. A register stage at the RAM output at
+P > 6 is needed there and has not been built. The same run has 1.908 ns of
+logic in ``nbl_vnu`` and 1.835 ns in ``nbl_perm``, with positive slack. ``make synth`` of the default build on 63bd40c gave 893,668 cells,
 112,595 um2, 91,909 flop bits and 374,592 bits of SRAM with +0.661 ns of
 slack, against 896,829 cells, 112,850 um2 and the same flop and SRAM bits on
 the RTL of release 1.1 with the same flow.

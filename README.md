@@ -81,9 +81,11 @@ reference code `g256_r56` in 31,305 cycles per codeword and the default code
 in 30,550, both against the target of 32,000, bit-exact with the model on
 every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
 PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
-with BAD_CODE. Its closure (accuracy at 5,000 frames per point, layouts,
-gate-level runs, mutant rows and coverage of its runs) is not done, and the
-section "GF(256) build" below gives what was measured.
+with BAD_CODE. Its whole block misses 400 MHz by 0.188 ns on one path into
+the output reads, which still needs a register stage. Its closure (accuracy
+at 5,000 frames per point, layouts, gate-level runs, mutant rows and coverage
+of its runs) is not done, and the section "GF(256) build" below gives what
+was measured.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -270,7 +272,7 @@ issues).
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | not measured: a run of b19dedf was stopped after 79 minutes in its top-level tests, with the 6-core run beside it, and the core and staging tests at LANES 4 then left CI | under 100 minutes | `.ci/run` |
-| whole block `nbl_top`, slow corner | 3,166,844 cells, 390,772 um2 of standard cells, 270,979 flop bits and 12 RAM macros on 116491e (before the limit stage of `nbl_rsel`), in 58 minutes of Yosys. Its timing was not measured: OpenSTA was killed for want of memory beside two CI runs | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
+| whole block `nbl_top`, slow corner | 3,166,844 cells, 390,772 um2 of standard cells, 270,979 flop bits and 12 RAM macros on 116491e (before the limit stage of `nbl_rsel`), in 58 minutes of Yosys. Worst setup slack -0.188 ns at 400 MHz, from the APP RAM through the decision prefix of the output reads (`nbl_ctrl_out`, 2.350 ns of logic); +0.386 ns in `nbl_vnu` (1.908 ns of logic) and +0.481 ns in `nbl_perm` (1.835 ns) | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 
 Area by unit in the whole GF(256) block of that run, in um2 of standard
 cells, beside the default build's (section Measured results):
@@ -339,6 +341,16 @@ or a weakness found by a probe.
   line and branch coverage of its runs (`make coverage` reads the runs of the
   default and two-pipeline builds only) have not been done. Its channel rule
   at p = 7 and 8 is therefore not frozen.
+- The whole GF(256) block misses 400 MHz at the slow corner by 0.188 ns in
+  `make synth SYN_GF_PMAX=8 SYN_NM=24` (on 116491e). The path runs from an APP
+  RAM to the first prefix register of the output reads in `nbl_ctrl_out`,
+  which counts the set bits of a 256-bit mask below the decision, with
+  2.350 ns of logic. Synthesized alone with an input delay of 0.5 ns, the
+  unit showed +0.860 ns, because that delay is shorter than the output delay
+  of the RAM macro. A register stage at the RAM output in `nbl_ctrl_out` at
+  GF_PMAX above 6 is the expected fix and has not been built. The same run
+  has 1.908 ns of logic in `nbl_vnu` and 1.835 ns in `nbl_perm` with positive
+  slack.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
 - Stages of the `nbl_vnu` lane hold up to 1.742 ns of logic at GF_PMAX 8
