@@ -417,6 +417,11 @@ is 96 bits. The changes are these:
   over its two cycles, and its second-value pass reads 16 table entries per
   cycle at P = 8 and skips the parts of the table that a smaller field leaves
   empty.
+- ``nbl_ctrl_out`` registers the APP row with the set bits of each 8-bit
+  chunk of its masks at P > 6, and sums the 32 chunk counts by a tree of 5
+  adder levels instead of a chain, so an output read answers after 4 cycles
+  instead of 3. Without the stage the path from the APP RAM through the chunk
+  counts and the chain missed 400 MHz by 0.188 ns in the whole block.
 
 Each added stage exists only at P > 6, and the NM_eff logic only where NM
 exceeds 16, so the default build elaborates none of it.
@@ -448,6 +453,10 @@ exceeds 16, so the default build elaborates none of it.
      -
      - 49, 60 cycles
      - ``make test_cnu``
+   * - output read latency of ``nbl_ctrl_out``
+     - 3 cycles
+     - 4 cycles
+     - ``make test_core``
 
 .. list-table:: Units synthesized alone at the GF(256) build, slow corner
    :header-rows: 1

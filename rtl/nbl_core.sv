@@ -676,8 +676,9 @@ module nbl_core #(
   assert property (@(posedge clk) disable iff (!rst_n) !(init_fire && out_fire))
   else $error("nbl_core: init and output met on the channel-decision RAM");
 
-  // Follow the field of the decode whose rows the APP holds, and the output reads in flight
-  localparam int unsigned OUT_READS_MAX = 4;
+  // Follow the field of the decode whose rows the APP holds, and the output reads in flight. A
+  // read a cycle is answered one cycle plus the latency of nbl_ctrl_out later (4 above GF(64)).
+  localparam int unsigned OUT_READS_MAX = (P > 6) ? 5 : 4;
   localparam int unsigned OUT_READS_W = $clog2(OUT_READS_MAX + 1);
 
   logic [FIELD_W-1:0] job_field;

@@ -2,9 +2,10 @@
 
 module nbl_ctrl_out #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
-    // Latency from in_valid to out_valid, for the caller's reference
+    // Latency from in_valid to out_valid, for the caller's reference: one more
+    // above GF(64), where the chunk counts of the 256-bit mask take a stage
     /* verilator lint_off UNUSEDPARAM */
-    localparam int unsigned OUT_LAT = 3
+    localparam int unsigned OUT_LAT = (CFG.GF_PMAX > 6) ? 4 : 3
     /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
@@ -31,6 +32,11 @@ module nbl_ctrl_out #(
   localparam int unsigned CHUNKS = Q / CHUNK;
   localparam int unsigned CHUNK_W = nbl_pkg::clog2(CHUNKS);
   localparam int unsigned PREFIX_W = P + 1;
+  localparam int unsigned COUNT_W = CHUNK_BIT_W + 1;
+  localparam int unsigned LEVELS = nbl_pkg::clog2(CHUNKS);
+  // Above GF(64) the RAM output is registered with its chunk counts, and the
+  // prefix over the 32 chunks is a tree of LEVELS adders instead of a chain
+  localparam bit COUNT_STAGE = (P > 6);
 
   input logic clk;
   input logic rst_n;
@@ -56,17 +62,79 @@ module nbl_ctrl_out #(
   logic [LANES-1:0][CHUNK-1:0] s2_bits;
   logic [LANES-1:0][P-1:0] s2_chdec;
 
+  logic [LANES-1:0][CHUNKS-1:0][COUNT_W-1:0] count;
   logic [LANES-1:0][CHUNKS-1:0][PREFIX_W-1:0] prefix;
   logic [LANES-1:0][CHUNK_W-1:0] chunk;
   logic [LANES-1:0][PREFIX_W-1:0] below;
   logic [LANES-1:0][P-1:0] index;
 
+  logic pre_valid;
+  vec_t [LANES-1:0] pre_vec;
+  logic [LANES-1:0][P-1:0] pre_chdec;
+  logic [LANES-1:0][CHUNKS-1:0][COUNT_W-1:0] pre_count;
+
   // Count set mask bits chunk by chunk
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       for (int unsigned part = 0; part < CHUNKS; part++) begin
-        prefix[lane][part] = PREFIX_W'($countones(in_vec[lane].mask[part*CHUNK+:CHUNK]));
-        if (part > 0) prefix[lane][part] = prefix[lane][part] + prefix[lane][part-1];
+        count[lane][part] = COUNT_W'($countones(in_vec[lane].mask[part*CHUNK+:CHUNK]));
+      end
+    end
+  end
+
+  if (COUNT_STAGE) begin : gen_count_stage
+    // Stage 0, above GF(64) only: RAM output and the set bits of each chunk
+    logic s0_valid;
+    vec_t [LANES-1:0] s0_vec;
+    logic [LANES-1:0][P-1:0] s0_chdec;
+    logic [LANES-1:0][CHUNKS-1:0][COUNT_W-1:0] s0_count;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) s0_valid <= 1'b0;
+      else s0_valid <= in_valid;
+    end
+
+    always_ff @(posedge clk) begin
+      s0_vec   <= in_vec;
+      s0_chdec <= in_chdec;
+      s0_count <= count;
+    end
+
+    assign pre_valid = s0_valid;
+    assign pre_vec   = s0_vec;
+    assign pre_chdec = s0_chdec;
+    assign pre_count = s0_count;
+
+    // Prefix sums by a tree: at level l every chunk with bit l set adds the
+    // running count that ends its lower half-block
+    always_comb begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned part = 0; part < CHUNKS; part++) begin
+          prefix[lane][part] = PREFIX_W'(pre_count[lane][part]);
+        end
+        for (int unsigned level = 0; level < LEVELS; level++) begin
+          for (int unsigned part = 0; part < CHUNKS; part++) begin
+            if (((part >> level) & 1) != 0) begin
+              prefix[lane][part] = prefix[lane][part]
+                  + prefix[lane][((part >> (level + 1)) << (level + 1)) + (1 << level) - 1];
+            end
+          end
+        end
+      end
+    end
+  end else begin : gen_no_count_stage
+    assign pre_valid = in_valid;
+    assign pre_vec   = in_vec;
+    assign pre_chdec = in_chdec;
+    assign pre_count = count;
+
+    // Prefix sums by a chain, short at 8 chunks
+    always_comb begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        for (int unsigned part = 0; part < CHUNKS; part++) begin
+          prefix[lane][part] = PREFIX_W'(pre_count[lane][part]);
+          if (part > 0) prefix[lane][part] = prefix[lane][part] + prefix[lane][part-1];
+        end
       end
     end
   end
@@ -77,7 +145,7 @@ module nbl_ctrl_out #(
       s2_valid  <= 1'b0;
       out_valid <= 1'b0;
     end else begin
-      s1_valid  <= in_valid;
+      s1_valid  <= pre_valid;
       s2_valid  <= s1_valid;
       out_valid <= s2_valid;
     end
@@ -85,9 +153,9 @@ module nbl_ctrl_out #(
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      s1_mask[lane] <= in_vec[lane].mask;
-      s1_dec[lane] <= in_vec[lane].dec;
-      s1_chdec[lane] <= in_chdec[lane];
+      s1_mask[lane] <= pre_vec[lane].mask;
+      s1_dec[lane] <= pre_vec[lane].dec;
+      s1_chdec[lane] <= pre_chdec[lane];
       s1_prefix[lane] <= prefix[lane];
     end
   end
@@ -140,6 +208,10 @@ module nbl_ctrl_out #(
   end
 
 `ifndef SYNTHESIS
+  // Answer every read after OUT_LAT cycles
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##OUT_LAT out_valid)
+  else $error("nbl_ctrl_out: no answer %0d cycles after a read", OUT_LAT);
+
   // Decisions index a stored symbol
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_check
     assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> $countones(
