@@ -77,8 +77,8 @@ the primitive polynomials x^7+x+1 and x^8+x^4+x^3+x^2+1 at p = 7 and 8. It
 keeps the slot, the lanes, the schedule and the job pipeline of the default
 build and widens every unit of the decode core to 256-entry vectors, with
 NM_eff = min(NM, q) entries for fields below NM. It decodes the GF(256)
-reference code `g256_r56` in 31,305 cycles per codeword and the default code
-in 30,550, both against the target of 32,000, bit-exact with the model on
+reference code `g256_r56` in 31,381 cycles per codeword and the default code
+in 30,626, both against the target of 32,000, bit-exact with the model on
 every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
 PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
 with BAD_CODE. Its whole block misses 400 MHz by 0.188 ns on one path into
@@ -255,8 +255,8 @@ issues).
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
-| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,305 (steady state, jobs 1 to 2 of 3), model 31,076 | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
-| the same on the default code `g64_r56` | 30,550, model 30,445 | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
+| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,381 (steady state, jobs 1 to 2 of 3), model 31,076 (31,305 before the count stage of the output reads) | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
+| the same on the default code `g64_r56` | 30,626, model 30,445 (30,550 before the count stage) | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
 | decode only, last init row to done | 31,354 on `g256_r56`, 30,598 on `g64_r56` | | `make test_core` (8-24-8) |
 | decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56`, measured before the limit stage of `nbl_rsel`, which adds about 120 | none | `make test_core` (4-24-8) |
 | phase-1 depth P1, phase-2 depth P2 | 19 and 22 cycles (16 and 19 in the default build) | | `make test_core` |
