@@ -78,17 +78,21 @@ def draw(count, first_id, control=None, table=None):
     per_kind = {"control": control, "data": count - control}
     taken = {"control": 0, "data": 0}
 
-    # Skip lines that already carry a row
+    # Skip lines that already carry a row, and the lines of retired rows, which would give the same fault
     drawn = set()
+    retired = set()
     if table and Path(table).exists():
         for raw in Path(table).read_text().split("\n"):
             fields = raw.split("\t")
             if len(fields) >= 6 and re.match(r"M\d+$", fields[0]):
                 drawn.add((fields[2], fields[5]))
+            gone = re.match(r"# removed M\d+: (\S+) line (\d+),", raw)
+            if gone:
+                retired.add((gone.group(1), gone.group(2)))
     for raw in sys.stdin:
         unit, rest = raw.rstrip("\n").split("\t", 1)
         path, line, text = rest.split(":", 2)
-        if (path, text.strip()) in drawn:
+        if (path, text.strip()) in drawn or (path, line) in retired:
             continue
         kind = line_kind(text)
         if taken[kind] >= per_kind[kind]:
