@@ -1463,6 +1463,22 @@ because slang refuses the out-of-range index or select, and stay as
 comments. The changed lines of ``nbl_top`` carry no row, because no unit
 test reaches them and a top-level build takes about 12 minutes of CPU.
 
+Rows M55 to M70 were drawn on the lines that the GF(256) build changed, with
+``DRAW_SINCE=c0cf784`` (release 1.1) and one draw for each unit, seeds 15 to
+26, so that every changed unit gets rows. Nine of them stay: M55, M56 and M62
+in ``nbl_cnu_extract`` and ``nbl_basis``, M59 and M66 in ``nbl_perm_mul``,
+M63, M65 and M68 in ``nbl_rsel``, and M70 in ``nbl_symllr``. Five of the nine
+are control rows. Six more were proved equivalent with
+``dv/mutants/equiv.sh`` (M57, M58, M60, M61, M67 and M69) and one did not
+build (M64), and each stays as a comment with a replacement of the same kind
+drawn for its unit. The changed lines of ``nbl_host_regs`` (the ``BUILD``
+register) hold no operator of ``dv/mutants/mutate.py``, so a draw for the
+host gives no row. ``nbl_core`` changed only its elaboration check of the
+field envelope, and ``nbl_vec_pack`` keeps no row because its one drawn line
+(M58) was proved equivalent. The count stage of ``nbl_ctrl_out`` at P > 6 was
+not on main when the rows were drawn, so it carries no row. The seeds and
+the control counts of every draw are listed at the end of the table.
+
 ``make mutants`` runs every row that is not waived, ``MUTANT_JOBS`` at a
 time, and you run single rows with::
 
@@ -1526,6 +1542,14 @@ one decode case of ``dv/mutants/stage_decode.txt`` on the 2-12-5 build. M48
 and M49 keep ``out_hold`` asserted, so ``nbl_symllr`` never starts the init
 and only the case limit of 2,000,000 cycles kills them. Like M11, their
 builds are compiled at ``-O1``.
+
+Four of the GF(256) rows act only when NM exceeds the order of the field or
+when P > 6, so their tests run a 24-8 build. M56 and M62 run ``test_cnu`` at
+24-8, and M59 and M66 run ``test_app`` at 4-24-8, whose GF(16) vectors are
+stored whole. The three select rows fail at the 2-8-5 build of the select
+test, M55 at the 12-5 build of the check-node test, and M70 on the decode
+case of ``dv/mutants/stage_decode.txt`` at 2-12-5. Every one of them is
+compiled at ``-O0``.
 
 .. list-table::
    :header-rows: 1
@@ -1693,12 +1717,6 @@ builds are compiled at ``-O1``.
      - check of the load status of a commit
      - 20
      - 21
-   * - M36
-     - vnu
-     - ``test_vnu`` 2-8-5, without the select runs
-     - assertion in ``nbl_vec_pack``, a half lists more symbols than the list holds
-     - 31
-     - not run
    * - M38
      - vnu
      - ``test_vnu`` 2-8-5, without the select runs
@@ -1772,13 +1790,73 @@ builds are compiled at ``-O1``.
      - assertion in ``nbl_host_jobs``, core offered to ``nbl_out`` without a finished decode
      - not run
      - 32
+   * - M54
+     - vnu
+     - ``test_vnu`` 8-16-6
+     - check of a select output against the model
+     - not run
+     - 35
+   * - M55
+     - cnu
+     - ``test_cnu`` 12-5
+     - assertion in ``nbl_cnu_extract``, entry not found
+     - not run
+     - 6
+   * - M56
+     - cnu
+     - ``test_cnu`` 24-8
+     - check of a check-node state
+     - not run
+     - 26
+   * - M59
+     - app
+     - ``test_app`` 4-24-8
+     - check of the GF(16) products in the APP image
+     - not run
+     - 26
+   * - M62
+     - cnu
+     - ``test_cnu`` 24-8
+     - assertion in ``nbl_cnu_extract``, mask does not hold min(NM, q) symbols
+     - not run
+     - 15
+   * - M63
+     - vnu
+     - ``test_vnu`` 2-8-5, the select run alone
+     - assertion in ``nbl_rsel``, output not RSEL_LAT cycles after the input
+     - not run
+     - 9
+   * - M65
+     - vnu
+     - ``test_vnu`` 2-8-5, the select run alone
+     - check of a select output against the model
+     - not run
+     - 10
+   * - M66
+     - app
+     - ``test_app`` 4-24-8
+     - assertion in ``nbl_app``, write of a malformed vector
+     - not run
+     - 7
+   * - M68
+     - vnu
+     - ``test_vnu`` 2-8-5, the select run alone
+     - check of a select output against the model
+     - not run
+     - 9
+   * - M70
+     - stage
+     - ``test_stage`` 2-12-5, ``stage_decode.txt``
+     - check of the channel decisions against the model
+     - not run
+     - 16
 
 
 The two time columns are the wall seconds of each row in two runs of ``make
 mutants`` on a shared 8-core machine, each started with the cache that ``make
-test_core`` leaves. M36 and M38 replaced M19 and M32 after those runs, because
-the lines of M19 and M32 left the lane, and their first column is a run of
-the two rows alone. M39 was drawn when the byte width of the read client got a name and M14 was
+test_core`` leaves. M38 replaced M32 after those runs, because the line of
+M32 left the lane, and its first column is a run of M38 and of M36, drawn
+with it for M19 and since replaced by M54, alone. M39 was drawn when the byte width of the read client got a name and M14 was
 first taken for a row whose line had gone. M14 was then followed to its renamed line and stays, and
 M39 stays as a later draw. Its first column is a run of that row alone on a machine with a load
 average above 20. M08 and M15 left the table when the edge orders of
@@ -1799,6 +1877,17 @@ M17 waived, the mutant step of ``.ci/run`` killed all 30 in 346 seconds on
 room for a core row that finds nothing in the cache, because M03 with an
 empty cache took 623 seconds.
 
+The second column of M54 to M70 comes from one run of the whole table,
+``taskset -c 6,7 make mutants MUTANT_JOBS=2 VERILATOR_JOBS=1`` on a8d16a9,
+on a shared 8-core machine at a load average of about 15, after ``make
+test_core`` had filled the cache for the 2-8-6 and 8-16-6 builds of the core
+rows. It killed all 47 rows run in 523 seconds, with M17 waived. The nine
+GF(256) rows took 124 seconds of row wall time and 91 seconds of CPU in that
+run, because their earlier runs had left their objects in the cache. Run
+first with no objects of their own, one or two at a time, they took 278
+seconds, so on a clean clone they add about 2.5 minutes to the mutant step
+with 2 at a time.
+
 The eight rows M43 to M52 were run alone with ``taskset -c 6,7 env
 MUTANT_IDS="M43 M44 M45 M46 M48 M49 M50 M52" MUTANT_JOBS=2 VERILATOR_JOBS=1
 dv/mutants/run.sh`` and an empty compiler cache, on a shared 8-core machine
@@ -1811,10 +1900,40 @@ A survivor that no test can kill is checked with::
 
    dv/mutants/equiv.sh M17
 
-which builds a miter of the row's module and its mutant alone, starts both
-from reset with every flop and memory word at zero, and asks abc pdr to prove
-equal outputs on every input sequence. A proof covers the module as
-connected to any environment, so it holds in the block as well.
+which takes the row's module and its mutant alone. It first asks Yosys
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``) to prove by induction
+that every signal of the same name in the two copies stays equal, from any
+state in which they are equal, such as reset. When that fails, it builds a
+miter, starts both copies from reset with every flop and memory word at zero,
+and asks abc pdr to prove equal outputs on every input sequence. A proof
+with every input free covers the module as connected to any environment, so
+it holds in the block as well. Three variables widen the induction:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - variable
+     - use
+   * - ``EQUIV_CFG``
+     - builds both copies at ``CFG_GF256`` with ``NBL_GF_PMAX=8``, for a line
+       that the default build does not elaborate
+   * - ``EQUIV_TIE``, ``EQUIV_VALUES``
+     - ties the named input to each listed value in turn and proves each case
+       by induction, for a mutant that only an illegal value tells apart
+   * - ``EQUIV_DEPTH``
+     - matches the ports alone and proves each output from the last N cycles
+       of inputs, for a pipeline without feedback whose mutant changes
+       internal signals that never reach an output
+
+A tied proof holds only for the listed values, so the row's comment in the
+table names them. M58 is proved with ``field_p`` tied to 4, 5 and 6, the
+fields of the default build, because at NM 16 only a field below GF(16)
+tells it apart. M60 is proved at ``CFG_GF256`` with ``field_p`` tied to 4
+to 8 and a depth of 3 cycles, because its change fills extended entries that
+no GF(16) shift reaches, and so it holds while the field stays the same over
+the two cycles of the multiply. M57 took 11 minutes of one core, the other
+proofs under a minute each.
 
 After an RTL change you bring the table up to date with one command::
 
@@ -1822,9 +1941,9 @@ After an RTL change you bring the table up to date with one command::
 
 It moves every row whose text moved to its new line, retires every row whose
 text is gone, and draws for each unit as many new rows of each kind as the
-unit lost, on lines that carry no row yet. A new row names its unit's whole
-test. Run the new rows with ``MUTANT_IDS`` and set each one's test to the
-shortest test that kills it.
+unit lost, on lines that carry no row and no retired row. A new row names
+its unit's whole test. Run the new rows with ``MUTANT_IDS`` and set each
+one's test to the shortest test that kills it.
 
 Continuous integration
 ----------------------
