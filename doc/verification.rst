@@ -1792,7 +1792,7 @@ compiled at ``-O0``.
      - 32
    * - M54
      - vnu
-     - ``test_vnu`` 8-16-6
+     - ``test_vnu`` 8-16-6, the variable-node and select runs
      - check of a select output against the model
      - not run
      - 35
