@@ -1463,21 +1463,25 @@ because slang refuses the out-of-range index or select, and stay as
 comments. The changed lines of ``nbl_top`` carry no row, because no unit
 test reaches them and a top-level build takes about 12 minutes of CPU.
 
-Rows M55 to M70 were drawn on the lines that the GF(256) build changed, with
+Rows M55 to M78 were drawn on the lines that the GF(256) build changed, with
 ``DRAW_SINCE=c0cf784`` (release 1.1) and one draw for each unit, seeds 15 to
-26, so that every changed unit gets rows. Nine of them stay: M55, M56 and M62
+33, so that every changed unit gets rows. Ten of them stay: M55, M56 and M62
 in ``nbl_cnu_extract`` and ``nbl_basis``, M59 and M66 in ``nbl_perm_mul``,
-M63, M65 and M68 in ``nbl_rsel``, and M70 in ``nbl_symllr``. Five of the nine
-are control rows. Six more were proved equivalent with
-``dv/mutants/equiv.sh`` (M57, M58, M60, M61, M67 and M69) and one did not
-build (M64), and each stays as a comment with a replacement of the same kind
-drawn for its unit. The changed lines of ``nbl_host_regs`` (the ``BUILD``
-register) hold no operator of ``dv/mutants/mutate.py``, so a draw for the
-host gives no row. ``nbl_core`` changed only its elaboration check of the
-field envelope, and ``nbl_vec_pack`` keeps no row because its one drawn line
-(M58) was proved equivalent. The count stage of ``nbl_ctrl_out`` at P > 6 was
-not on main when the rows were drawn, so it carries no row. The seeds and
-the control counts of every draw are listed at the end of the table.
+M63, M65 and M68 in ``nbl_rsel``, M70 in ``nbl_symllr`` and M74 in
+``nbl_ctrl_out``. Six of the ten are control rows. Twelve more were proved
+equivalent with ``dv/mutants/equiv.sh`` (M57, M58, M60, M61, M67, M69, M71,
+M73 and M75 to M78) and two did not build (M64 and M72), and each stays as a
+comment with a replacement of the same kind drawn for its unit. The count
+stage of ``nbl_ctrl_out`` reached main after the first draws, and seeds 27 to
+33 drew on the core. Every changed data line of ``nbl_ctrl_out`` is a loop
+bound, whose extra pass writes outside the array or changes nothing, so the
+core keeps the control row M74 alone. The changed lines of ``nbl_host_regs``
+(the ``BUILD`` register) hold no operator of ``dv/mutants/mutate.py``, so a
+draw for the host gives no row. ``nbl_core`` changed only its elaboration
+check of the field envelope, its assertions and a localparam, and
+``nbl_vec_pack`` keeps no row because its one drawn line (M58) was proved
+equivalent. The seeds and the control counts of every draw are listed at the
+end of the table.
 
 ``make mutants`` runs every row that is not waived, ``MUTANT_JOBS`` at a
 time, and you run single rows with::
@@ -1549,7 +1553,9 @@ when P > 6, so their tests run a 24-8 build. M56 and M62 run ``test_cnu`` at
 stored whole. The three select rows fail at the 2-8-5 build of the select
 test, M55 at the 12-5 build of the check-node test, and M70 on the decode
 case of ``dv/mutants/stage_decode.txt`` at 2-12-5. Every one of them is
-compiled at ``-O0``.
+compiled at ``-O0``. M74 acts in the prefix chain that the builds of GF_PMAX
+6 and below use, so it takes the core rows' replay of ``nm8_g64_z21`` on the
+2-8-6 build.
 
 .. list-table::
    :header-rows: 1
@@ -1795,37 +1801,37 @@ compiled at ``-O0``.
      - ``test_vnu`` 8-16-6, the variable-node and select runs
      - check of a select output against the model
      - not run
-     - 35
+     - 20
    * - M55
      - cnu
      - ``test_cnu`` 12-5
      - assertion in ``nbl_cnu_extract``, entry not found
      - not run
-     - 6
+     - 7
    * - M56
      - cnu
      - ``test_cnu`` 24-8
      - check of a check-node state
      - not run
-     - 26
+     - 32
    * - M59
      - app
      - ``test_app`` 4-24-8
      - check of the GF(16) products in the APP image
      - not run
-     - 26
+     - 32
    * - M62
      - cnu
      - ``test_cnu`` 24-8
      - assertion in ``nbl_cnu_extract``, mask does not hold min(NM, q) symbols
      - not run
-     - 15
+     - 16
    * - M63
      - vnu
      - ``test_vnu`` 2-8-5, the select run alone
      - assertion in ``nbl_rsel``, output not RSEL_LAT cycles after the input
      - not run
-     - 9
+     - 12
    * - M65
      - vnu
      - ``test_vnu`` 2-8-5, the select run alone
@@ -1837,19 +1843,25 @@ compiled at ``-O0``.
      - ``test_app`` 4-24-8
      - assertion in ``nbl_app``, write of a malformed vector
      - not run
-     - 7
+     - 8
    * - M68
      - vnu
      - ``test_vnu`` 2-8-5, the select run alone
      - check of a select output against the model
      - not run
-     - 9
+     - 12
    * - M70
      - stage
      - ``test_stage`` 2-12-5, ``stage_decode.txt``
      - check of the channel decisions against the model
      - not run
-     - 16
+     - 18
+   * - M74
+     - core
+     - ``test_core`` 2-8-6, first job of ``nm8_g64_z21``
+     - check of the job outputs against the model
+     - not run
+     - 22
 
 
 The two time columns are the wall seconds of each row in two runs of ``make
@@ -1877,16 +1889,18 @@ M17 waived, the mutant step of ``.ci/run`` killed all 30 in 346 seconds on
 room for a core row that finds nothing in the cache, because M03 with an
 empty cache took 623 seconds.
 
-The second column of M54 to M70 comes from one run of the whole table,
-``taskset -c 6,7 make mutants MUTANT_JOBS=2 VERILATOR_JOBS=1`` on a8d16a9,
+The second column of M54 to M74 comes from one run of the whole table,
+``taskset -c 6,7 make mutants MUTANT_JOBS=2 VERILATOR_JOBS=1`` on 0daeb7d,
 on a shared 8-core machine at a load average of about 15, after ``make
 test_core`` had filled the cache for the 2-8-6 and 8-16-6 builds of the core
-rows. It killed all 47 rows run in 523 seconds, with M17 waived. The nine
-GF(256) rows took 124 seconds of row wall time and 91 seconds of CPU in that
-run, because their earlier runs had left their objects in the cache. Run
-first with no objects of their own, one or two at a time, they took 278
-seconds, so on a clean clone they add about 2.5 minutes to the mutant step
-with 2 at a time.
+rows on the RTL before the count stage of ``nbl_ctrl_out``. It killed all 48
+rows run in 581 seconds, with M17 waived. The longest row was M03 at 263
+seconds, because the count stage had changed the model of the core since the
+cache was filled. The ten GF(256) rows took 169
+seconds of row wall time and 128 seconds of CPU in that run, because their
+earlier runs had left their objects in the cache. Run first with no objects
+of their own, one or two at a time, they took 352 seconds, so on a clean
+clone they add about 3 minutes to the mutant step with 2 at a time.
 
 The eight rows M43 to M52 were run alone with ``taskset -c 6,7 env
 MUTANT_IDS="M43 M44 M45 M46 M48 M49 M50 M52" MUTANT_JOBS=2 VERILATOR_JOBS=1
@@ -1932,8 +1946,8 @@ fields of the default build, because at NM 16 only a field below GF(16)
 tells it apart. M60 is proved at ``CFG_GF256`` with ``field_p`` tied to 4
 to 8 and a depth of 3 cycles, because its change fills extended entries that
 no GF(16) shift reaches, and so it holds while the field stays the same over
-the two cycles of the multiply. M57 took 11 minutes of one core, the other
-proofs under a minute each.
+the two cycles of the multiply. M57 took 11 minutes of one core, and every
+other proof under a minute for each tied value.
 
 After an RTL change you bring the table up to date with one command::
 

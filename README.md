@@ -187,7 +187,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
 | RTL line coverage over the top-level runs | 98.0% (3,409 of 3,478) on the RTL with the second pipeline as a build option (98.0%, 3,365 of 3,432, on the RTL of release 1.0) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 98.1% (1,297 of 1,322) on the same RTL (98.2%, 1,275 of 1,298, on the RTL of release 1.0) | 90% | `make coverage` |
-| mutant rows killed | 47 of 47 run, 8 of them (M43 to M52) drawn on the lines changed for the second pipeline and 9 (M55 to M70) on the lines changed for GF(256), in 523 s with 2 at a time (`taskset -c 6,7 make mutants MUTANT_JOBS=2 VERILATOR_JOBS=1` on a8d16a9, load average about 15); 38 of 38 in 141 s with 8 at a time in `.ci/run` of c38534c; 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
+| mutant rows killed | 48 of 48 run, 8 of them (M43 to M52) drawn on the lines changed for the second pipeline and 10 (M55 to M78) on the lines changed for GF(256), in 581 s with 2 at a time (`taskset -c 6,7 make mutants MUTANT_JOBS=2 VERILATOR_JOBS=1` on 0daeb7d, load average about 15); 38 of 38 in 141 s with 8 at a time in `.ci/run` of c38534c; 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the RTL of release 1.0 and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 18 minutes (1,078 s), of which the test step 15 minutes and the mutant step 3, on be02785 (the RTL of release 1.0 and tests), while layouts of `nbl_out` and `nbl_symllr` with 6 threads ran on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
 
@@ -269,7 +269,7 @@ issues).
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
-| mutant rows on the lines changed since release 1.1 | 9 kept and killed, 5 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel` and `nbl_symllr`; 6 more drawn were proved equivalent and 1 did not build; about 2.5 minutes more for `make mutants` with 2 at a time on a clean clone (278 s of row time) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
+| mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more drawn were proved equivalent and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | not measured: a run of b19dedf was stopped after 79 minutes in its top-level tests, with the 6-core run beside it, and the core and staging tests at LANES 4 then left CI | under 100 minutes | `.ci/run` |
@@ -546,13 +546,16 @@ or a weakness found by a probe.
   pipeline, so each row is killed by a one-pipeline build. M36 was retired when the
   GF(256) changes of `nbl_rsel` removed its line, M53 drawn in its place
   (seed 13) did not build, and M54 (seed 14) replaces it. Of the rows M55 to
-  M70, drawn on the lines that the GF(256) build changed, nine stay, one did
-  not build and six were proved equivalent by `dv/mutants/equiv.sh`. Two of
-  these proofs hold only for the legal fields, tied one at a time: M58 for
+  M78, drawn on the lines that the GF(256) build changed, ten stay, two did
+  not build and twelve were proved equivalent by `dv/mutants/equiv.sh`. Two
+  of these proofs hold only for the legal fields, tied one at a time: M58 for
   fields 4 to 6 and M60 for fields 4 to 8 held over the two cycles of the
   multiply. `nbl_vec_pack` keeps no GF(256) row, the `BUILD` register of
   `nbl_host_regs` offers no line to the operators, and the count stage of
-  `nbl_ctrl_out` at P > 6 was not on main when the rows were drawn.
+  `nbl_ctrl_out` keeps one control row (M74) on its prefix chain, because its
+  changed data lines are loop bounds proved equivalent. A retired row can no
+  longer be given to `dv/mutants/equiv.sh`, which reads live rows only, so
+  its proof is rerun by putting the row back in a copy of the table.
 - The changed lines of `nbl_top` (core select, init core and output rows)
   carry no mutant row, because no unit test reaches them and a top-level
   build costs about 12 minutes of CPU. A probe changed the core compare of
