@@ -829,6 +829,10 @@ and over all runs.
        rows of the other core (``nbl_host_jobs``), printed by the
        two-pipeline build only
      - ``dispatch_beside_output``, at least 4 times in its own run
+   * - ``gf16_decode_jobs``, ``gf32_decode_jobs``, ``gf64_decode_jobs``
+     - a decode job of each field taken by the channel-vector stage
+       (``nbl_symllr``), one ``cover property`` per field of the build
+     - ``mixed_fields``, ``small_codes``
 
 The cover points of the decode core (``rank_below_p``, ``wrap_z63``,
 ``column_in_consecutive_layers``, the five from ``app_write_at_phase2_read``
@@ -850,7 +854,15 @@ without printing its figure.
 The GF(256) build prints four more kinds of cover point, counted by the
 scoreboard over jobs that matched the model, and its summary checks them and
 the points below against ``EXPECTED_COVER_GF256`` (run with ``--build
-gf256``).
+gf256``). The corner cases of the GF(256) build are also ``cover property``
+statements in the design (``stored_below_nm``, ``rank_below_8``,
+``tied_all_256`` and the decode jobs of each field), so that they count the
+cases where the logic sees them, whether or not the job matched the model.
+Every build prints ``stored_below_nm``, ``rank_below_8`` and
+``tied_all_256``, but only the GF(256) list requires them, because they
+cannot be reached at NM 16 and GF_PMAX 6. Likewise each build prints the
+decode jobs of its own fields only, so GF(128) and GF(256) are required on
+the GF(256) build alone.
 
 .. list-table::
    :header-rows: 1
@@ -871,6 +883,21 @@ gf256``).
    * - ``gf128_encodes``, ``gf256_encodes``
      - an encode of GF(128) and of GF(256)
      - ``gf128_codes``, ``gf256_codes``
+   * - ``stored_below_nm``
+     - a vector stored whole because q is below NM, so NM_eff = q
+       (``nbl_vec_pack`` of each lane's ``nbl_vnu``, summed over the lanes)
+     - ``fields256``, ``mixed256``
+   * - ``rank_below_8``
+     - a GF(256) check row whose basis ends with fewer than 8 elements
+       (``nbl_basis``, summed over the lanes)
+     - ``rank256``, ``fields256``
+   * - ``tied_all_256``
+     - a GF(256) channel vector whose 256 entries are all equal, as for a
+       punctured symbol (``nbl_symllr``)
+     - ``punct256``, ``fields256``
+   * - ``gf16_decode_jobs`` to ``gf256_decode_jobs``
+     - a decode job of each field taken by ``nbl_symllr``
+     - ``fields256``, ``mixed256``
    * - ``rank_below_p``
      - as above, and at least once in ``rank256`` alone
      - ``rank256``, ``fields256``

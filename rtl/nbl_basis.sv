@@ -641,6 +641,13 @@ module nbl_basis #(
   rank_below_p :
   cover property (@(posedge clk) disable iff (!rst_n) finish && 32'(count) < 32'(field))
     rank_below_p_hits++;
+
+  // Count GF(256) check rows of rank below 8
+  int unsigned rank_below_8_hits = 0;
+  rank_below_8 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      finish && 32'(field) == nbl_pkg::P_GF256 && 32'(count) < nbl_pkg::P_GF256)
+    rank_below_8_hits++;
 `endif
 
 endmodule

@@ -404,6 +404,28 @@ module nbl_symllr #(
   assert property (@(posedge clk) disable iff (!rst_n) chan_valid |-> !out_hold
       || ((chan_row < out_frontier) && (chan_row != last_row)))
   else $error("nbl_symllr: row %0d issued before the previous output read it", chan_row);
+
+  // Count decode jobs of each field
+  for (genvar field = FIRST_FIELD; field <= P; field++) begin : gen_field_cover
+    int unsigned field_decode_hits = 0;
+    field_decode :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        exec_fire && exec_job.p == nbl_pkg::FIELD_W'(field))
+      field_decode_hits++;
+  end
+
+  // Find channel vectors whose entries are all equal
+  logic [SPC-1:0] chan_tied;
+  always_comb begin
+    for (int unsigned j = 0; j < SPC; j++) chan_tied[j] = chan_value[j] == {Q{chan_value[j][0]}};
+  end
+
+  // Count channel vectors of GF(256) tied among all 256 symbols
+  int unsigned tied_all_256_hits = 0;
+  tied_all_256 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chan_valid && 32'(field_p) == nbl_pkg::P_GF256 && chan_tied != '0)
+    tied_all_256_hits++;
 `endif
 
 endmodule

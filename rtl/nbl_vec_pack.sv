@@ -355,6 +355,12 @@ module nbl_vec_pack #(
       out_vec.mask
   ))
   else $error("nbl_vec_pack: decision position outside the mask");
+
+  // Count vectors stored whole because the field has fewer symbols than NM
+  int unsigned stored_below_nm_hits = 0;
+  stored_below_nm :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && (32'd1 << out_field) < NM)
+    stored_below_nm_hits++;
 `endif
 
 endmodule

@@ -162,7 +162,7 @@ module tb_top;
 `ifndef NBL_GATE
   // Collect the cover properties of the design, which count only in a build with --coverage-user.
   // A netlist has none of them. Each core counts its own, and the test plan sums them.
-  localparam int unsigned CORE_COVERS = 9;
+  localparam int unsigned CORE_COVERS = 11;
   localparam int unsigned COVER_RANK_BELOW_P = 0;
   localparam int unsigned COVER_WRAP_Z63 = 1;
   localparam int unsigned COVER_CONSECUTIVE_LAYERS = 2;
@@ -172,20 +172,34 @@ module tb_top;
   localparam int unsigned COVER_INIT_AFTER_DRAIN = 6;
   localparam int unsigned COVER_READ_AFTER_INIT = 7;
   localparam int unsigned COVER_HELD_BY_CHECK_NODES = 8;
+  localparam int unsigned COVER_RANK_BELOW_8 = 9;
+  localparam int unsigned COVER_STORED_BELOW_NM = 10;
   longint unsigned core_cover[PIPES][CORE_COVERS];
 
   for (genvar core = 0; core < PIPES; core++) begin : gen_core_cover
     int unsigned rank_below_p_lanes[LANES];
+    int unsigned rank_below_8_lanes[LANES];
+    int unsigned stored_below_nm_lanes[LANES];
     for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane_cover
-      always_comb
+      always_comb begin
         rank_below_p_lanes[lane] =
             dut.gen_core[core].u_core.gen_lane[lane].u_cnu.u_basis.rank_below_p_hits;
+        rank_below_8_lanes[lane] =
+            dut.gen_core[core].u_core.gen_lane[lane].u_cnu.u_basis.rank_below_8_hits;
+        stored_below_nm_lanes[lane] =
+            dut.gen_core[core].u_core.gen_lane[lane].u_vnu.u_pack.stored_below_nm_hits;
+      end
     end
 
     always_comb begin
       core_cover[core][COVER_RANK_BELOW_P] = 0;
-      foreach (rank_below_p_lanes[lane])
-      core_cover[core][COVER_RANK_BELOW_P] += rank_below_p_lanes[lane];
+      core_cover[core][COVER_RANK_BELOW_8] = 0;
+      core_cover[core][COVER_STORED_BELOW_NM] = 0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        core_cover[core][COVER_RANK_BELOW_P] += rank_below_p_lanes[lane];
+        core_cover[core][COVER_RANK_BELOW_8] += rank_below_8_lanes[lane];
+        core_cover[core][COVER_STORED_BELOW_NM] += stored_below_nm_lanes[lane];
+      end
       core_cover[core][COVER_WRAP_Z63] =
           dut.gen_core[core].u_core.u_code.u_walk1.wrap_z63_hits +
           dut.gen_core[core].u_core.u_code.u_walk2.wrap_z63_hits;
@@ -203,6 +217,16 @@ module tb_top;
           dut.gen_core[core].u_core.decode_read_after_init_hits;
       core_cover[core][COVER_HELD_BY_CHECK_NODES] =
           dut.gen_core[core].u_core.u_ctrl.u_issue.phase1_held_by_check_nodes_hits;
+    end
+  end
+
+  // Decode jobs of each field that the build has, from the channel vector stage
+  longint unsigned field_decode_jobs[nbl_pkg::P_GF16:nbl_pkg::P_GF256];
+  for (genvar field = nbl_pkg::P_GF16; field <= nbl_pkg::P_GF256; field++) begin : gen_field_cover
+    if (field <= PMAX) begin : gen_present
+      always_comb field_decode_jobs[field] = dut.u_symllr.gen_field_cover[field].field_decode_hits;
+    end else begin : gen_absent
+      always_comb field_decode_jobs[field] = 0;
     end
   end
 
@@ -269,6 +293,11 @@ module tb_top;
     cover_point("field_change_during_output", dut.field_change_during_output_hits);
     if (PIPES > 1)
       cover_point("dispatch_beside_output", dut.u_host.u_jobs.dispatch_beside_output_hits);
+    cover_point("stored_below_nm", core_cover_total(COVER_STORED_BELOW_NM));
+    cover_point("rank_below_8", core_cover_total(COVER_RANK_BELOW_8));
+    cover_point("tied_all_256", dut.u_symllr.tied_all_256_hits);
+    for (int unsigned field = nbl_pkg::P_GF16; field <= PMAX; field++)
+    cover_point($sformatf("gf%0d_decode_jobs", 1 << field), field_decode_jobs[field]);
 `endif
     if (PMAX == 8) begin
       cover_point("nm_eff_below_nm", sb.nm_eff_below_nm_decodes);

@@ -44,6 +44,9 @@ EXPECTED_COVER = {
     "phase1_held_by_check_nodes": ["small_codes", "init_lengths", "short_after_long"],
     "bubble_during_output": ["bubble_field_change", "handover_bubble", "axi_err_llr", "dec_enc_dec", "bad_code"],
     "field_change_during_output": ["bubble_field_change", "mixed_fields", "init_slow_output", "small_codes"],
+    "gf16_decode_jobs": ["mixed_fields", "small_codes"],
+    "gf32_decode_jobs": ["mixed_fields", "small_codes"],
+    "gf64_decode_jobs": ["mixed_fields", "small_codes", "awgn_decode"],
 }
 
 # Cover points that the test plan expects of the build with two pipelines, which runs the whole suite too
@@ -85,6 +88,9 @@ EXPECTED_COVER_PIPES2 = {
     "bubble_during_output": ["bubble_field_change", "handover_bubble", "axi_err_llr", "dec_enc_dec", "bad_code"],
     "field_change_during_output": ["bubble_field_change", "mixed_fields", "fields_cpl_full"],
     "dispatch_beside_output": ["dispatch_beside_output"],
+    "gf16_decode_jobs": ["mixed_fields", "small_codes"],
+    "gf32_decode_jobs": ["mixed_fields", "small_codes"],
+    "gf64_decode_jobs": ["mixed_fields", "small_codes", "awgn_decode"],
 }
 
 # Fewest hits of a cover point that one test of the build with two pipelines must reach in its own run
@@ -110,6 +116,14 @@ EXPECTED_COVER_GF256 = {
     "read_slverr": ["axi_err_llr256"],
     "read_decerr": ["axi_err_llr256"],
     "wrap_z63": ["throughput256", "gf256_codes", "gf128_codes"],
+    "stored_below_nm": ["fields256", "mixed256"],
+    "rank_below_8": ["rank256", "axi_err_llr256"],
+    "tied_all_256": ["punct256", "fields256"],
+    "gf16_decode_jobs": ["fields256", "mixed256"],
+    "gf32_decode_jobs": ["fields256", "mixed256"],
+    "gf64_decode_jobs": ["fields256", "mixed256", "throughput256_g64"],
+    "gf128_decode_jobs": ["fields256", "gf128_codes", "mixed256"],
+    "gf256_decode_jobs": ["fields256", "gf256_codes", "punct256", "short256", "rank256", "mixed256"],
 }
 
 # Only GF(256) jobs run in rank256, so its own count of rank_below_p shows a GF(256) row of rank below 8
