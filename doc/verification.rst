@@ -1105,8 +1105,19 @@ of branches (each arm of an ``if`` or ``case``) that the runs executed, and it
 fails when either is below the requirement of 90%. The per-file table goes to
 ``build/coverage/report.txt``. It then does the same for the runs of ``make
 test_top2`` on the build with two pipelines, into
-``build/coverage2/report.txt``, with the same requirement. Nothing is
-excluded. The counts of the cover properties, which the same files hold, are
+``build/coverage2/report.txt``, with the same requirement. Last it reports
+the GF(256) build over the runs of ``make test_top256_ci``, into
+``build/coverage256/report.txt``, again against 90%. It merges those runs by
+name, so the report fails when any of them has left no coverage file, and a
+long run of ``make test_top256`` left in the same folder is not counted.
+Nothing is excluded.
+
+Each build gets its own report rather than one merged figure. The builds
+elaborate different logic from the same files (the stages that exist only at
+P above 6, the list of 24 entries, the GF(128) and GF(256) tables), and
+``verilator_coverage`` merges points by source line. A merged figure would
+let the runs of the default build count lines of the GF(256) build's logic
+as executed, so each figure is kept to the RTL that its own runs measure. The counts of the cover properties, which the same files hold, are
 left out of the line and branch figures. The unit testbenches are not merged
 into the figures, so logic that only they reach counts as not covered, and
 each figure holds for its own build.

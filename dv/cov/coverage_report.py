@@ -51,10 +51,20 @@ def main():
     parser.add_argument("--data", required=True, help="folder of coverage .dat files")
     parser.add_argument("--out", required=True, help="folder for the merged data and report")
     parser.add_argument("--prefix", default="rtl/")
+    parser.add_argument("--runs", default="", help="names of the runs to merge, all in --data when empty")
     args = parser.parse_args()
 
-    # Merge every run
-    runs = sorted(glob.glob(os.path.join(args.data, "*.dat")))
+    # Merge the named runs, or every run
+    if args.runs.split():
+        runs = [os.path.join(args.data, f"{name}.dat") for name in args.runs.split()]
+        missing = [path for path in runs if not os.path.isfile(path)]
+        for path in missing:
+            print(f"coverage: {path} is missing")
+        if missing:
+            print(f"coverage: {len(missing)} of {len(runs)} runs have no coverage data")
+            return 1
+    else:
+        runs = sorted(glob.glob(os.path.join(args.data, "*.dat")))
     if not runs:
         print(f"coverage: no coverage data in {args.data}")
         return 1

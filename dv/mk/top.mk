@@ -312,12 +312,17 @@ test_top256_ci: $(TOPTB256_CI_TESTS:%=top256_run_%)
 	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB256_BUILD) --tests "$(TOPTB256_CI_TESTS)" \
 	  --known "$(TOPTB256_KNOWN)" --build gf256
 
-# Merge the coverage of the top-level runs of each build and compare it with the target
+# Merge the coverage of the top-level runs of each build and compare it with the target. The GF(256) build
+# merges the runs of CI by name, so that a missing run fails and a long run left from make test_top256 is not
+# counted.
 coverage:
 	@echo "coverage: RTL lines and branches over the top-level runs in $(TOPTB_BUILD)/cov"
 	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB_BUILD)/cov --out $(BUILD)/coverage
 	@echo "coverage: RTL lines and branches over the runs with two pipelines in $(TOPTB2_BUILD)/cov"
 	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB2_BUILD)/cov --out $(BUILD)/coverage2
+	@echo "coverage: RTL lines and branches over the GF(256) runs of make test_top256_ci in $(TOPTB256_BUILD)/cov"
+	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB256_BUILD)/cov --runs "$(TOPTB256_CI_TESTS)" \
+	  --out $(BUILD)/coverage256
 
 # Replay frames that the model makes, for example
 # make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7
