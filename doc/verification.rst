@@ -1117,7 +1117,27 @@ elaborate different logic from the same files (the stages that exist only at
 P above 6, the list of 24 entries, the GF(128) and GF(256) tables), and
 ``verilator_coverage`` merges points by source line. A merged figure would
 let the runs of the default build count lines of the GF(256) build's logic
-as executed, so each figure is kept to the RTL that its own runs measure. The counts of the cover properties, which the same files hold, are
+as executed, so each figure is kept to the RTL that its own runs measure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build and runs
+     - lines
+     - branches
+   * - default build, the 28 runs of ``make test_top``
+     - 97.6% (3,464 of 3,549)
+     - 96.1% (1,315 of 1,369)
+   * - two pipelines, the 38 runs of ``make test_top2``
+     - 97.7% (3,481 of 3,564)
+     - 96.1% (1,321 of 1,374)
+   * - GF(256) build, the 7 runs of ``make test_top256_ci``
+     - 97.8% (3,446 of 3,522)
+     - 96.9% (1,327 of 1,369)
+
+The figures were measured by ``make coverage`` on the RTL of the commit that
+added the cover properties of the GF(256) build, at seed 3. The GF(256)
+report takes about 1 s, and the three together about 4 s. The counts of the cover properties, which the same files hold, are
 left out of the line and branch figures. The unit testbenches are not merged
 into the figures, so logic that only they reach counts as not covered, and
 each figure holds for its own build.
