@@ -1132,12 +1132,14 @@ as executed, so each figure is kept to the RTL that its own runs measure.
      - 97.7% (3,481 of 3,564)
      - 96.1% (1,321 of 1,374)
    * - GF(256) build, the 7 runs of ``make test_top256_ci``
-     - 97.8% (3,446 of 3,522)
-     - 96.9% (1,327 of 1,369)
+     - 97.9% (3,461 of 3,537)
+     - 96.9% (1,329 of 1,371)
 
-The figures were measured by ``make coverage`` on the RTL of the commit that
-added the cover properties of the GF(256) build, at seed 3. The GF(256)
-report takes about 1 s, and the three together about 4 s. The counts of the cover properties, which the same files hold, are
+The figures were measured by ``make coverage`` at seed 3 with the cover
+properties of the GF(256) build in the RTL. The default and two-pipeline
+figures were taken before the register stage of the output reads joined
+``nbl_ctrl_out``, and the GF(256) figures after it. The GF(256) report takes
+about 1 s, and the three together about 4 s. The counts of the cover properties, which the same files hold, are
 left out of the line and branch figures. The unit testbenches are not merged
 into the figures, so logic that only they reach counts as not covered, and
 each figure holds for its own build.

@@ -185,7 +185,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | replay of 200 frames of the default code at 3.5 dB, seed 7 | 200 bit-exact with the model, FER 0.68 for the RTL and the model (136 of 200, counting every frame not OK or not the word sent), 0 undetected errors for both | RTL bit-exact with the model on every frame | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` |
 | wall time of that replay on a clean build folder, 8 cores shared at a load average of 10 to 13 | 10 minutes (619 s: 40 s for the frames, 176 s for the build, 403 s for 8 runs of 25 frames at once, 1,397 s of CPU), against 110 minutes as one run on a loaded machine before | | the same `make sim` command, which prints each step's time |
 | wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
-| RTL line coverage over the 28 runs of `make test_top` | 97.6% (3,464 of 3,549) on 2d36352, the RTL with the GF(256) build option (98.0%, 3,409 of 3,478, with the second pipeline as the latest option, and 98.0%, 3,365 of 3,432, on the RTL of release 1.0) | 90% | `make coverage` |
+| RTL line coverage over the 28 runs of `make test_top` | 97.6% (3,464 of 3,549) on the RTL with the GF(256) build option and its cover properties, before the register stage of `nbl_ctrl_out` (98.0%, 3,409 of 3,478, with the second pipeline as the latest option, and 98.0%, 3,365 of 3,432, on the RTL of release 1.0) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 96.1% (1,315 of 1,369) on the same RTL (98.1%, 1,297 of 1,322, with the second pipeline as the latest option, and 98.2%, 1,275 of 1,298, on the RTL of release 1.0) | 90% | `make coverage` |
 | mutant rows killed | 48 of 48 run, 8 of them (M43 to M52) drawn on the lines changed for the second pipeline and 10 (M55 to M78) on the lines changed for GF(256), in 581 s with 2 at a time (`taskset -c 6,7 make mutants MUTANT_JOBS=2 VERILATOR_JOBS=1` on 0daeb7d, load average about 15); 38 of 38 in 141 s with 8 at a time in `.ci/run` of c38534c; 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the RTL of release 1.0 and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
@@ -231,7 +231,7 @@ figures, on 0711ccb.
 | whole block `nbl_top` at 400 MHz, slow corner | 1,671,556 cells, 208,808 um2, 164,732 flop bits and 23 RAM macros, worst setup slack +0.637 ns, longest stage 1.660 ns of logic (`nbl_perm`), against 896,738 cells, 112,839 um2, 91,909 flop bits, 12 RAM macros and +0.662 ns for the one-pipeline build of the same RTL | slack 0 or more | `make synth SYN_PIPES=2`, `make synth` |
 | SRAM | 694,752 bits in 23 RAM wrappers (the one-pipeline build plus one core's 320,160) | the 380,000 bits of the requirements apply to the one-pipeline build (see Known issues) | `make synth SYN_PIPES=2` (its `ram_lib` line) |
 | top-level tests | 37 of 37 pass: the 27 of the suite and the 10 written for this build, all run by `make test_top2` in CI (2,584 s of run time together on c38534c) | every test passes | `make test_top2` |
-| RTL line and branch coverage over the 38 runs of `make test_top2` | 97.7% of lines (3,481 of 3,564), 96.1% of branches (1,321 of 1,374), on 2d36352 (98.1% and 98.2% over 37 runs on c38534c) | 90% | `make coverage` |
+| RTL line and branch coverage over the 38 runs of `make test_top2` | 97.7% of lines (3,481 of 3,564), 96.1% of branches (1,321 of 1,374), on the RTL of the row above (98.1% and 98.2% over 37 runs on c38534c) | 90% | `make coverage` |
 | job table | 8 jobs (`CONFIG.JOBS`), at least PIPES + 3 | | `make test_host` (8-16-6-4-96-2) |
 | host proof with two cores finishing in any order | `order2`, `progress2` and `progress2slow` pass (unbounded, k-induction at depth 3, 32 and 47), with a job table of 4 | | `make formal` |
 | layout of `nbl_out` at PIPES = 2 and at PIPES = 1 | 2,163 and 2,142 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and +1,202.4 / +1,360.7 ps, hold +33.0 / +17.7 ps and +43.5 / +17.8 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2`, `make pnr PNR_TOP=nbl_out` (on c079144 and 7d645f5) |
@@ -264,8 +264,8 @@ issues).
 | channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 to 775 cycles (1,529 to 1,531 at LANES = 4) | at least LANES/4 per cycle | `make test_stage` |
 | staging of 12,096 bit LLRs, encode | 12,108 to 12,112 cycles, 8,615 to 8,619 cycles | | `make test_stage` |
 | top-level tests | 13 of 13 pass, bit-exact with the model, with the cover points `nm_eff_below_nm`, `ties_all_256`, `rank_below_p` (103 hits in `rank256`) and the decodes of each field hit | every test passes | `make test_top256` |
-| cover properties of the design over the 7 runs of `make test_top256_ci` | 10,756 hits of `stored_below_nm`, 3,377 of `rank_below_8` (103 in `rank256`), 126 of `tied_all_256`, and 2, 1, 2, 2 and 30 decode jobs of GF(16) to GF(256), on 2d36352 | each hit | `make test_top256_ci` |
-| RTL line and branch coverage over the same 7 runs | 97.8% of lines (3,446 of 3,522), 96.9% of branches (1,327 of 1,369), on 2d36352 | 90% | `make coverage` |
+| cover properties of the design over the 7 runs of `make test_top256_ci` | 10,756 hits of `stored_below_nm`, 3,377 of `rank_below_8` (103 in `rank256`), 126 of `tied_all_256`, and 2, 1, 2, 2 and 30 decode jobs of GF(16) to GF(256) | each hit | `make test_top256_ci` |
+| RTL line and branch coverage over the same 7 runs | 97.9% of lines (3,461 of 3,537), 96.9% of branches (1,329 of 1,371), with the register stage of `nbl_ctrl_out` | 90% | `make coverage` |
 | replay of model frames | 4 frames of `g256_r56` at 4.0 dB, seed 7, all bit-exact (a 200-frame replay was not run) | RTL bit-exact with the model | `make sim TEST=awgn_decode CODE=g256_r56 EBN0=4.0 FRAMES=4 SEED=7` |
 | one `nbl_vnu` lane | 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns, longest stage 1.742 ns of logic | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
