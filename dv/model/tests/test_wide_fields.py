@@ -8,7 +8,7 @@ import numpy as np
 import pytest
 
 import spec_ref
-from nblmodel import cases, channel, codes, encoder, fixed, schedule
+from nblmodel import accuracy, cases, channel, codes, encoder, fixed, schedule
 from nblmodel.gf import PRIMITIVE, field
 
 SAT = fixed.SAT
@@ -227,6 +227,23 @@ def test_wide_decoder_matches_plain_implementation(name, ebn0, punct, short, zer
     assert (result.status, result.iterations, result.changed) == (status, iterations, changed)
     assert list(result.output) == output
     assert np.array_equal(result.decisions, np.array(history))
+
+
+# Accuracy runs with a punctured block column
+
+def test_punctured_column_ties_all_symbols_at_gf256():
+    code = codes.by_name("g256_z21")
+    stored, val, decision = fixed.channel_vectors(code, np.full((code.n, 8), -20, np.int64), 1, 0, 24)
+    assert (stored[: code.z, :24]).all() and not (stored[: code.z, 24:]).any()
+    assert (val[: code.z] == 0).all() and (decision[: code.z] == 0).all()
+    assert decision[code.z] != 0
+
+
+@pytest.mark.parametrize("model", ["float", "fixed"])
+def test_accuracy_chunk_decodes_with_a_punctured_column_at_gf256(model):
+    count, errors, iterations = accuracy.run_chunk(
+        ("g256_z21", model, 5.0, [3, 0, 0], 4, 10, 1, channel.DEMAP_SCALE, 24, 0))
+    assert (count, errors) == (4, 0)
 
 
 # Committed cases of the GF(256) build
