@@ -645,6 +645,26 @@ that the model writes for NM = 24, for example::
 
 Every other code replays on the default build as before.
 
+The accuracy runs of the GF(256) build go outside CI as well, each with
+5,000 frames per point on at most four processes. Each compares the fixed
+point as specified with floating-point Min-max and passes when the fixed
+point reaches FER 1e-2 within 0.3 dB of floating point, each Eb/N0 at
+FER 1e-2 interpolated between two points that bracket it. The reference
+model chapter (section Accuracy) gives the points and the results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - command
+   * - GF(256) reference code
+     - ``make accuracy ACC_CODE=g256_r56``
+   * - GF(128) code of the same shape
+     - ``make accuracy ACC_CODE=g128_r56``
+   * - GF(256) reference code, first block column punctured
+     - ``make accuracy ACC_CODE=g256_r56 ACC_OPTIONS="--punct 1"``
+
 Checks in every test
 --------------------
 

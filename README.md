@@ -267,6 +267,7 @@ issues).
 | cover properties of the design over the 7 runs of `make test_top256_ci` | 10,756 hits of `stored_below_nm`, 3,377 of `rank_below_8` (103 in `rank256`), 126 of `tied_all_256`, and 2, 1, 2, 2 and 30 decode jobs of GF(16) to GF(256) | each hit | `make test_top256_ci` |
 | RTL line and branch coverage over the same 7 runs | 97.9% of lines (3,461 of 3,537), 96.9% of branches (1,329 of 1,371), with the register stage of `nbl_ctrl_out` | 90% | `make coverage` |
 | replay of model frames | 4 frames of `g256_r56` at 4.0 dB, seed 7, all bit-exact (a 200-frame replay was not run) | RTL bit-exact with the model | `make sim TEST=awgn_decode CODE=g256_r56 EBN0=4.0 FRAMES=4 SEED=7` |
+| Eb/N0 at FER 1e-2, floating-point Min-max and fixed point as specified | 3.874 dB and 3.934 dB, gap 0.060 dB (5,000 frames per point, float at 3.8125 and 3.9375 dB, fixed at 3.875 and 4.0 dB, 1,022 s and 1,205 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4` |
 | one `nbl_vnu` lane | 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns, longest stage 1.742 ns of logic | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
@@ -300,11 +301,12 @@ cells, beside the default build's (section Measured results):
 The fixed point at p = 7 and 8 uses the channel rule of GF(64), a sum that
 saturates at SAT without scaling, because a halved sum gave a higher FER in
 runs of 200 and 300 frames on `g256_r56` and `g128_r56` (model chapter). The
-floating-point reference now runs an exact sorted Min-max step, about 7 times
-faster than the compiled direct step at GF(256), and a 5,000-frame point of
-`g256_r56` near FER 1e-2 is estimated at 4 to 8 minutes on 8 cores
-(`make accuracy ACC_CODE=g256_r56`). The comparison itself has not been
-run.
+floating-point reference runs an exact sorted Min-max step, about 7 times
+faster than the compiled direct step at GF(256). On `g256_r56` the fixed
+point reaches FER 1e-2 within 0.060 dB of floating point, with 5,000 frames
+per point at two points for each decoder. A 5,000-frame point took 8 to
+10 minutes on 4 processes of the shared machine. The runs on `g128_r56` and
+with a punctured block column are not done yet.
 
 ## Memory
 
