@@ -598,7 +598,7 @@ widened. The README lists which tests fail today.
      - The plan said both that an unstored symbol reads as the largest stored LLR and that it stays saturated in u. Read the first way with the old message subtracted, an unstored x with c2v_old(x) = 45 and fill 20 becomes the best symbol by 25. Read the second way, a fully punctured GF(256) column keeps the 24 lowest indices as its support forever.
      - high
      - The algorithm chapter states one rule: an unstored symbol reads as the fill value, passes the phase-1 subtraction unchanged, and phase 2 adds c2v_new to it, so the support can move. The model and ``nbl_vnu`` implement it at every field.
-     - Top-level test ``punct256`` (a fully punctured block column of ``nm24_punct_g256_z21`` on random codewords, bit-exact with the model) and the core replay of the punctured GF(256) case in ``make test_core`` at 8-24-8. The accuracy run with one punctured column on ``g256_r56`` has not been run.
+     - Top-level test ``punct256`` (a fully punctured block column of ``nm24_punct_g256_z21`` on random codewords, bit-exact with the model) and the core replay of the punctured GF(256) case in ``make test_core`` at 8-24-8. ``make accuracy ACC_CODE=g256_r56 ACC_OPTIONS="--punct 1"`` with 5,000 frames per point, in which the fixed point is 0.338 dB from floating point at FER 1e-2 and misses the 0.3 dB target (README, Known issues).
    * - 72
      - A GF(16) code on the NM = 24 build: the select must keep 24 of 16 symbols, the mask cannot have 24 bits set, and 8 list entries carry undefined LLRs and deltas into the trellis, where a 0 becomes a min1 of 0 and enters the basis.
      - high

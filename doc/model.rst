@@ -647,6 +647,70 @@ those of a loaded machine::
      - 0.060
      - 1,022 s and 1,205 s
 
+With the first block column of ``g256_r56`` punctured (``--punct 1``), the
+63 symbols of that column start with bit LLRs of 0 in both decoders, so all
+256 symbols tie and the fixed point keeps indices 0 to 23. The runs were
+placed as above, with 200 and 400 frames at 4.25 to 4.75 dB::
+
+   make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="4.4375 4.5625" ACC_PROCESSES=4 \
+       ACC_OPTIONS="--punct 1"
+   make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="4.8125 4.9375" ACC_PROCESSES=4 \
+       ACC_OPTIONS="--punct 1"
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - Eb/N0 (dB)
+     - frames
+     - frame errors
+     - FER
+     - mean iterations
+   * - ``float``
+     - 4.4375
+     - 5,000
+     - 173
+     - 0.0346
+     - 4.43
+   * - ``float``
+     - 4.5625
+     - 5,000
+     - 12
+     - 0.0024
+     - 3.34
+   * - ``fixed``
+     - 4.8125
+     - 5,000
+     - 85
+     - 0.017
+     - 5.70
+   * - ``fixed``
+     - 4.9375
+     - 5,000
+     - 4
+     - 0.0008
+     - 4.69
+
+Floating-point Min-max reaches FER 1e-2 at 4.496 dB and the fixed point at
+4.834 dB, a gap of 0.338 dB, which misses the 0.3 dB of the requirement by
+0.038 dB. The runs took 926 s and 1,056 s. The puncture costs floating point
+0.62 dB and the fixed point 0.90 dB on this code, against 0.63 dB and 0.85 dB
+on the default code.
+
+The halved channel sum (``fixed:CHANNEL_HALF``), the one other channel rule
+that was tried, did worse on the same frames. With 400 frames at 4.75 dB and
+seed 5 it had 185 frame errors (8.62 iterations on average) where the
+specification had 28 (6.58)::
+
+   make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0=4.75 ACC_FRAMES=400 \
+       ACC_PROCESSES=4 ACC_OPTIONS="--punct 1 --seed 5"
+   make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed:CHANNEL_HALF ACC_EBN0=4.75 \
+       ACC_FRAMES=400 ACC_PROCESSES=4 ACC_OPTIONS="--punct 1 --seed 5"
+
+The options that narrowed the punctured gap of the default code
+(``ERASED_BASIS`` with ``PUNCT_REGEN``, section Punctured and shortened
+decoding) were not run on ``g256_r56``.
+
 Own-edge rule options
 ~~~~~~~~~~~~~~~~~~~~~
 

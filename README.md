@@ -268,6 +268,7 @@ issues).
 | RTL line and branch coverage over the same 7 runs | 97.9% of lines (3,461 of 3,537), 96.9% of branches (1,329 of 1,371), with the register stage of `nbl_ctrl_out` | 90% | `make coverage` |
 | replay of model frames | 4 frames of `g256_r56` at 4.0 dB, seed 7, all bit-exact (a 200-frame replay was not run) | RTL bit-exact with the model | `make sim TEST=awgn_decode CODE=g256_r56 EBN0=4.0 FRAMES=4 SEED=7` |
 | Eb/N0 at FER 1e-2, floating-point Min-max and fixed point as specified | 3.874 dB and 3.934 dB, gap 0.060 dB (5,000 frames per point, float at 3.8125 and 3.9375 dB, fixed at 3.875 and 4.0 dB, 1,022 s and 1,205 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4` |
+| Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.496 dB and 4.834 dB, gap 0.338 dB (5,000 frames per point, float at 4.4375 and 4.5625 dB, fixed at 4.8125 and 4.9375 dB, 926 s and 1,056 s on 4 processes), a miss (see Known issues) | within 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="4.4375 4.5625" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="4.8125 4.9375" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"` |
 | one `nbl_vnu` lane | 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns, longest stage 1.742 ns of logic | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
@@ -305,8 +306,9 @@ floating-point reference runs an exact sorted Min-max step, about 7 times
 faster than the compiled direct step at GF(256). On `g256_r56` the fixed
 point reaches FER 1e-2 within 0.060 dB of floating point, with 5,000 frames
 per point at two points for each decoder. A 5,000-frame point took 8 to
-10 minutes on 4 processes of the shared machine. The runs on `g128_r56` and
-with a punctured block column are not done yet.
+10 minutes on 4 processes of the shared machine. With its first block column
+punctured the gap is 0.338 dB, a miss of 0.038 dB (see Known issues). The
+run on `g128_r56` is not done yet.
 
 ## Memory
 
@@ -346,6 +348,13 @@ or a weakness found by a probe.
   branch coverage is measured over the 7 runs of `make test_top256_ci`
   only, and the 6 long runs of `make test_top256` are not merged into it.
   Its channel rule at p = 7 and 8 is therefore not frozen.
+- With one punctured block column of `g256_r56` the fixed point as specified
+  is 0.338 dB from floating point at FER 1e-2 (4.834 dB against 4.496 dB,
+  5,000 frames per point), and misses the 0.3 dB target by 0.038 dB. The
+  halved channel sum, the one other channel rule tried, had 185 frame errors
+  where the specification had 28 in 400 frames at 4.75 dB. The punctured
+  options of the default code were not run at GF(256) (model chapter,
+  section Accuracy).
 - The whole GF(256) block misses 400 MHz at the slow corner by 0.188 ns in
   `make synth SYN_GF_PMAX=8 SYN_NM=24` (on 116491e). The path runs from an APP
   RAM to the first prefix register of the output reads in `nbl_ctrl_out`,
