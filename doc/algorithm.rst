@@ -151,6 +151,12 @@ scaling. The symbol whose bits equal h has c = 0, so no renormalization is
 needed. The NM_eff entries and the decision are then selected with priority
 in the variable domain.
 
+The fixed point at p = 7 and 8, this channel rule included, is frozen. With
+it the decoder reaches FER 1e-2 within 0.3 dB of floating-point Min-max on
+the GF(256) reference code and on the GF(128) code of the same shape
+(reference model chapter, section Accuracy). With one punctured block column
+of the GF(256) code it does not, and the README lists that miss.
+
 Two kinds of symbol get a fixed vector instead:
 
 - a *punctured* symbol (first ``punct_cols`` block columns) is an erasure. Its

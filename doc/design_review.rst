@@ -618,7 +618,7 @@ widened. The README lists which tests fail today.
      - The channel scaling at p = 7 would be frozen on an accuracy run of a GF(256) code, which never uses p = 7.
      - low
      - The 0.3 dB rule is also required on ``g128_r56``, a GF(128) code of the reference shape, before the rule at p = 7 is frozen. The rule chosen (no scaling at any p) came from short fixed-point runs that compared it with a halved sum at both fields.
-     - ``make accuracy ACC_CODE=g128_r56``, 5,000 frames per point, not yet run (README).
+     - ``make accuracy ACC_CODE=g128_r56`` and ``make accuracy ACC_CODE=g256_r56``, 5,000 frames per point, in which the fixed point is 0.053 dB and 0.060 dB from floating point at FER 1e-2 (README).
    * - 76
      - At GF(256) a basis pass that reads 8 table entries per cycle takes 33 cycles alone, which pushes the basis latency past 60 cycles and the busy time per row above 4 x dc for dc below 16, and if the pass length followed the build, the default code on the GF(256) build would pay it too.
      - high

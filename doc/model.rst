@@ -229,10 +229,10 @@ point. Each point below ran 200 frames with early termination, for example::
      - 0 of 200 (3.90 iterations)
      - 1 of 200 (4.59 iterations)
 
-The rule at p = 7 and 8 is frozen only after the 5,000-frame comparison with
-the floating-point decoder on both codes, as ``make accuracy`` runs it with
-``ACC_OPTIONS="--code g256_r56 --nm 24"`` and
-``ACC_OPTIONS="--code g128_r56 --nm 24"``.
+The rule at p = 7 and 8 is frozen, because the 5,000-frame comparison with
+the floating-point decoder met the 0.3 dB of the requirement on both codes
+(section Accuracy, ``make accuracy ACC_CODE=g256_r56`` and ``make accuracy
+ACC_CODE=g128_r56``).
 
 The fixed-point model decodes g256_r56 at NM = 24 and 4.0 dB, with early
 termination and 4.2 iterations on average, at about 3.4 frames per second on
@@ -586,13 +586,15 @@ GF(128) and GF(256) codes
 
 The GF(256) reference code ``g256_r56`` and the GF(128) code ``g128_r56`` of
 the same shape were compared at NM = 24 with 5,000 frames per point and no
-stop at an error count. Runs of 200 and 400 frames placed two points for
-each decoder around FER 1e-2. Every run used four processes on a machine
+stop at an error count. Runs of 200 and 400 frames placed two or three
+points for each decoder around FER 1e-2. Every run used four processes on a machine
 shared with a whole-block synthesis and other tests, so the wall times are
 those of a loaded machine::
 
    make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4
    make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4
+   make accuracy ACC_CODE=g128_r56 ACC_MODELS=float ACC_EBN0="3.75 3.8125 3.875" ACC_PROCESSES=4
+   make accuracy ACC_CODE=g128_r56 ACC_MODELS=fixed ACC_EBN0="3.8125 3.875 3.9375" ACC_PROCESSES=4
 
 .. list-table::
    :header-rows: 1
@@ -632,6 +634,48 @@ those of a loaded machine::
      - 10
      - 0.002
      - 4.26
+   * - g128_r56
+     - ``float``
+     - 3.75
+     - 5,000
+     - 189
+     - 0.0378
+     - 4.38
+   * - g128_r56
+     - ``float``
+     - 3.8125
+     - 5,000
+     - 42
+     - 0.0084
+     - 3.64
+   * - g128_r56
+     - ``float``
+     - 3.875
+     - 5,000
+     - 4
+     - 0.0008
+     - 3.17
+   * - g128_r56
+     - ``fixed``
+     - 3.8125
+     - 5,000
+     - 156
+     - 0.0312
+     - 5.32
+   * - g128_r56
+     - ``fixed``
+     - 3.875
+     - 5,000
+     - 33
+     - 0.0066
+     - 4.63
+   * - g128_r56
+     - ``fixed``
+     - 3.9375
+     - 5,000
+     - 1
+     - 0.0002
+     - 4.17
 
 .. list-table::
    :header-rows: 1
@@ -646,6 +690,18 @@ those of a loaded machine::
      - 3.934
      - 0.060
      - 1,022 s and 1,205 s
+   * - g128_r56
+     - 3.805
+     - 3.858
+     - 0.053
+     - 520 s and 802 s
+
+The fixed point as specified meets the 0.3 dB of the requirement on both
+codes, so the fixed point at p = 7 and 8 is frozen. A first float run of
+``g128_r56`` at 3.75 and 3.875 dB alone (495 s) put FER 1e-2 at 3.782 dB from
+1 frame error at 3.875 dB, and the run above added 3.8125 dB to bring the
+upper point close to 1e-2. Its point at 3.75 dB has the seed of the first run
+and gave the same 189 errors.
 
 With the first block column of ``g256_r56`` punctured (``--punct 1``), the
 63 symbols of that column start with bit LLRs of 0 in both decoders, so all

@@ -82,10 +82,12 @@ in 30,626, both against the target of 32,000, bit-exact with the model on
 every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
 PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
 with BAD_CODE. Its whole block misses 400 MHz by 0.188 ns on one path into
-the output reads, which still needs a register stage. Its closure (accuracy
-at 5,000 frames per point, layouts, gate-level runs and mutant rows) is not
-done, and the section "GF(256) build" below gives what
-was measured.
+the output reads, which still needs a register stage. Its fixed point
+reaches FER 1e-2 within 0.060 dB of floating point on `g256_r56` and within
+0.053 dB on `g128_r56`, with 5,000 frames per point, so the fixed point at
+p = 7 and 8 is frozen, but it is 0.338 dB away with one punctured block
+column. The rest of its closure (layouts, gate-level runs and mutant rows)
+is not done, and the section "GF(256) build" below gives what was measured.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -250,8 +252,8 @@ Build `CFG_GF256` (LANES = 8, NM = 24, GF_PMAX = 8, PIPES = 1), compiled with
 `NBL_GF_PMAX=8`, on the GF(256) reference code `g256_r56` (the default
 code's shape over GF(256): Z = 63, 4 x 24 base, 90 circulants, 1,512
 symbols, rate 5/6) unless a row names another code. The build is not yet a
-release, and the figures of its closure are not measured yet (see Known
-issues).
+release, and the figures of its closure other than accuracy are not
+measured yet (see Known issues).
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
@@ -268,6 +270,7 @@ issues).
 | RTL line and branch coverage over the same 7 runs | 97.9% of lines (3,461 of 3,537), 96.9% of branches (1,329 of 1,371), with the register stage of `nbl_ctrl_out` | 90% | `make coverage` |
 | replay of model frames | 4 frames of `g256_r56` at 4.0 dB, seed 7, all bit-exact (a 200-frame replay was not run) | RTL bit-exact with the model | `make sim TEST=awgn_decode CODE=g256_r56 EBN0=4.0 FRAMES=4 SEED=7` |
 | Eb/N0 at FER 1e-2, floating-point Min-max and fixed point as specified | 3.874 dB and 3.934 dB, gap 0.060 dB (5,000 frames per point, float at 3.8125 and 3.9375 dB, fixed at 3.875 and 4.0 dB, 1,022 s and 1,205 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4` |
+| the same on `g128_r56` | 3.805 dB and 3.858 dB, gap 0.053 dB (5,000 frames per point, float at 3.75, 3.8125 and 3.875 dB, fixed at 3.8125, 3.875 and 3.9375 dB, 520 s and 802 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g128_r56 ACC_MODELS=float ACC_EBN0="3.75 3.8125 3.875" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g128_r56 ACC_MODELS=fixed ACC_EBN0="3.8125 3.875 3.9375" ACC_PROCESSES=4` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.496 dB and 4.834 dB, gap 0.338 dB (5,000 frames per point, float at 4.4375 and 4.5625 dB, fixed at 4.8125 and 4.9375 dB, 926 s and 1,056 s on 4 processes), a miss (see Known issues) | within 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="4.4375 4.5625" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="4.8125 4.9375" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"` |
 | one `nbl_vnu` lane | 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns, longest stage 1.742 ns of logic | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
@@ -307,8 +310,8 @@ faster than the compiled direct step at GF(256). On `g256_r56` the fixed
 point reaches FER 1e-2 within 0.060 dB of floating point, with 5,000 frames
 per point at two points for each decoder. A 5,000-frame point took 8 to
 10 minutes on 4 processes of the shared machine. With its first block column
-punctured the gap is 0.338 dB, a miss of 0.038 dB (see Known issues). The
-run on `g128_r56` is not done yet.
+punctured the gap is 0.338 dB, a miss of 0.038 dB (see Known issues). On
+`g128_r56` the gap is 0.053 dB, so the fixed point at p = 7 and 8 is frozen.
 
 ## Memory
 
@@ -342,12 +345,10 @@ and the slot storage grows to 8-bit exponents.
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
-- The GF(256) build is not closed: its accuracy against floating point at
-  5,000 frames per point on `g256_r56` and `g128_r56`, the layouts of its
-  changed units and its gate-level runs have not been done. Its line and
-  branch coverage is measured over the 7 runs of `make test_top256_ci`
-  only, and the 6 long runs of `make test_top256` are not merged into it.
-  Its channel rule at p = 7 and 8 is therefore not frozen.
+- The GF(256) build is not closed: the layouts of its changed units and its
+  gate-level runs have not been done. Its line and branch coverage is
+  measured over the 7 runs of `make test_top256_ci` only, and the 6 long
+  runs of `make test_top256` are not merged into it.
 - With one punctured block column of `g256_r56` the fixed point as specified
   is 0.338 dB from floating point at FER 1e-2 (4.834 dB against 4.496 dB,
   5,000 frames per point), and misses the 0.3 dB target by 0.038 dB. The
