@@ -1,8 +1,13 @@
 # Gate-level simulation of the synthesized top, outside CI
 
-# GATE_PIPES=2 takes the netlist of make synth SYN_PIPES=2 and builds the testbench for it
+# GATE_PIPES=2 takes the netlist of make synth SYN_PIPES=2 and builds the testbench for it, and
+# GATE_GF_PMAX=8 GATE_NM=24 does the same for the GF(256) build of make synth SYN_GF_PMAX=8 SYN_NM=24
 GATE_PIPES ?= 1
-GATE_SUFFIX := $(if $(filter-out 1,$(GATE_PIPES)),_pipes_$(GATE_PIPES))
+GATE_LANES ?= 8
+GATE_NM ?= 16
+GATE_GF_PMAX ?= 6
+GATE_BUILD := $(filter-out 8-16-6,$(GATE_LANES)-$(GATE_NM)-$(GATE_GF_PMAX))
+GATE_SUFFIX := $(if $(filter-out 1,$(GATE_PIPES)),_pipes_$(GATE_PIPES))$(if $(GATE_BUILD),_$(subst -,_,$(GATE_BUILD)))
 GATE_WORK := $(BUILD)/gate$(GATE_SUFFIX)
 GATE_SYN := $(BUILD)/syn/nbl_top$(GATE_SUFFIX)
 GATE_NETLIST ?= $(GATE_SYN)/results/asap7/nbl_top/base/1_2_yosys.v
@@ -18,10 +23,16 @@ GATE_MODELS := dv/tb/gate/nbl_gate_ram_1p.sv dv/tb/gate/nbl_gate_ram_2p.sv
 GATE_TIMEOUT ?= 14400
 GATE_JOBS ?= 3
 
+# Parameters and field envelope of the build, for the netlist testbench, the RTL run and the port fields
+GATE_ENVELOPE := $(if $(filter 7 8,$(GATE_GF_PMAX)),$(GATE_GF_PMAX),6)
+GATE_DEFINES := $(if $(filter-out 6,$(GATE_ENVELOPE)),+define+NBL_GF_PMAX=$(GATE_ENVELOPE))
+GATE_PARAMS := -GPIPES=$(GATE_PIPES) $(if $(GATE_BUILD),-GLANES=$(GATE_LANES) -GNM=$(GATE_NM) -GPMAX=$(GATE_GF_PMAX)) \
+	$(GATE_DEFINES)
+
 # Unit delays and timing checks are off, so the cells act as zero-delay logic
 GATE_VFLAGS := --binary --timing --timescale 1ns/1ps --build-jobs $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-MULTIDRIVEN -Irtl -Idv/tb/top -Idv/tb/gate -DNBL_GATE -DNBL_GATE_NETLIST --x-assign unique --x-initial unique -CFLAGS -O0 \
-	-GPIPES=$(GATE_PIPES)
+	$(GATE_PARAMS)
 
 .PHONY: gatesim gate_check gate_reset gate_test gate_rtl
 
@@ -35,7 +46,7 @@ gate_check:
 	@test $(words $(GATE_COMBINATIONAL)) -eq 4 || { echo "gate: four combinational cell model files expected"; exit 1; }
 	@command -v iverilog > /dev/null || { echo "gate: iverilog not found"; exit 1; }
 	@command -v $(VERILATOR) > /dev/null || { echo "gate: verilator not found"; exit 1; }
-	@echo "gate: netlist $(GATE_NETLIST), $(words $(GATE_CELLS)) cell model files"
+	@echo "gate: netlist $(GATE_NETLIST), $(words $(GATE_CELLS)) cell model files, build $(GATE_LANES)-$(GATE_NM)-$(GATE_GF_PMAX), PIPES $(GATE_PIPES)"
 
 # Shells that put the RAM models under the black-boxed wrappers
 $(GATE_WORK)/rams.sv: $(GATE_RAM_LIST) dv/tb/gate/gate_rams.py
@@ -45,7 +56,7 @@ $(GATE_WORK)/rams.sv: $(GATE_RAM_LIST) dv/tb/gate/gate_rams.py
 # Port widths and control bits from the package, for the Icarus testbench
 $(GATE_WORK)/gate_fields.svh: dv/tb/gate/gate_fields.sv rtl/nbl_pkg.sv
 	@mkdir -p $(GATE_WORK)
-	@$(VERILATOR) --binary -Wno-fatal rtl/nbl_pkg.sv $< --top-module gate_fields -Mdir $(GATE_WORK)/obj_fields \
+	@$(VERILATOR) --binary -Wno-fatal $(GATE_DEFINES) rtl/nbl_pkg.sv $< --top-module gate_fields -Mdir $(GATE_WORK)/obj_fields \
 	  -o gate_fields > $(GATE_WORK)/fields.build.log 2>&1 \
 	  || { tail -20 $(GATE_WORK)/fields.build.log; echo "gate: field build failed"; exit 1; }
 	@$(GATE_WORK)/obj_fields/gate_fields | grep '^localparam' > $@
@@ -90,7 +101,7 @@ gate_rtl: top_cases
 	@mkdir -p $(GATE_WORK)
 	@echo "gate_rtl: verilator build, log in $(GATE_WORK)/rtl.build.log"
 	@rm -rf $(GATE_WORK)/obj_rtl
-	@{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) -Idv/tb/gate -DNBL_GATE -GPIPES=$(GATE_PIPES) -f $(RTL_F) $(TOPTB_BFM) \
+	@{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_SPLIT) -Idv/tb/gate -DNBL_GATE $(GATE_PARAMS) -f $(RTL_F) $(TOPTB_BFM) \
 	    dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(GATE_WORK)/obj_rtl -o tb_rtl \
 	  && dv/tb/top/tb_compile.sh $(GATE_WORK)/obj_rtl Vtb_top $(TOPTB_OPT) $(TOPTB_JOBS); } \
 	  > $(GATE_WORK)/rtl.build.log 2>&1 \
