@@ -2552,8 +2552,8 @@ run in turn:
   cycles, releases it and watches the control outputs for 200 cycles.
 * ``make gate_test`` builds the top-level testbench on the netlist in
   Verilator (``NBL_GATE`` defined) and runs its test ``gate``: one decode and
-  one encode of ``g16_z8_r1``, checked against the reference model as in the
-  RTL runs. It then runs the same test on the RTL, built with the same
+  one encode of ``g16_z8_r1`` (of ``g256_z8_r1`` on the GF(256) build),
+  checked against the reference model as in the RTL runs. It then runs the same test on the RTL, built with the same
   define (``make gate_rtl``), and fails unless both print the same events at
   the same times, the same bus cover counts and the same cycle count.
 

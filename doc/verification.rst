@@ -2114,6 +2114,14 @@ Gate-level simulation) describes the set-up and gives the results.
        completion records of the reference model, and the netlist run prints
        the same events at the same times, the same bus cover counts and the
        same cycle count as the same test on the RTL (``make gate_rtl``)
+   * - reset from X, GF(256) build
+     - ``make gate_reset GATE_GF_PMAX=8 GATE_NM=24``
+     - as ``make gate_reset``, on the netlist of ``make synth SYN_GF_PMAX=8
+       SYN_NM=24``
+   * - one decode and one encode, GF(256) build
+     - ``make gate_test GATE_GF_PMAX=8 GATE_NM=24``
+     - as ``make gate_test``, with the first decode and the first encode of
+       case ``nm24_g256_z8_r1`` (code ``g256_z8_r1``) on the same netlist
 
 ``syn/pnr_report.py`` decides the layout check from the flow's reports. It
 fails when a report, the log of a flow step, a metric, a corner, a slack or
@@ -2128,3 +2136,11 @@ either fails. After the netlist run, ``gate_test`` builds the same testbench
 on the RTL with ``NBL_GATE`` defined, runs test ``gate`` with the same seed,
 and ``dv/tb/gate/gate_compare.py`` compares the two logs. It fails when a log
 has no job result or no cycle count.
+
+``GATE_PIPES``, ``GATE_LANES``, ``GATE_NM`` and ``GATE_GF_PMAX`` select the
+netlist that ``make synth`` writes with the same ``SYN_`` values (for
+example ``build/syn/nbl_top_8_24_8`` for ``GATE_GF_PMAX=8 GATE_NM=24``), and
+the gate folder beside it. They give the netlist testbench, the RTL run and
+the port fields the parameters of that build, and at GF_PMAX 8 the define
+``NBL_GF_PMAX=8``. ``GATE_NETLIST`` and ``GATE_RAM_LIST`` name a netlist and
+its RAM list in another folder.

@@ -144,7 +144,7 @@ counts from `nproc`. Other targets:
 | `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX`, `PNR_SLOTS`, `PNR_SLOT_ENTRIES`, `PNR_PIPES` and `PNR_PARAMS` set a reduced build), outside CI |
 | `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, with the same variables and into the folder that `make pnr` resumes from, printing the standard cells, macros and area from the flow's report, outside CI |
 | `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays, outside CI |
-| `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus (`make gate_reset`) and one decode and encode in Verilator (`make gate_test`), compared line by line with the same test on the RTL (`make gate_rtl`), after `make synth`, outside CI |
+| `make gatesim` | the synthesized `nbl_top`: reset from X in Icarus (`make gate_reset`) and one decode and encode in Verilator (`make gate_test`), compared line by line with the same test on the RTL (`make gate_rtl`), after `make synth`, outside CI. `GATE_PIPES=2` and `GATE_GF_PMAX=8 GATE_NM=24` take the netlists of `make synth` with the same `SYN_` settings, and the GF(256) build runs `g256_z8_r1` |
 | `make accuracy` | fixed point against floating point, 5,000 frames per point on one process per core, on the code `ACC_CODE` (`g64_r56` unless given), outside CI |
 | `make cases` | regenerates `dv/tests/cases` from the model |
 
@@ -281,6 +281,7 @@ measured yet (see Known issues).
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | not measured: a run of b19dedf was stopped after 79 minutes in its top-level tests, with the 6-core run beside it, and the core and staging tests at LANES 4 then left CI | under 100 minutes | `.ci/run` |
 | whole block `nbl_top`, slow corner | 3,166,844 cells, 390,772 um2 of standard cells, 270,979 flop bits and 12 RAM macros on 116491e (before the limit stage of `nbl_rsel`), in 58 minutes of Yosys. Worst setup slack -0.188 ns at 400 MHz, from the APP RAM through the decision prefix of the output reads (`nbl_ctrl_out`, 2.350 ns of logic); +0.386 ns in `nbl_vnu` (1.908 ns of logic) and +0.481 ns in `nbl_perm` (1.835 ns) | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
+| test `gate` on the RTL with `NBL_GATE`, the reference for the netlist | the first decode and the first encode of `nm24_g256_z8_r1` (code `g256_z8_r1`, jobs 0 and 6) both match the model (12 checks), done at cycles 3,357 and 3,369, 3,697 cycles in all, 43 lines of events, bus cover counts and cycle count to compare | | `make gate_rtl GATE_GF_PMAX=8 GATE_NM=24` |
 
 Area by unit in the whole GF(256) block of that run, in um2 of standard
 cells, beside the default build's (section Measured results):
