@@ -2617,6 +2617,15 @@ as it was. The hierarchical Verilator build and run took about 29 minutes with o
 job. A build with two jobs failed when a compile of the second core's block
 found its precompiled header invalid, a race of the parallel build.
 
+On the GF(256) build, ``make gate_rtl GATE_GF_PMAX=8 GATE_NM=24`` runs test
+``gate`` with the first decode (job 0) and the first encode (job 6) of case
+``nm24_g256_z8_r1`` on slots 0 and 1. On 2adac9a both match the model (12
+checks), the decode is done at cycle 3,347, the encode at cycle 3,380, and
+the test ends after 3,727 cycles, with 43 lines to compare. The call took
+7 minutes with two compile jobs, and its largest process 3.9 GB. ``make
+gate_reset`` and ``make gate_test`` have not run on the netlist of that
+build.
+
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``
 giving the modules plain names). Verilated whole, the netlist had not

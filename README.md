@@ -281,7 +281,8 @@ measured yet (see Known issues).
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | not measured: a run of b19dedf was stopped after 79 minutes in its top-level tests, with the 6-core run beside it, and the core and staging tests at LANES 4 then left CI | under 100 minutes | `.ci/run` |
 | whole block `nbl_top`, slow corner | 3,166,844 cells, 390,772 um2 of standard cells, 270,979 flop bits and 12 RAM macros on 116491e (before the limit stage of `nbl_rsel`), in 58 minutes of Yosys. Worst setup slack -0.188 ns at 400 MHz, from the APP RAM through the decision prefix of the output reads (`nbl_ctrl_out`, 2.350 ns of logic); +0.386 ns in `nbl_vnu` (1.908 ns of logic) and +0.481 ns in `nbl_perm` (1.835 ns) | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
-| test `gate` on the RTL with `NBL_GATE`, the reference for the netlist | the first decode and the first encode of `nm24_g256_z8_r1` (code `g256_z8_r1`, jobs 0 and 6) both match the model (12 checks), done at cycles 3,357 and 3,369, 3,697 cycles in all, 43 lines of events, bus cover counts and cycle count to compare | | `make gate_rtl GATE_GF_PMAX=8 GATE_NM=24` |
+| test `gate` on the RTL with `NBL_GATE`, the reference for the netlist | the first decode and the first encode of `nm24_g256_z8_r1` (code `g256_z8_r1`, jobs 0 and 6) both match the model (12 checks), done at cycles 3,347 and 3,380, 3,727 cycles in all, 43 lines of events, bus cover counts and cycle count to compare, on 2adac9a (with the count stage of the output reads) | | `make gate_rtl GATE_GF_PMAX=8 GATE_NM=24` |
+| whole-block netlist at gate level | not run (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 
 Area by unit in the whole GF(256) block of that run, in um2 of standard
 cells, beside the default build's (section Measured results):
@@ -357,6 +358,15 @@ or a weakness found by a probe.
   where the specification had 28 in 400 frames at 4.75 dB. The punctured
   options of the default code were not run at GF(256) (model chapter,
   section Accuracy).
+- The gate-level checks of the GF(256) build have not run on its netlist.
+  `make gate_reset GATE_GF_PMAX=8 GATE_NM=24` and `make gate_test
+  GATE_GF_PMAX=8 GATE_NM=24` select it, and the RTL side of the comparison
+  (`make gate_rtl GATE_GF_PMAX=8 GATE_NM=24`) passes. A whole-block
+  synthesis with the count stage of the output reads had not yet written its
+  netlist, and no earlier netlist of the build was kept. The netlist has
+  about 3.2 million cells, 3.5 times the default build's, so neither the Icarus build of `make gate_reset` (more than 5 GB
+  on the default build) nor the hierarchical Verilator build of `make
+  gate_test` is known to fit the memory of the machine.
 - The whole GF(256) block misses 400 MHz at the slow corner by 0.188 ns in
   `make synth SYN_GF_PMAX=8 SYN_NM=24` (on 116491e). The path runs from an APP
   RAM to the first prefix register of the output reads in `nbl_ctrl_out`,
