@@ -71,6 +71,7 @@ task automatic check_interrupt(input int c, input int unsigned index = 0);
   logic [31:0] value;
   longint unsigned high_before;
   int unsigned waited;
+  bit reached;
   note("interrupt with INT_ENABLE clear, then set");
   reg_write(REG_INT_ENABLE, 0);
   high_before = irq_high_cycles;
@@ -83,10 +84,13 @@ task automatic check_interrupt(input int c, input int unsigned index = 0);
     repeat (100) @(posedge clk);
     waited += 100;
   end
-  repeat (4) @(posedge clk);
+  // Wait for the write response too, because the record is in memory as soon as its beat is
+  // taken and the block counts the completion only on the response
+  wait_register(REG_INT_STATUS, INT_COMPLETION, INT_COMPLETION, 40, reached);
   check(irq_high_cycles == high_before, "irq stays low while INT_ENABLE is 0");
   reg_read(REG_INT_STATUS, value);
-  check(value[0] == 1'b1, $sformatf("INT_STATUS.COMPLETION set after a record (%h)", value));
+  check(reached && value[0] == 1'b1, $sformatf(
+        "INT_STATUS.COMPLETION set after a record (%h)", value));
   reg_write(REG_INT_ENABLE, INT_COMPLETION);
   repeat (3) @(posedge clk);
   check(irq == 1'b1, "irq rises once COMPLETION is enabled");
