@@ -504,19 +504,23 @@ The minimum over the sums holds its input for two cycles only, so a split
 needs a copy of the 256 sums or the key step moved into ``nbl_rsel``. None of
 these was built.
 
-``make synth SYN_GF_PMAX=8 SYN_NM=24`` synthesized the whole block on
-116491e, before the limit stage of ``nbl_rsel``, to 3,166,844 cells, 390,772
-um2 of standard cells, 270,979 flop bits and 12 RAM macros holding 788,312
-bits, in 58 minutes of Yosys. The eight lanes of ``nbl_vnu`` take 204,092
-um2 of it and those of ``nbl_cnu`` 116,917. OpenSTA was stopped for want of
-memory while two CI runs shared the machine, and a second timing run on the
-same netlist gave a worst setup slack of -0.188 ns at 400 MHz. The failing
-path runs from an APP RAM to the first prefix register of the output reads
-in ``nbl_ctrl_out`` (2.350 ns of logic), which counts the set bits of a
-256-bit mask below the decision. Synthesized alone, with 0.5 ns of input
-delay, the unit had shown +0.860 ns. A register stage at the RAM output at
-P > 6 is needed there and has not been built. The same run has 1.908 ns of
-logic in ``nbl_vnu`` and 1.835 ns in ``nbl_perm``, with positive slack. ``make synth`` of the default build on 63bd40c gave 893,668 cells,
+``make synth SYN_GF_PMAX=8 SYN_NM=24`` synthesized the whole block on the
+RTL of 82bd7fc, with the count stage of ``nbl_ctrl_out``, to 3,188,000
+cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros
+holding 788,312 bits. Every path meets 400 MHz at the slow corner, with a
+worst setup slack of +0.327 ns in ``nbl_vnu`` (1.967 ns of logic from the
+front minimum into the shared recovery). ``nbl_perm`` has +0.490 ns (1.820 ns
+of logic) and the glue of ``nbl_top``, now led by the prefix tree of the
+output reads, +0.936 ns (1.336 ns). The eight lanes of ``nbl_vnu`` take
+207,321 um2 and those of ``nbl_cnu`` 117,096, and ``nbl_ctrl_out`` grew from
+5,050 to 6,699 um2 with its stage. Yosys took 2 hours 6 minutes on a machine
+loaded at 11 to 17, and OpenSTA held 11.1 GB when its memory was sampled. The run before the stage
+(116491e) had failed by 0.188 ns on the path from an APP RAM through the
+chunk counts and their chain into the first prefix register of the output
+reads, with 2.350 ns of logic. Synthesized alone with 0.5 ns of input delay,
+the unit had shown +0.860 ns, because that delay is shorter than the output
+delay of the RAM macro.
+``make synth`` of the default build on 63bd40c gave 893,668 cells,
 112,595 um2, 91,909 flop bits and 374,592 bits of SRAM with +0.661 ns of
 slack, against 896,829 cells, 112,850 um2 and the same flop and SRAM bits on
 the RTL of release 1.1 with the same flow.

@@ -657,7 +657,7 @@ widened. The README lists which tests fail today.
    * - 83
      - No synthesis or timing result was given for the GF(256) build, whose lane adds stages to a P1 already at its limit.
      - medium
-     - The units were synthesized and timed alone at the GF(256) build, and the whole block was synthesized once. Its timing showed -0.188 ns from an APP RAM into the output reads of ``nbl_ctrl_out``, which is not yet fixed (design chapter, section "GF(256) build"). P1 and P2 are 19 and 22 at P = 8. Stages of the lane hold up to 1.742 ns of logic at P = 8, over the budget of about 1.6 ns with positive slack, and are listed in the README.
+     - The units were synthesized and timed alone at the GF(256) build, and the whole block twice. The first whole-block run showed -0.188 ns from an APP RAM into the output reads of ``nbl_ctrl_out``. A count stage at P > 6 with a prefix tree fixed it, and the second run meets 400 MHz with +0.327 ns of worst slack (design chapter, section "GF(256) build"). P1 and P2 are 19 and 22 at P = 8. Stages of the lane hold up to 1.967 ns of logic at P = 8 in the whole block, over the budget of about 1.6 ns with positive slack, and are listed in the README.
      - ``make synth SYN_TOP=<unit> SYN_GF_PMAX=8 SYN_NM=24`` and ``make synth SYN_GF_PMAX=8 SYN_NM=24``.
    * - 84
      - The define that sets the field envelope is a second source of configuration beside the configuration struct.

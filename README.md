@@ -81,13 +81,14 @@ reference code `g256_r56` in 31,381 cycles per codeword and the default code
 in 30,626, both against the target of 32,000, bit-exact with the model on
 every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
 PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
-with BAD_CODE. Its whole block misses 400 MHz by 0.188 ns on one path into
-the output reads, which still needs a register stage. Its fixed point
-reaches FER 1e-2 within 0.060 dB of floating point on `g256_r56` and within
-0.053 dB on `g128_r56`, with 5,000 frames per point, so the fixed point at
-p = 7 and 8 is frozen, but it is 0.338 dB away with one punctured block
-column. The rest of its closure (layouts, gate-level runs and mutant rows)
-is not done, and the section "GF(256) build" below gives what was measured.
+with BAD_CODE. Its whole block meets 400 MHz at the slow corner with
++0.327 ns of worst slack. Its fixed point reaches FER 1e-2 within 0.060 dB
+of floating point on `g256_r56` and within 0.053 dB on `g128_r56`, with
+5,000 frames per point, so the fixed point at p = 7 and 8 is frozen, but it
+is 0.338 dB away with one punctured block column. Its mutant rows and the
+coverage of its runs are done. The layouts of its changed units and its
+gate-level runs are not, so release 1.2 is not named, and the section
+"GF(256) build" below gives what was measured.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
@@ -213,7 +214,7 @@ which 103,920 for the eight lanes of `nbl_vnu` and 7,992 for `nbl_symllr`.
 | `nbl_enc` | 857 | 805 | +1.316 |
 | `nbl_ratemat` | 437 | 447 | +1.237 |
 | `nbl_out` | 237 | 224 | +1.411 |
-| `nbl_app` | 45 | 45 | +1.583 |
+| `nbl_app` | 44 | 45 | +1.583 |
 | glue of `nbl_core` and `nbl_top` | not synthesized alone | 4,174 | +1.099 |
 | total | 117,687 without the glue | 113,219 | +0.669 |
 
@@ -280,7 +281,7 @@ measured yet (see Known issues).
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | not measured: a run of b19dedf was stopped after 79 minutes in its top-level tests, with the 6-core run beside it, and the core and staging tests at LANES 4 then left CI | under 100 minutes | `.ci/run` |
-| whole block `nbl_top`, slow corner | 3,166,844 cells, 390,772 um2 of standard cells, 270,979 flop bits and 12 RAM macros on 116491e (before the limit stage of `nbl_rsel`), in 58 minutes of Yosys. Worst setup slack -0.188 ns at 400 MHz, from the APP RAM through the decision prefix of the output reads (`nbl_ctrl_out`, 2.350 ns of logic); +0.386 ns in `nbl_vnu` (1.908 ns of logic) and +0.481 ns in `nbl_perm` (1.835 ns) | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
+| whole block `nbl_top`, slow corner | 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | test `gate` on the RTL with `NBL_GATE`, the reference for the netlist | the first decode and the first encode of `nm24_g256_z8_r1` (code `g256_z8_r1`, jobs 0 and 6) both match the model (12 checks), done at cycles 3,347 and 3,380, 3,727 cycles in all, 43 lines of events, bus cover counts and cycle count to compare, on 2adac9a (with the count stage of the output reads) | | `make gate_rtl GATE_GF_PMAX=8 GATE_NM=24` |
 | whole-block netlist at gate level | not run (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 
@@ -289,20 +290,20 @@ cells, beside the default build's (section Measured results):
 
 | unit | GF(256) build | default build |
 |---|---|---|
-| `nbl_vnu`, 8 lanes | 204,092 | 45,024 |
-| `nbl_cnu`, 8 lanes | 116,917 | 29,341 |
-| `nbl_perm` | 28,864 | 9,384 |
+| `nbl_vnu`, 8 lanes | 207,321 | 45,024 |
+| `nbl_cnu`, 8 lanes | 117,096 | 29,341 |
+| `nbl_perm` | 28,661 | 9,384 |
 | `nbl_host` | 11,424 | 10,498 |
 | `nbl_dma` | 6,196 | 6,250 |
 | `nbl_ctrl` | 3,403 | 2,760 |
-| `nbl_ctrl_out` (the output reads of `nbl_core`) | 5,050 | inside the glue of 4,191 |
+| `nbl_ctrl_out` (the output reads of `nbl_core`) | 6,699 | inside the glue of 4,191 |
 | `nbl_symllr` | 3,985 | 1,265 |
 | `nbl_code` | 2,426 | 2,347 |
 | `nbl_enc` | 1,173 | 816 |
 | `nbl_ratemat` | 481 | 447 |
 | `nbl_out` | 238 | 230 |
 | `nbl_app` | 44 | 45 |
-| whole block | 390,772 | 112,595 |
+| whole block | 395,626 | 112,595 |
 
 The fixed point at p = 7 and 8 uses the channel rule of GF(64), a sum that
 saturates at SAT without scaling, because a halved sum gave a higher FER in
@@ -367,25 +368,17 @@ or a weakness found by a probe.
   about 3.2 million cells, 3.5 times the default build's, so neither the Icarus build of `make gate_reset` (more than 5 GB
   on the default build) nor the hierarchical Verilator build of `make
   gate_test` is known to fit the memory of the machine.
-- The whole GF(256) block misses 400 MHz at the slow corner by 0.188 ns in
-  `make synth SYN_GF_PMAX=8 SYN_NM=24` (on 116491e). The path runs from an APP
-  RAM to the first prefix register of the output reads in `nbl_ctrl_out`,
-  which counts the set bits of a 256-bit mask below the decision, with
-  2.350 ns of logic. Synthesized alone with an input delay of 0.5 ns, the
-  unit showed +0.860 ns, because that delay is shorter than the output delay
-  of the RAM macro. A register stage at the RAM output in `nbl_ctrl_out` at
-  GF_PMAX above 6 is the expected fix and has not been built. The same run
-  has 1.908 ns of logic in `nbl_vnu` and 1.835 ns in `nbl_perm` with positive
-  slack.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
 - Stages of the `nbl_vnu` lane hold up to 1.742 ns of logic at GF_PMAX 8
   when the lane is synthesized alone (the minimum over the 256 sums, the
-  front minimum tree and the high-digit counters), over the budget of about
-  1.6 ns, with +0.519 ns of slack. Splitting the counters or the front
-  minimum costs a second counter set or two cycles of P1, because the
-  counters serve both digits and the front minimum keeps the parity of the
-  shared recovery, and the minimum over the sums needs a copy of them.
+  front minimum tree and the high-digit counters), and 1.967 ns inside the
+  whole block (front minimum into the shared recovery, +0.327 ns), over the
+  budget of about 1.6 ns. `nbl_perm` has 1.820 ns there (+0.490 ns).
+  Splitting the counters or the front minimum costs a second counter set or
+  two cycles of P1, because the counters serve both digits and the front
+  minimum keeps the parity of the shared recovery, and the minimum over the
+  sums needs a copy of them.
 - CI runs the short GF(256) top-level tests only (`make test_top256_ci`).
   `throughput256`, `throughput256_g64`, `gf256_codes`, `gf128_codes`,
   `mixed256` and `reset_mid256` run in `make test_top256` outside CI,
