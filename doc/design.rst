@@ -2626,9 +2626,18 @@ On the GF(256) build, ``make gate_rtl GATE_GF_PMAX=8 GATE_NM=24`` runs test
 ``nm24_g256_z8_r1`` on slots 0 and 1. On 2adac9a both match the model (12
 checks), the decode is done at cycle 3,347, the encode at cycle 3,380, and
 the test ends after 3,727 cycles, with 43 lines to compare. The call took
-7 minutes with two compile jobs, and its largest process 3.9 GB. ``make
-gate_reset`` and ``make gate_test`` have not run on the netlist of that
-build.
+7 minutes with two compile jobs, and its largest process 3.9 GB.
+
+Neither netlist check fits this machine at the GF(256) build. On the netlist
+of the RTL of 82bd7fc (3,188,000 cells), the Icarus elaboration of ``make
+gate_reset GATE_GF_PMAX=8 GATE_NM=24`` was killed by the kernel for want of
+memory at 24.1 GB, against more than 5 GB for the default build. ``make
+gate_test GATE_GF_PMAX=8 GATE_NM=24 GATE_JOBS=2`` held 14.2 GB in its parent
+Verilator process while the first two block builds (``nbl_dma`` and
+``nbl_enc``, 3.3 GB each) ran, and it was stopped after 16 minutes when the
+machine had no memory left, before the blocks of the lanes had started.
+Both checks need a machine with more memory, or a reduced GF(256) build for
+gate level, which no test runs yet.
 
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``

@@ -283,7 +283,7 @@ measured yet (see Known issues).
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | not measured: a run of b19dedf was stopped after 79 minutes in its top-level tests, with the 6-core run beside it, and the core and staging tests at LANES 4 then left CI | under 100 minutes | `.ci/run` |
 | whole block `nbl_top`, slow corner | 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | test `gate` on the RTL with `NBL_GATE`, the reference for the netlist | the first decode and the first encode of `nm24_g256_z8_r1` (code `g256_z8_r1`, jobs 0 and 6) both match the model (12 checks), done at cycles 3,347 and 3,380, 3,727 cycles in all, 43 lines of events, bus cover counts and cycle count to compare, on 2adac9a (with the count stage of the output reads) | | `make gate_rtl GATE_GF_PMAX=8 GATE_NM=24` |
-| whole-block netlist at gate level | not run (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
+| whole-block netlist at gate level | not run: the Icarus build of the reset check was killed at 24.1 GB and the Verilator build of the test outgrew the machine (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 
 Area by unit in the whole GF(256) block of that run, in um2 of standard
 cells, beside the default build's (section Measured results):
@@ -359,15 +359,13 @@ or a weakness found by a probe.
   where the specification had 28 in 400 frames at 4.75 dB. The punctured
   options of the default code were not run at GF(256) (model chapter,
   section Accuracy).
-- The gate-level checks of the GF(256) build have not run on its netlist.
-  `make gate_reset GATE_GF_PMAX=8 GATE_NM=24` and `make gate_test
-  GATE_GF_PMAX=8 GATE_NM=24` select it, and the RTL side of the comparison
-  (`make gate_rtl GATE_GF_PMAX=8 GATE_NM=24`) passes. A whole-block
-  synthesis with the count stage of the output reads had not yet written its
-  netlist, and no earlier netlist of the build was kept. The netlist has
-  about 3.2 million cells, 3.5 times the default build's, so neither the Icarus build of `make gate_reset` (more than 5 GB
-  on the default build) nor the hierarchical Verilator build of `make
-  gate_test` is known to fit the memory of the machine.
+- The gate-level checks of the GF(256) build have not run on its netlist,
+  because neither fits the 24 GB of the machine. On the netlist of 82bd7fc
+  (3,188,000 cells) the Icarus build of `make gate_reset GATE_GF_PMAX=8
+  GATE_NM=24` was killed at 24.1 GB, and `make gate_test GATE_GF_PMAX=8
+  GATE_NM=24` held 14.2 GB in its parent Verilator process before the
+  lane blocks had started, so it was stopped. The RTL side of the comparison
+  (`make gate_rtl GATE_GF_PMAX=8 GATE_NM=24`) passes.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
 - Stages of the `nbl_vnu` lane hold up to 1.742 ns of logic at GF_PMAX 8
