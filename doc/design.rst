@@ -244,7 +244,7 @@ first staging read at least four cycles later, after its set-up steps, so the
 hold and frontier it sees already belong to that core. The output register
 adds one cycle to the row read latency. ``nbl_out`` keeps its credit of one
 beat of rows in flight, so each beat of output takes one cycle more, about
-95 cycles for a default-code decode, which only delays the release of a core
+79 cycles for the 79 output beats of a default-code decode, which only delays the release of a core
 whose next decode already trails the read. The response select follows
 ``out_core``, which changes only when ``nbl_out`` takes its next output, after
 the last response of the current one. The one-pipeline build has neither
@@ -417,11 +417,20 @@ is 96 bits. The changes are these:
   over its two cycles, and its second-value pass reads 16 table entries per
   cycle at P = 8 and skips the parts of the table that a smaller field leaves
   empty.
-- ``nbl_ctrl_out`` registers the APP row with the set bits of each 8-bit
-  chunk of its masks at P > 6, and sums the 32 chunk counts by a tree of 5
-  adder levels instead of a chain, so an output read answers after 4 cycles
-  instead of 3. Without the stage the path from the APP RAM through the chunk
-  counts and the chain missed 400 MHz by 0.188 ns in the whole block.
+- ``nbl_ctrl_out`` registers the APP row, the channel decisions read with
+  it and the set bits of each 8-bit chunk of its masks when CFG.GF_PMAX
+  exceeds 6, and sums the 32 chunk counts by a tree of 5 adder levels instead
+  of a chain, so an output read answers after 4 cycles instead of 3. Both
+  words are taken from the RAM outputs in the cycle after the read, as
+  before, so an init write to the channel-decision RAM in the next cycle
+  cannot reach the row. Without the stage the path from the APP RAM through
+  the chunk counts and the chain missed 400 MHz by 0.188 ns in the whole
+  block. ``nbl_out`` keeps its credit of one beat of rows, so each beat of
+  output takes one cycle more, about 79 cycles for the 79 beats of a
+  ``g256_r56`` decode, while the output still runs ahead of the init that
+  trails it. The default build elaborates the chain without the stage, and a
+  compile whose field envelope differs from max(6, CFG.GF_PMAX) is refused,
+  so the stage follows the build's GF_PMAX only.
 
 Each added stage exists only at P > 6, and the NM_eff logic only where NM
 exceeds 16, so the default build elaborates none of it.
@@ -510,8 +519,9 @@ cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros
 holding 788,312 bits. Every path meets 400 MHz at the slow corner, with a
 worst setup slack of +0.327 ns in ``nbl_vnu`` (1.967 ns of logic from the
 front minimum into the shared recovery). ``nbl_perm`` has +0.490 ns (1.820 ns
-of logic) and the glue of ``nbl_top``, now led by the prefix tree of the
-output reads, +0.936 ns (1.336 ns). The eight lanes of ``nbl_vnu`` take
+of logic), and the logic outside the units that the timing report lists,
+which includes ``nbl_ctrl_out`` inside ``nbl_core``, has +0.936 ns (1.336 ns,
+the prefix tree of the output reads). The eight lanes of ``nbl_vnu`` take
 207,321 um2 and those of ``nbl_cnu`` 117,096, and ``nbl_ctrl_out`` grew from
 5,050 to 6,699 um2 with its stage. Yosys took 2 hours 6 minutes on a machine
 loaded at 11 to 17, and OpenSTA held 11.1 GB when its memory was sampled. The run before the stage
@@ -1059,8 +1069,8 @@ unchanged, and the select keeps exactly the NM entries and the decision that
 the stand-alone converter kept. The decision of the select is the channel
 decision of the symbol. The lanes are idle during the init, and a lane takes
 a channel vector at most once every two cycles, so the rate is limited by
-``nbl_symllr`` only. A channel vector leaves the lane 9 cycles after it
-enters, because it joins the update stage through the register at the end of
+``nbl_symllr`` only. A channel vector leaves the lane INIT_LAT cycles after
+it enters (9, or 12 at P > 6), because it joins the update stage through the register at the end of
 the front end.
 
 The init always covers whole rows. ``nbl_symllr`` rounds N up to a multiple
@@ -1074,7 +1084,7 @@ no earlier than LANES/S cycles after the previous one. Their output registers
 therefore still hold the row. A row is never held at the lane
 outputs. ``nbl_symllr`` instead issues the staging reads of a row only when
 the row may be written: row r of job k+1 only when the output of job k has
-read row r or has finished, and the last row only when it has finished. Both
+received row r (its response, OUT_LAT cycles after the read) or has finished, and the last row only when it has finished. Both
 conditions, once true, stay true until the init ends, and ``nbl_ctrl`` is in
 its init state from the job hand-over to the last row, so a row that was
 issued is written when it leaves the lanes. This keeps the hold of a short
@@ -1096,7 +1106,7 @@ read. ``nbl_core`` asserts in simulation that the two never take the port in
 one cycle.
 
 The init ends with the write of the last row. Rows are issued in order and
-every channel vector takes the same 9 cycles, so by then every row has been
+every channel vector takes the same INIT_LAT cycles, so by then every row has been
 written and every channel vector has left the lanes. ``nbl_ctrl`` leaves its
 init state in the next cycle, which is cycle 0 of the first slot. Phase 1 is
 first decided in cycle 3 and reads the APP in the next cycle 0, 5 cycles

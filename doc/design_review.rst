@@ -669,3 +669,38 @@ widened. The README lists which tests fail today.
      - low
      - No change. Staging takes 12,108 cycles at the GF(256) build against a decode of about 31,000.
      - ``make test_stage`` at 8-24-8 (staging of ``g256_r56``) and ``make test_core`` (decode cycles).
+   * - 86
+     - With the count stage of ``nbl_ctrl_out`` at GF(256), the text did not say which cycle the channel decisions of a row are taken in, and an init write to the single-port channel-decision RAM one cycle after an output read could seem to replace them.
+     - medium
+     - The chapter now says that the stage registers the channel decisions with the APP row, both taken from the RAM outputs in the cycle after the read as before, so the write in the next cycle cannot reach the row.
+     - ``make test_top256`` (every decode with an overlapped init checks its symbols-changed count against the model) and ``make test_core`` at 8-24-8, where ``nbl_core`` asserts that init and output never take the port in one cycle.
+   * - 87
+     - The whole-block timing paragraph put the prefix tree in the glue of ``nbl_top`` while the unit list places ``nbl_ctrl_out`` in ``nbl_core``.
+     - low
+     - The paragraph now says that the row of the timing report covers the logic outside the listed units, which includes ``nbl_ctrl_out``.
+     - ``make synth SYN_GF_PMAX=8 SYN_NM=24`` (its path report names ``u_core/u_out``).
+   * - 88
+     - The added cycle slows each beat of output at GF(256), which the text stated only for two pipelines, and the figure given there (95 cycles) did not match the 79 output beats of the default code.
+     - low
+     - Both places now give about 79 cycles for the 79 beats, and the GF(256) bullet says that the output still runs ahead of the init that trails it.
+     - ``throughput256`` and ``throughput256_g64`` in ``make test_top256`` (31,381 and 30,626 cycles per codeword with the stage).
+   * - 89
+     - The init rule said in one place that row r waits until the output has read row r and in another until it has received it, 4 cycles apart at GF(256).
+     - low
+     - The rule now says received (the response), which is what ``nbl_out`` gives as its frontier.
+     - ``make test_top256`` and ``make test_top`` (``nbl_symllr`` asserts that no row is issued before the output has received it).
+   * - 90
+     - The init text gave 9 cycles for a channel vector through the lane, which is 12 at P = 8.
+     - low
+     - The text now names INIT_LAT (9, or 12 at P > 6).
+     - ``make test_vnu`` at 8-24-8.
+   * - 91
+     - "P > 6" for the count stage did not say whether the build's GF_PMAX or the compile's envelope decides it, and a compile with envelope 8 and GF_PMAX 6 would change the default latency.
+     - low
+     - The stage follows CFG.GF_PMAX, and ``nbl_top`` and ``nbl_core`` refuse at elaboration a compile whose envelope differs from max(6, GF_PMAX) (row 78), so that compile does not exist.
+     - ``make elab`` and ``make lint`` (builds 8-24-8 and 4-24-8).
+   * - 92
+     - The default build's figures were measured on 63bd40c, before the count stage, so they are not tied to the changed RTL.
+     - low
+     - The stage is generated only when GF_PMAX exceeds 6. ``make synth`` of the default build was run again on the RTL with the stage (README, section Measured results).
+     - ``make synth`` of the default build, ``make test_core`` at 8-16-6 (output reads answer after 3 cycles, asserted in ``nbl_ctrl_out``).
