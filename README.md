@@ -269,7 +269,7 @@ measured yet (see Known issues).
 | top-level tests | 13 of 13 pass, bit-exact with the model, with the cover points `nm_eff_below_nm`, `ties_all_256`, `rank_below_p` (103 hits in `rank256`) and the decodes of each field hit | every test passes | `make test_top256` |
 | cover properties of the design over the 7 runs of `make test_top256_ci` | 10,756 hits of `stored_below_nm`, 3,377 of `rank_below_8` (103 in `rank256`), 126 of `tied_all_256`, and 2, 1, 2, 2 and 30 decode jobs of GF(16) to GF(256) | each hit | `make test_top256_ci` |
 | RTL line and branch coverage over the same 7 runs | 97.9% of lines (3,461 of 3,537), 96.9% of branches (1,329 of 1,371), with the register stage of `nbl_ctrl_out` | 90% | `make coverage` |
-| replay of model frames | 4 frames of `g256_r56` at 4.0 dB, seed 7, all bit-exact (a 200-frame replay was not run) | RTL bit-exact with the model | `make sim TEST=awgn_decode CODE=g256_r56 EBN0=4.0 FRAMES=4 SEED=7` |
+| replay of model frames | 200 frames of `g256_r56` at 3.75 dB, seed 7, in 4 runs of 50: all 200 bit-exact with the model, FER 0.41 for the RTL and the model (82 of 200), 0 undetected errors for both, 256 checks passed; 67 minutes in all on a loaded machine (273 s build, runs of 59 to 62 minutes, over the default `TOPTB_TIMEOUT` of 3,600 s, so the command raises it). A first replay of the same frames was bit-exact on every frame too, but its interrupt check failed in 2 of 4 runs, because the testbench read `INT_STATUS` before the write response of the first completion record had arrived; the testbench now waits for it | RTL bit-exact with the model | `make sim TEST=awgn_decode CODE=g256_r56 EBN0=3.75 FRAMES=200 SEED=7 SIM_JOBS=4 TOPTB_TIMEOUT=10800` |
 | Eb/N0 at FER 1e-2, floating-point Min-max and fixed point as specified | 3.874 dB and 3.934 dB, gap 0.060 dB (5,000 frames per point, float at 3.8125 and 3.9375 dB, fixed at 3.875 and 4.0 dB, 1,022 s and 1,205 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4` |
 | the same on `g128_r56` | 3.805 dB and 3.858 dB, gap 0.053 dB (5,000 frames per point, float at 3.75, 3.8125 and 3.875 dB, fixed at 3.8125, 3.875 and 3.9375 dB, 520 s and 802 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g128_r56 ACC_MODELS=float ACC_EBN0="3.75 3.8125 3.875" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g128_r56 ACC_MODELS=fixed ACC_EBN0="3.8125 3.875 3.9375" ACC_PROCESSES=4` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.496 dB and 4.834 dB, gap 0.338 dB (5,000 frames per point, float at 4.4375 and 4.5625 dB, fixed at 4.8125 and 4.9375 dB, 926 s and 1,056 s on 4 processes), a miss (see Known issues) | within 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="4.4375 4.5625" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="4.8125 4.9375" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"` |
