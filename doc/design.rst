@@ -530,10 +530,11 @@ chunk counts and their chain into the first prefix register of the output
 reads, with 2.350 ns of logic. Synthesized alone with 0.5 ns of input delay,
 the unit had shown +0.860 ns, because that delay is shorter than the output
 delay of the RAM macro.
-``make synth`` of the default build on 63bd40c gave 893,668 cells,
-112,595 um2, 91,909 flop bits and 374,592 bits of SRAM with +0.661 ns of
-slack, against 896,829 cells, 112,850 um2 and the same flop and SRAM bits on
-the RTL of release 1.1 with the same flow.
+``make synth`` of the default build on cf8fda0, with the count stage, gave
+890,912 cells, 112,302 um2, 91,909 flop bits and 374,592 bits of SRAM with
++0.661 ns of slack, against 893,668 cells and 112,595 um2 on 63bd40c and
+896,829 cells and 112,850 um2 on the RTL of release 1.1, each with the same
+flop and SRAM bits and the same flow.
 
 Memories
 ~~~~~~~~

@@ -702,5 +702,5 @@ widened. The README lists which tests fail today.
    * - 92
      - The default build's figures were measured on 63bd40c, before the count stage, so they are not tied to the changed RTL.
      - low
-     - The stage is generated only when GF_PMAX exceeds 6. ``make synth`` of the default build was run again on the RTL with the stage (README, section Measured results).
+     - The stage is generated only when GF_PMAX exceeds 6. ``make synth`` of the default build on cf8fda0, with the stage, gave 890,912 cells, 112,302 um2, 91,909 flop bits, 374,592 SRAM bits and +0.661 ns, so the default netlist did not grow (README, section Measured results).
      - ``make synth`` of the default build, ``make test_core`` at 8-16-6 (output reads answer after 3 cycles, asserted in ``nbl_ctrl_out``).

@@ -173,7 +173,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | `nbl_code` | 18,700 cells, 2,436 um2, 2,440 flop bits (before: 63,371 cells, 7,234 um2, 5,535 flop bits) | | `make synth SYN_TOP=nbl_code` |
 | `nbl_dma` | 48,028 cells, 6,342 um2, 6,669 flop bits (before the buffers were sized: 78,077 cells, 10,449 um2, 12,121 flop bits) | | `make synth SYN_TOP=nbl_dma` |
 | worst setup slack at 400 MHz, slow corner, every unit synthesized alone | +0.816 ns (`nbl_vnu`) | 0 or more | `make synth SYN_TOP=<unit>` |
-| whole block `nbl_top` at 400 MHz, slow corner | 893,668 cells, 112,595 um2, 91,909 flop bits, 12 RAM macros and 374,592 bits of SRAM on 63bd40c (the RTL with the GF(256) build as a build option), worst setup slack +0.661 ns, longest stage 1.628 ns of logic (`nbl_perm`), against 896,829 cells, 112,850 um2, the same flop bits, RAM macros and SRAM bits and +0.662 ns on c0cf784 (release 1.1) with the same flow, so the default netlist did not grow; 896,738 cells, 112,839 um2, 91,909 flop bits and 12 RAM macros on 5fa41d6 (the RTL with the second pipeline as a build option), worst setup slack +0.662 ns, longest stage 1.618 ns of logic (`nbl_vnu`); 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the RTL of release 1.0, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
+| whole block `nbl_top` at 400 MHz, slow corner | 890,912 cells, 112,302 um2, 91,909 flop bits, 12 RAM macros and 374,592 bits of SRAM on cf8fda0 (the RTL with the count stage of the GF(256) output reads, which the default build does not elaborate), worst setup slack +0.661 ns, longest stage 1.628 ns of logic (`nbl_perm`); 893,668 cells, 112,595 um2 and the same flop and SRAM bits on 63bd40c (the RTL with the GF(256) build as a build option), worst setup slack +0.661 ns, longest stage 1.628 ns of logic (`nbl_perm`), against 896,829 cells, 112,850 um2, the same flop bits, RAM macros and SRAM bits and +0.662 ns on c0cf784 (release 1.1) with the same flow, so the default netlist did not grow; 896,738 cells, 112,839 um2, 91,909 flop bits and 12 RAM macros on 5fa41d6 (the RTL with the second pipeline as a build option), worst setup slack +0.662 ns, longest stage 1.618 ns of logic (`nbl_vnu`); 901,616 cells, 113,219 um2, 91,909 flop bits and 12 RAM macros on the RTL of release 1.0, worst setup slack +0.669 ns, longest stage 1.617 ns of logic (`nbl_perm`) (before the code-slot and DMA changes: 959,830 cells, 120,307 um2, 100,163 flop bits, +0.687 ns) | slack 0 or more | `make synth` |
 | longest stage logic, slow corner | 1.474 ns (`nbl_vnu`) with every unit alone, 1.617 ns (`nbl_perm`) inside the block | about 1.6 ns | `make synth SYN_TOP=<unit>`, `make synth` |
 | layout of one unit, WC and BC | passed by every unit: at full size by `nbl_ctrl`, `nbl_out`, `nbl_enc`, `nbl_ratemat`, `nbl_symllr`, `nbl_cnu` (one lane), `nbl_app` and `nbl_code`, and at reduced builds by `nbl_vnu` (one lane), `nbl_perm`, `nbl_dma` and `nbl_host`; 0 DRC, 0 unrouted nets, worst setup +341.0 ps (`nbl_vnu` at WC), worst hold +10.0 ps (`nbl_ratemat` at BC); the layout of `nbl_cnu` was run on earlier RTL (see Known issues) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` with the builds of the design chapter (sections Layout and Reduced builds) |
 | whole-block netlist at gate level, RTL of release 1.0 | reset from X: every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles; one decode and one encode of `g16_z8_r1`: both jobs match the model (12 checks), done at cycles 1,570 and 1,605, 1,941 cycles in all, the same 32 lines of events, bus cover counts and cycle count as the RTL | control outputs known, jobs as in RTL | `make gate_reset`, `make gate_test` (which runs `make gate_rtl` and compares) |
