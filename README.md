@@ -253,8 +253,8 @@ Build `CFG_GF256` (LANES = 8, NM = 24, GF_PMAX = 8, PIPES = 1), compiled with
 `NBL_GF_PMAX=8`, on the GF(256) reference code `g256_r56` (the default
 code's shape over GF(256): Z = 63, 4 x 24 base, 90 circulants, 1,512
 symbols, rate 5/6) unless a row names another code. The build is not yet a
-release, and the figures of its closure other than accuracy are not
-measured yet (see Known issues).
+release: its gate-level runs and most layouts of its changed units are not
+done (see Known issues).
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
@@ -286,24 +286,24 @@ measured yet (see Known issues).
 | whole-block netlist at gate level | not run: the Icarus build of the reset check was killed at 24.1 GB and the Verilator build of the test outgrew the machine (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 
 Area by unit in the whole GF(256) block of that run, in um2 of standard
-cells, beside the default build's (section Measured results):
+cells, beside the default build's on cf8fda0 (section Measured results):
 
 | unit | GF(256) build | default build |
 |---|---|---|
-| `nbl_vnu`, 8 lanes | 207,321 | 45,024 |
+| `nbl_vnu`, 8 lanes | 207,321 | 44,679 |
 | `nbl_cnu`, 8 lanes | 117,096 | 29,341 |
 | `nbl_perm` | 28,661 | 9,384 |
 | `nbl_host` | 11,424 | 10,498 |
 | `nbl_dma` | 6,196 | 6,250 |
 | `nbl_ctrl` | 3,403 | 2,760 |
-| `nbl_ctrl_out` (the output reads of `nbl_core`) | 6,699 | inside the glue of 4,191 |
+| `nbl_ctrl_out` (the output reads of `nbl_core`) | 6,699 | inside the glue of 4,209 |
 | `nbl_symllr` | 3,985 | 1,265 |
-| `nbl_code` | 2,426 | 2,347 |
+| `nbl_code` | 2,426 | 2,382 |
 | `nbl_enc` | 1,173 | 816 |
 | `nbl_ratemat` | 481 | 447 |
 | `nbl_out` | 238 | 230 |
 | `nbl_app` | 44 | 45 |
-| whole block | 395,626 | 112,595 |
+| whole block | 395,626 | 112,302 |
 
 The fixed point at p = 7 and 8 uses the channel rule of GF(64), a sum that
 saturates at SAT without scaling, because a halved sum gave a higher FER in
