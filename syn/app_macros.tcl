@@ -35,20 +35,35 @@ set master [[lindex $macros 0 0] getMaster]
 set width [expr {double([$master getWidth]) / $dbu}]
 set height [expr {double([$master getHeight]) / $dbu}]
 
-# Put half the banks side by side in each half of the array
-set banks_across [expr {($banks + 1) / 2}]
-set array_columns [expr {$banks_across * $columns}]
-set array_tiers [expr {(($banks + $banks_across - 1) / $banks_across) * $rows}]
+# Put half the banks side by side in each half of the array, or fewer across when that array is wider
+# than the core, as the wider words of the GF(256) build make it
+set core [$block getCoreArea]
+set core_w [expr {([$core xMax] - [$core xMin]) / double($dbu)}]
+set core_h [expr {([$core yMax] - [$core yMin]) / double($dbu)}]
 set pair_w [expr {2 * $width + $channel + $back_gap}]
-set array_w [expr {($array_columns / 2) * $pair_w + ($array_columns % 2) * ($width + $back_gap) - $back_gap}]
-set array_h [expr {$array_tiers * ($height + $tier_gap) - $tier_gap}]
+
+proc array_size {banks banks_across rows columns width height pair_w back_gap tier_gap} {
+  set array_columns [expr {$banks_across * $columns}]
+  set array_tiers [expr {(($banks + $banks_across - 1) / $banks_across) * $rows}]
+  set array_w [expr {($array_columns / 2) * $pair_w + ($array_columns % 2) * ($width + $back_gap) - $back_gap}]
+  set array_h [expr {$array_tiers * ($height + $tier_gap) - $tier_gap}]
+  return [list $array_columns $array_tiers $array_w $array_h]
+}
+
+set banks_across [expr {($banks + 1) / 2}]
+lassign [array_size $banks $banks_across $rows $columns $width $height $pair_w $back_gap $tier_gap] \
+  array_columns array_tiers array_w array_h
+while {$array_w > $core_w && $banks_across > 1} {
+  set banks_across [expr {($banks_across + 1) / 2}]
+  lassign [array_size $banks $banks_across $rows $columns $width $height $pair_w $back_gap $tier_gap] \
+    array_columns array_tiers array_w array_h
+}
 
 # Centre the array in the core
-set core [$block getCoreArea]
 set x0 [expr {([$core xMin] + [$core xMax]) / 2.0 / $dbu - $array_w / 2.0}]
 set y0 [expr {([$core yMin] + [$core yMax]) / 2.0 / $dbu - $array_h / 2.0}]
 if {$x0 < [$core xMin] / double($dbu) || $y0 < [$core yMin] / double($dbu)} {
-  error "app_macros: array of ${array_w} x ${array_h} um larger than the core"
+  error "app_macros: array of ${array_w} x ${array_h} um larger than the core of ${core_w} x ${core_h} um"
 }
 
 # Place each macro, the left column of a pair mirrored so that its pins face the channel
