@@ -280,7 +280,8 @@ done (see Known issues).
 | mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more drawn were proved equivalent and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | not measured: a run of b19dedf was stopped after 79 minutes in its top-level tests, with the 6-core run beside it, and the core and staging tests at LANES 4 then left CI | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | 141 minutes (8,489 s), of which the test step 7,954 s and the mutant step 533 s, on 2adac9a, with the whole-block synthesis, the accuracy runs, a replay and gate-level builds sharing cores 0 and 1 for its first 100 minutes, so the time is not that of a 2-core machine. Every step passed except formal, whose task `progress2slow` had not finished when its 1,500 s time-out ended it (see Known issues) | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores | not measured on the present tree; the CI run of 481a024 (before the count stage, the GF(256) mutant rows and coverage) passed in 1,554 s | at most 30 minutes on 8 cores | `.ci/run` |
 | whole block `nbl_top`, slow corner | 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | test `gate` on the RTL with `NBL_GATE`, the reference for the netlist | the first decode and the first encode of `nm24_g256_z8_r1` (code `g256_z8_r1`, jobs 0 and 6) both match the model (12 checks), done at cycles 3,347 and 3,380, 3,727 cycles in all, 43 lines of events, bus cover counts and cycle count to compare, on 2adac9a (with the count stage of the output reads) | | `make gate_rtl GATE_GF_PMAX=8 GATE_NM=24` |
 | whole-block netlist at gate level | not run: the Icarus build of the reset check was killed at 24.1 GB and the Verilator build of the test outgrew the machine (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
@@ -366,6 +367,12 @@ or a weakness found by a probe.
   GATE_NM=24` held 14.2 GB in its parent Verilator process before the
   lane blocks had started, so it was stopped. The RTL side of the comparison
   (`make gate_rtl GATE_GF_PMAX=8 GATE_NM=24`) passes.
+- The 2-core CI time of the GF(256) build is not known. A `.ci/run` pinned to
+  2 cores took 141 minutes while other work shared those cores for its first
+  100 minutes, and in that run the proof `progress2slow` of `formal_host`,
+  which runs beside the tests, did not finish within its 1,500 s time-out.
+  The time-out is now 5,400 s when make sees 2 cores or fewer, which no run
+  has tried yet.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
 - Stages of the `nbl_vnu` lane hold up to 1.742 ns of logic at GF_PMAX 8
