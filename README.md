@@ -350,7 +350,13 @@ Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
 - The GF(256) build is not closed: the layouts of its changed units and its
-  gate-level runs have not been done. Its line and branch coverage is
+  gate-level runs have not been done. A layout of `nbl_app` at the GF(256)
+  build (`make pnr PNR_TOP=nbl_app PNR_GF_PMAX=8 PNR_NM=24`) stopped in
+  clock-tree synthesis, where hold repair reached the flow's buffer limit
+  after 10,051 buffers, once its 112 macros had been stacked in 8 tiers to
+  fit the core. Layouts of `nbl_symllr` and `nbl_ctrl` at the GF(256) build
+  had not left detailed routing (2,140 violations in the third iteration for
+  `nbl_symllr`) when the work stopped, and give no result. Its line and branch coverage is
   measured over the 7 runs of `make test_top256_ci` only, and the 6 long
   runs of `make test_top256` are not merged into it.
 - With one punctured block column of `g256_r56` the fixed point as specified
