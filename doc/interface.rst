@@ -391,8 +391,8 @@ and ``MAJOR`` and accept any ``MINOR``.
    * - ``CODE_GEOM``, ``SLOT_GEOM[s]``
      - 3:0
      - ``P``
-     - field exponent p (q = 2^p). Bit 3 is held only in builds with
-       GF_PMAX = 8. Other builds ignore it and read it as 0
+     - field exponent p (q = 2^p). Every build holds all four bits, and a
+       commit refuses a p outside 4 to GF_PMAX with reason FIELD
    * -
      - 13:8
      - ``Z``
@@ -453,8 +453,9 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 15:8
      - ``EXPONENT``
      - coefficient exponent e (the entry is alpha^e). Bits 15:14 are held
-       only in builds with GF_PMAX = 8. Other builds ignore them and read
-       them as 0
+       only in builds with GF_PMAX = 8. In other builds a write that sets
+       either of them stores e as 63, which reads back as 63 and which a
+       commit refuses with reason RANGE
    * -
      - 20:16
      - ``COLUMN``
@@ -816,8 +817,9 @@ has finished and see the new code if the commit succeeded.
      - a job in the job table names the slot
    * - 2
      - FIELD
-     - p is below 4 or above GF_PMAX (6 in the default build, 8 in the
-       GF(256) build)
+     - p, read from all four bits of ``CODE_GEOM.P``, is below 4 or above
+       GF_PMAX (6 in the default build, 8 in the GF(256) build), so a
+       default build refuses p = 12 to 15 as well
    * - 3
      - CIRCULANT
      - Z is below LANES (Z is at most 63 by its width)
