@@ -352,7 +352,13 @@ at PIPES = 2), ``load_cpl_full`` submits that many and four more, and
        FIELD and sets ``INT_STATUS.LOAD``, ``SLOT_GEOM[2]`` stays 0, and a
        DECODE and an ENCODE on slot 2 end BAD_CODE without moving data. The
        same table committed over the GF(64) code of slot 1 is refused with
-       FIELD, and the slot keeps its code and decodes with it
+       FIELD, and the slot keeps its code and decodes with it. A good GF(16)
+       table with p of 12 to 15 is refused with FIELD on both slots, and jobs
+       after it end BAD_CODE on slot 2 and decode with the GF(64) code on
+       slot 1. The g256_r56 words committed at p = GF_PMAX are refused with
+       RANGE at the first entry whose exponent, with bit 14 or 15 stored as
+       63, is q - 1 or above. ``CODE_DATA`` must read the first eight
+       entries back under the same rule, and slot 1 still decodes
      -
    * - ``layer_hazard``
      - every job of the one-layer codes with Z = LANES (GF(16) with dc = 4
@@ -1097,6 +1103,21 @@ core. At PIPES = 2 it also fails unless a core finished before a core with an
 older decode and a decode went to an empty core while ``nbl_out`` read the
 other. At seed 1 the two-core build saw 10 decodes finish before an older one
 and 2 dispatches to an empty core beside an output read.
+
+Every build of ``make test_host`` also commits a good GF(16) table with each
+p from GF_PMAX + 1 to 15 into slots 0 and 1, which hold codes, and into the
+empty slot 2 where it is built. Each commit must end BAD_CODE with reason
+FIELD and leave ``SLOT_GEOM`` and the slot geometry seen by the cores as they
+were. Jobs on slots 0 and 1 then stage with the Z of their old codes, and a
+job on slot 2 ends BAD_CODE without staging. The low three bits of p
+name a field that the build takes for p of 12 to 14, so only the upper bit
+makes these commits fail. ``CODE_GEOM.P`` must read back
+all four bits. Below GF_PMAX 8, exponents 0x40, 0x80, 0xC5 and 0xFE written
+to ``CODE_DATA`` must read back as 63 and 0x3E as written, and an entry
+written with bit 14 or 15 set must be refused with RANGE at every p from 4
+to GF_PMAX. The GF(256) build (8-24-8) must read every exponent back as
+written, refuse 0x85 at p = 7 with RANGE and take 0xC5 at p = 8, after which
+a job on that slot stages with the new code.
 
 The build with two slots also checks what a smaller build refuses: a commit
 into slot 2 or 3 (reason SLOT), a table of 49 entries (reason ENTRIES, also

@@ -1212,10 +1212,10 @@ module tb_host #(
     write_ok(CODE_INDEX, SLOT_ENTRIES - 1);
     expect_reg(CODE_DATA, entry(1, 2, 3, 4));
 
-    // Keep the exponent bits of the field envelope, 6 or 8
+    // Keep exponent bits 15:14 at GF_PMAX 8, and store 63 for them below
     write_ok(CODE_DATA, entry(1, 2, 200, 4));
     write_ok(CODE_INDEX, SLOT_ENTRIES - 1);
-    expect_reg(CODE_DATA, entry(1, 2, 200 % (1 << nbl_pkg::EXP_W), 4));
+    expect_reg(CODE_DATA, entry(1, 2, (PMAX == 8) ? 200 : 63, 4));
     write_ok(CTRL, 32'h1);
     write_refused(SQ_BASE, SQ_ADDR);
     write_ok(CTRL, 32'h0);
@@ -1459,6 +1459,97 @@ module tb_host #(
     wait_idle();
   endtask
 
+  // A p above GF_PMAX in any of the four bits of CODE_GEOM.P, and exponent bits 15:14
+  task automatic test_field_bits();
+    logic [31:0] entries[$];
+    logic [31:0] altered[$];
+    logic [31:0] geom_old;
+    logic [7:0] written[$];
+    geom_t port_before;
+    int unsigned field_slots;
+    $display("tb_host: p above GF_PMAX %0d and exponent bits 15:14", PMAX);
+    small_code(entries);
+    wait_idle();
+
+    // Read back all four bits of CODE_GEOM.P
+    for (int p = 0; p < 16; p++) begin
+      write_ok(CODE_GEOM, {2'b0, 6'd4, 4'b0, 4'd1, 2'b0, 6'd8, 4'b0, 4'(p)});
+      expect_reg(CODE_GEOM, {2'b0, 6'd4, 4'b0, 4'd1, 2'b0, 6'd8, 4'b0, 4'(p)});
+    end
+
+    // Refuse every p from GF_PMAX + 1 to 15 with FIELD on a loaded and an empty slot. The table
+    // is a good GF(16) code, so only the upper bits of p are wrong.
+    field_slots = (BUILT_SLOTS > 2) ? 3 : BUILT_SLOTS;
+    for (int p = PMAX + 1; p < 16; p++) begin
+      $display("tb_host: commit of p = %0d into slots 0 to %0d", p, field_slots - 1);
+      for (int unsigned s = 0; s < field_slots; s++) begin
+        read_reg(SLOT_GEOM + 12'(4 * s), geom_old);
+        port_before = slot_geom[s];
+        load_code(2'(s), 4'(p), 8, 1, 4, entries, LOAD_BAD, 2, 0);
+        expect_reg(SLOT_GEOM + 12'(4 * s), geom_old);
+        check(slot_geom[s] == port_before, $sformatf(
+              "slot %0d keeps its code after the commit of p = %0d", s, p));
+        write_ok(INT_STATUS, 32'h4);
+      end
+    end
+
+    // Jobs on the slots decode with their old codes, and one on the empty slot ends BAD_CODE
+    $display("tb_host: jobs on the slots of the refused commits");
+    submit(8'd0, 0, 16'h0380);
+    submit(8'd0, 1, 16'h0381);
+    if (field_slots > 2) submit(8'd0, 2, 16'h0382);
+    drain();
+    for (int unsigned s = 0; s < 2; s++) begin
+      logic [15:0] tag;
+      tag = 16'h0380 + 16'(s);
+      check(staged_z.exists(tag) && staged_z[tag] == slot_code[s].z, $sformatf(
+            "the job after the refused commits used the old code of slot %0d", s));
+    end
+    if (field_slots > 2)
+      check(!staged_z.exists(16'h0382), "the job on the empty slot 2 moved no data");
+
+    // Write exponents with bit 14 or 15 set and read them back
+    written = '{8'h40, 8'h80, 8'hC5, 8'hFE, 8'h3E};
+    foreach (written[i]) begin
+      logic [7:0] held;
+      held = (PMAX == 8 || written[i][7:6] == 2'b00) ? written[i] : 8'd63;
+      write_ok(CODE_INDEX, 32'(i));
+      write_ok(CODE_DATA, entry(0, 2, written[i], 5));
+      write_ok(CODE_INDEX, 32'(i));
+      $display("tb_host: exponent 0x%02x written, 0x%02x expected back", written[i], held);
+      expect_reg(CODE_DATA, entry(0, 2, held, 5));
+    end
+
+    // Commit those exponents: 63 is refused with RANGE at every p below 8, GF_PMAX 8 keeps them
+    if (PMAX < 8) begin
+      for (int p = 4; p <= PMAX; p++) begin
+        altered = entries;
+        altered[1] = entry(0, 2, (p == 4) ? 8'h45 : 8'h80, 5);
+        $display("tb_host: commit at p = %0d of exponent 0x%02x, stored as 63", p,
+                 altered[1][15:8]);
+        read_reg(SLOT_GEOM + 12'h4, geom_old);
+        load_code(1, 4'(p), 8, 1, 4, altered, LOAD_BAD, 9, 1);
+        expect_reg(SLOT_GEOM + 12'h4, geom_old);
+        write_ok(INT_STATUS, 32'h4);
+      end
+    end else begin
+      altered = entries;
+      altered[1] = entry(0, 2, 8'h85, 5);
+      $display("tb_host: commit at p = 7 of exponent 0x85, held as written");
+      load_code(1, 7, 8, 1, 4, altered, LOAD_BAD, 9, 1);
+      write_ok(INT_STATUS, 32'h4);
+      altered[1] = entry(0, 2, 8'hC5, 5);
+      $display("tb_host: commit at p = 8 of exponent 0xc5 into slot 2");
+      load_code(2, 8, 8, 1, 4, altered, LOAD_OK);
+      write_ok(INT_STATUS, 32'h4);
+      submit(8'd0, 2, 16'h0383);
+      drain();
+      check(staged_z.exists(16'h0383) && staged_z[16'h0383] == 6'd8,
+            "a job on slot 2 used the GF(256) code with exponent 0xc5");
+    end
+    wait_idle();
+  endtask
+
   task automatic test_commit_rules();
     logic [31:0] entries[$];
     logic [31:0] status;
@@ -1662,6 +1753,7 @@ module tb_host #(
     test_code_loading();
     test_jobs();
     test_job_errors();
+    test_field_bits();
     test_commit_rules();
     test_ring_errors();
     test_cores();

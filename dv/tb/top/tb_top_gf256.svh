@@ -37,7 +37,7 @@ localparam real THROUGHPUT_TOLERANCE = 0.02;
 localparam int unsigned SHORT256_SYMBOLS = 40;
 
 // The GF(256) reference code on a build without GF(256): the commit is refused for its field, and jobs on the
-// slot end BAD_CODE without moving data
+// slot end BAD_CODE without moving data. A p of 12 to 15 is refused the same way.
 task automatic test_gf256_refused();
   int c;
   int encodes;
@@ -46,6 +46,10 @@ task automatic test_gf256_refused();
   logic [31:0] value;
   logic [31:0] table_words[$];
   logic [31:0] geom_words[$];
+  logic [31:0] small_words[$];
+  logic [31:0] field_geom;
+  logic [7:0] stored;
+  int first_range;
   expect_t entry;
   string table_file;
   nbl_init();
@@ -98,6 +102,62 @@ task automatic test_gf256_refused();
   entry = sb.prepare_job(sb.job_of(c, 3), 2);
   entry.status = BAD_CODE;
   launch(entry);
+  nbl_drain();
+
+  // Commit a good GF(16) table with p of 12 to 15, whose low three bits name GF(16) to GF(128)
+  small_words.delete();
+  for (int unsigned i = 0; i < sb.cases[encodes].table_count; i++)
+    small_words.push_back(sb.table_words[sb.cases[encodes].table_at+i]);
+  for (int unsigned p = 12; p <= 15; p++) begin
+    note($sformatf(
+         "commit of the GF(16) table with p = %0d into the empty slot 2 and over slot 1", p));
+    field_geom = {sb.cases[encodes].geom[31:4], 4'(p)};
+    refused_commit($sformatf("p = %0d into the empty slot 2", p), 2, field_geom, small_words,
+                   small_words.size(), 2, 0, 1'b0);
+    refused_commit($sformatf("p = %0d over the GF(64) code of slot 1", p), 1, field_geom,
+                   small_words, small_words.size(), 2, 0, 1'b0);
+  end
+  reg_read(REG_SLOT_GEOM + 12'd8, value);
+  check(value == 0, $sformatf("SLOT_GEOM[2] stays empty after p of 12 to 15 (%h)", value));
+  reg_read(REG_SLOT_GEOM + 12'd4, value);
+  check(value == geom_before, $sformatf(
+        "slot 1 keeps its GF(64) code after p of 12 to 15 (%h, was %h)", value, geom_before));
+
+  // Jobs after those commits: the empty slot refuses them and slot 1 decodes with its code
+  note("DECODE and ENCODE on slot 2 and a DECODE on slot 1 after the commits of p = 12 to 15");
+  entry = sb.prepare_job(sb.job_of(encodes, 0), 2);
+  entry.status = BAD_CODE;
+  launch(entry);
+  entry = sb.prepare_job(sb.job_of(c, 4), 2);
+  entry.status = BAD_CODE;
+  launch(entry);
+  launch(sb.prepare_job(sb.job_of(c, 1), 1));
+  nbl_drain();
+
+  // Commit the g256_r56 words at p = GF_PMAX. An exponent with bit 14 or 15 set is stored as 63,
+  // so the first entry with an exponent of q - 1 or above is refused with RANGE.
+  first_range = -1;
+  foreach (table_words[i]) begin
+    stored = (table_words[i][15:14] != 2'b00) ? 8'd63 : table_words[i][15:8];
+    if (first_range < 0 && int'(stored) >= (1 << PMAX) - 1) first_range = i;
+  end
+  check(first_range >= 0, "the g256_r56 table holds an exponent that GF_PMAX cannot take");
+  note($sformatf(
+       "commit of the g256_r56 words at p = %0d over slot 1, RANGE expected at entry %0d",
+       PMAX,
+       first_range
+       ));
+  field_geom = {geom_words[0][31:4], 4'(PMAX)};
+  refused_commit($sformatf("g256_r56 words at p = %0d", PMAX), 1, field_geom, table_words,
+                 table_words.size(), 9, first_range, 1'b1);
+  for (int unsigned i = 0; i < 8 && i < table_words.size(); i++) begin
+    stored = (table_words[i][15:14] != 2'b00) ? 8'd63 : table_words[i][15:8];
+    reg_write(REG_CODE_INDEX, i);
+    reg_read(REG_CODE_DATA, value);
+    check(value == {table_words[i][31:16], stored, table_words[i][7:0]}, $sformatf(
+          "CODE_DATA entry %0d reads %h for the written %h", i, value, table_words[i]));
+  end
+  launch(sb.prepare_job(sb.job_of(c, 5), 1));
   nbl_drain();
   end_checks();
 endtask
