@@ -54,7 +54,6 @@ module nbl_host_slots #(
   import nbl_pkg::EDGES_MAX;
   import nbl_pkg::REG_W;
   import nbl_pkg::RING_W;
-  import nbl_pkg::geom_t;
   import nbl_pkg::entry_t;
 
   localparam int unsigned LANES = CFG.LANES;
@@ -71,12 +70,15 @@ module nbl_host_slots #(
 
   // Register fields, as bit positions of the register words
   localparam int unsigned GEOM_P_LSB = 0;
+  localparam int unsigned GEOM_P_W = 4;
   localparam int unsigned GEOM_Z_LSB = 8;
   localparam int unsigned GEOM_ROWS_LSB = 16;
   localparam int unsigned GEOM_COLS_LSB = 24;
   localparam int unsigned GEOM_VALID_BIT = 31;
   localparam int unsigned DATA_SHIFT_LSB = 0;
   localparam int unsigned DATA_EXP_LSB = 8;
+  localparam int unsigned DATA_EXP_W = 8;
+  localparam int unsigned DATA_EXP_SATURATED = 63;
   localparam int unsigned DATA_COL_LSB = 16;
   localparam int unsigned DATA_ROW_LSB = 24;
   localparam int unsigned LOAD_STATE_LSB = 0;
@@ -123,13 +125,20 @@ module nbl_host_slots #(
     REASON_SLOT = 4'd14
   } reason_e;
 
+  // Geometry as written to CODE_GEOM, with every bit of P
+  typedef struct packed {
+    logic [GEOM_P_W-1:0]    p;
+    logic [Z_W-1:0]         z;
+    logic [ROW_COUNT_W-1:0] rows;
+    logic [COL_COUNT_W-1:0] cols;
+    logic [CIRC_W-1:0]      entries;
+  } code_geom_t;
+
   // Shadow table
-  // The valid flag of the shadow geometry is never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  geom_t                          shadow_geom;
-  /* verilator lint_on UNUSEDSIGNAL */
+  code_geom_t                     shadow_geom;
   entry_t      [     ENTRIES-1:0] shadow_table;
   logic        [      CIRC_W-1:0] code_index;
+  logic        [       EXP_W-1:0] data_exponent;
 
   // Commit
   load_state_e                    state;
@@ -163,6 +172,14 @@ module nbl_host_slots #(
   reason_e                        entry_reason;
   logic        [       ROW_W-1:0] missing_row;
 
+  // Store an exponent wider than the build holds as 63, which every field refuses as out of range
+  if (EXP_W < DATA_EXP_W) begin : gen_exponent_saturate
+    assign data_exponent = (code_wdata[DATA_EXP_LSB+EXP_W+:DATA_EXP_W-EXP_W] != '0) ?
+        EXP_W'(DATA_EXP_SATURATED) : code_wdata[DATA_EXP_LSB+:EXP_W];
+  end else begin : gen_exponent_held
+    assign data_exponent = code_wdata[DATA_EXP_LSB+:EXP_W];
+  end
+
   // Decode register writes into the shadow table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,7 +188,7 @@ module nbl_host_slots #(
       code_index   <= '0;
     end else begin
       if (code_geom_we) begin
-        shadow_geom.p <= code_wdata[GEOM_P_LSB+:FIELD_W];
+        shadow_geom.p <= code_wdata[GEOM_P_LSB+:GEOM_P_W];
         shadow_geom.z <= code_wdata[GEOM_Z_LSB+:Z_W];
         shadow_geom.rows <= code_wdata[GEOM_ROWS_LSB+:ROW_COUNT_W];
         shadow_geom.cols <= code_wdata[GEOM_COLS_LSB+:COL_COUNT_W];
@@ -184,7 +201,7 @@ module nbl_host_slots #(
           shadow_table[i] <= '{
               row: code_wdata[DATA_ROW_LSB+:ROW_W],
               column: code_wdata[DATA_COL_LSB+:COL_W],
-              exponent: code_wdata[DATA_EXP_LSB+:EXP_W],
+              exponent: data_exponent,
               shift: code_wdata[DATA_SHIFT_LSB+:Z_W]
           };
         end
@@ -203,7 +220,7 @@ module nbl_host_slots #(
 
   always_comb begin
     geometry_reason = REASON_NONE;
-    if (shadow_geom.p < FIELD_W'(nbl_pkg::GF_PMIN) || 32'(shadow_geom.p) > CFG.GF_PMAX)
+    if (shadow_geom.p < GEOM_P_W'(nbl_pkg::GF_PMIN) || 32'(shadow_geom.p) > CFG.GF_PMAX)
       geometry_reason = REASON_FIELD;
     else if (32'(shadow_geom.z) < LANES) geometry_reason = REASON_CIRCULANT;
     else if (shadow_geom.rows == '0 || shadow_geom.rows > ROW_COUNT_W'(ROWS_MAX) ||
@@ -389,7 +406,7 @@ module nbl_host_slots #(
             if (target_slot == SLOT_W'(slot)) begin
               slot_geom[slot] <= '{
                   valid: 1'b1,
-                  p: shadow_geom.p,
+                  p: shadow_geom.p[FIELD_W-1:0],
                   z: shadow_geom.z,
                   rows: shadow_geom.rows,
                   cols: shadow_geom.cols,
@@ -426,12 +443,12 @@ module nbl_host_slots #(
   assign table_wr_entry = scan_entry;
 
   // Format read-back words
-  function automatic logic [REG_W-1:0] geom_word(logic [FIELD_W-1:0] p, logic [Z_W-1:0] z,
+  function automatic logic [REG_W-1:0] geom_word(logic [GEOM_P_W-1:0] p, logic [Z_W-1:0] z,
                                                  logic [ROW_COUNT_W-1:0] rows,
                                                  logic [COL_COUNT_W-1:0] cols);
     logic [REG_W-1:0] word;
     word = '0;
-    word[GEOM_P_LSB+:FIELD_W] = p;
+    word[GEOM_P_LSB+:GEOM_P_W] = p;
     word[GEOM_Z_LSB+:Z_W] = z;
     word[GEOM_ROWS_LSB+:ROW_COUNT_W] = rows;
     word[GEOM_COLS_LSB+:COL_COUNT_W] = cols;
@@ -464,8 +481,8 @@ module nbl_host_slots #(
 
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      slot_geom_word[s] =
-          geom_word(slot_geom[s].p, slot_geom[s].z, slot_geom[s].rows, slot_geom[s].cols);
+      slot_geom_word[s] = geom_word(GEOM_P_W'(slot_geom[s].p), slot_geom[s].z, slot_geom[s].rows,
+                                    slot_geom[s].cols);
       slot_geom_word[s][GEOM_VALID_BIT] = slot_geom[s].valid;
     end
   end
@@ -485,6 +502,9 @@ module nbl_host_slots #(
   assert property (@(posedge clk) disable iff (!rst_n)
       state == LOAD_ACTIVATE |-> shadow_geom.entries <= CIRC_W'(ENTRIES) && 32'(target_slot) < BUILT_SLOTS)
   else $error("nbl_host_slots: slot switched with too many entries or outside the build");
+  assert property (@(posedge clk) disable iff (!rst_n) state == LOAD_ACTIVATE |->
+      shadow_geom.p >= GEOM_P_W'(nbl_pkg::GF_PMIN) && 32'(shadow_geom.p) <= CFG.GF_PMAX)
+  else $error("nbl_host_slots: slot switched to field exponent %0d", shadow_geom.p);
 
   // Write a slot only while no job in the table names it
   assert property (@(posedge clk) disable iff (!rst_n) table_wr_valid |-> !slot_in_use[table_wr_slot] && fetch_idle)
