@@ -585,6 +585,12 @@ table. An entry is read only after the commit that wrote it, so nothing
 depends on its contents after reset. The shadow table stays a separate array
 of ``CFG.SLOT_ENTRIES`` entries with reset, because you can read it back and
 reset clears it.
+The shadow geometry holds all four bits of ``CODE_GEOM.P`` in every build,
+because the commit must refuse p = 12 to 15 in builds below GF(256), while a
+slot keeps only the ``nbl_pkg::FIELD_W`` bits of a p that passed. In those
+builds a ``CODE_DATA`` exponent with bit 14 or 15 set is stored as 63 in the
+6 bits of the shadow entry, and the range check refuses it in every field up
+to GF(64).
 
 The commit writes the storage through the write port, one entry a cycle, and
 only a table that passed every check of the commit. The readers rely on
