@@ -199,9 +199,9 @@ at PIPES = 2), ``load_cpl_full`` submits that many and four more, and
      - reset values, refused writes (read-only registers, partial WSTRB,
        sizes below 2, ring registers while enabled, ``CODE_INDEX`` above 95),
        unmapped offsets, address bits that read 0, ``CODE_DATA``
-       auto-increment and read-back, ``BUILD``, and ``CODE_GEOM.P`` bit 3
-       and ``CODE_DATA.EXPONENT`` bits 15:14, which only a build with
-       GF_PMAX = 8 holds
+       auto-increment and read-back, ``BUILD``, all four bits of
+       ``CODE_GEOM.P``, and ``CODE_DATA.EXPONENT`` bits 15:14, which a build
+       with GF_PMAX below 8 stores as 63
      -
    * - ``awgn_decode``
      - one model frame on the default code at each of 3.0, 3.5 and 4.0 dB

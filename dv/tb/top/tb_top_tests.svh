@@ -1158,19 +1158,19 @@ task automatic test_regs();
   reg_read(REG_CODE_INDEX, value);
   check(value == 94, "a CODE_DATA read does not increment CODE_INDEX");
 
-  // Field bits that only a GF_PMAX 8 build holds
+  // Field bits of the build
   reg_read(REG_BUILD, value);
   check(value == {8'h00, 4'(PIPES), 4'(PMAX), 8'(NM), 8'(LANES)}, $sformatf("BUILD reads %h", value
         ));
   reg_write(REG_CODE_GEOM, 32'h0000_3F08);
   reg_read(REG_CODE_GEOM, value);
-  check(value[3:0] == (PMAX == 8 ? 4'd8 : 4'd0), $sformatf(
+  check(value[3:0] == 4'd8, $sformatf(
         "CODE_GEOM.P of 8 reads %0d at GF_PMAX %0d", value[3:0], PMAX));
   reg_write(REG_CODE_INDEX, 94);
   reg_write(REG_CODE_DATA, 32'h0102_FE04);
   reg_write(REG_CODE_INDEX, 94);
   reg_read(REG_CODE_DATA, value);
-  check(value[15:8] == (PMAX == 8 ? 8'hFE : 8'h3E), $sformatf(
+  check(value[15:8] == (PMAX == 8 ? 8'hFE : 8'h3F), $sformatf(
         "CODE_DATA.EXPONENT of FE reads %h at GF_PMAX %0d", value[15:8], PMAX));
   end_checks();
 endtask
