@@ -80,7 +80,7 @@ fi
 
 if [ ! -f "$table" ]; then
   echo "# Deliberate test bugs: each row is a one-line fault that dv/mutants/run.sh plants in a copy of the RTL" > "$table"
-  printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\twaiver\n' >> "$table"
+  printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\treason\n' >> "$table"
 fi
 
 # Number new rows after the highest id, counting rows that left the table, so no id is reused
