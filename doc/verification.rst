@@ -1529,11 +1529,29 @@ the kind (control or data), the old and the new text, and the test that
 catches the fault. The lines were drawn once with ``shuf`` from a fixed seed
 by ``dv/mutants/draw.sh``, across the units and half of them on control
 lines, and each fault is picked from the fixed list of operators in
-``dv/mutants/mutate.py``. A row leaves the table only when it does not build,
-its line is gone or ``dv/mutants/equiv.sh`` proves it equivalent, and it
-stays behind as a comment with the reason. Later draws only add rows. At most
-two rows may be waived, each as an equivalent mutant with its reason in the
-waiver column.
+``dv/mutants/mutate.py``. A row leaves the table only when it does not build
+or its line is gone, and it stays behind as a comment with the reason. Later
+draws only add rows.
+
+The status column tells how a row is met:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - status
+     - meaning
+   * - empty
+     - the test in the test column kills the row
+   * - ``equivalent``
+     - the test column holds the ``dv/mutants/equiv.sh`` command that proves
+       the mutant equivalent, and the reason column says why it holds
+   * - ``waived``
+     - the row survives its test and no proof decided it, and the reason
+       column gives the argument for equivalence
+
+An equivalent row is not a waiver, because its proof is rerun. At most two
+rows may be waived. M17 is the one waived row.
 
 Rows M43 to M52 were drawn later, on the lines that the second decode
 pipeline changed. With ``DRAW_SINCE=589dfcb`` (release 1.0),
@@ -1550,23 +1568,54 @@ in ``nbl_cnu_extract`` and ``nbl_basis``, M59 and M66 in ``nbl_perm_mul``,
 M63, M65 and M68 in ``nbl_rsel``, M70 in ``nbl_symllr`` and M74 in
 ``nbl_ctrl_out``. Six of the ten are control rows. Twelve more were proved
 equivalent with ``dv/mutants/equiv.sh`` (M57, M58, M60, M61, M67, M69, M71,
-M73 and M75 to M78) and two did not build (M64 and M72), and each stays as a
-comment with a replacement of the same kind drawn for its unit. The count
-stage of ``nbl_ctrl_out`` reached main after the first draws, and seeds 27 to
-33 drew on the core. Every changed data line of ``nbl_ctrl_out`` is a loop
-bound, whose extra pass writes outside the array or changes nothing, so the
-core keeps the control row M74 alone. The changed lines of ``nbl_host_regs``
-(the ``BUILD`` register) hold no operator of ``dv/mutants/mutate.py``, so a
-draw for the host gives no row. ``nbl_core`` changed only its elaboration
-check of the field envelope, its assertions and a localparam, and
-``nbl_vec_pack`` keeps no row because its one drawn line (M58) was proved
-equivalent. The seeds and the control counts of every draw are listed at the
-end of the table.
+M73 and M75 to M78) and stay as rows with the status ``equivalent``. Two did
+not build (M64 and M72) and stay as comments. For each of these fourteen a
+row of the same kind was drawn for its unit, except that the draw after M78
+(seed 33) found no data line of the core left. The count stage of
+``nbl_ctrl_out`` reached main after the first draws, and seeds 27 to 33 drew
+on the core. Every changed data line of ``nbl_ctrl_out`` is a loop bound,
+whose extra pass writes outside the array or changes nothing, so the core's
+only killed row among them is the control row M74. The changed lines of
+``nbl_host_regs`` (the ``BUILD`` register) hold no operator of
+``dv/mutants/mutate.py``, so a draw for the host gives no row. ``nbl_core``
+changed only its elaboration check of the field envelope, its assertions and
+a localparam, and the one line drawn in ``nbl_vec_pack`` (M58) is an
+equivalent row. The seeds and the control counts of every draw are listed at
+the end of the table.
+
+M35, an earlier draw for the variable-node unit (seed 6), is an equivalent
+row of ``nbl_vec_pack`` as well. These thirteen rows had at first been taken
+out of the table as comments once proved, and were put back as rows. M35
+was drawn on line 191, the loop that renormalizes the listed entries, which
+is now line 247. Its line number was set by hand, because the nearest line
+with the same text (240) is the loop that merges the lists, and the rule
+that follows a moved row to the nearest line with its text would have taken
+that one.
 
 ``make mutants`` runs every row that is not waived, ``MUTANT_JOBS`` at a
 time, and you run single rows with::
 
    MUTANT_IDS="M02 M03" dv/mutants/run.sh
+
+A row with a test is run as described below. An equivalent row reruns the
+command of its test column, which may set only the ``EQUIV_`` variables of
+``dv/mutants/equiv.sh`` and must name the row itself. The row counts as
+proved only when the command exits 0 and reports the row proved. A proof
+that fails, is undecided or runs past ``MUTANT_PROOF_TIMEOUT`` seconds
+(3,600 by default, also given to each step of ``dv/mutants/equiv.sh``)
+fails ``make mutants``, as does a row with a status that is not listed
+above or a proof command in another form.
+
+The proofs of M57 and M60 are too slow for the mutant step of CI. A comment
+line of the table that begins ``# outside CI:`` lists each of them with its
+last measured time, and ``make mutants`` does not run them but reports each
+as proved outside CI, with its time and its command, and does not count it
+as run. You run them with::
+
+   make mutants MUTANT_PROOFS=all
+
+or by naming them in ``MUTANT_IDS``. Their times are given in the
+equivalence section below.
 
 Each row is applied to a copy of the tree without ``build`` and ``.git``,
 the whole design is elaborated with slang, and the row's test runs in the
@@ -2026,8 +2075,120 @@ fields of the default build, because at NM 16 only a field below GF(16)
 tells it apart. M60 is proved at ``CFG_GF256`` with ``field_p`` tied to 4
 to 8 and a depth of 3 cycles, because its change fills extended entries that
 no GF(16) shift reaches, and so it holds while the field stays the same over
-the two cycles of the multiply. M57 took 11 minutes of one core, and every
-other proof under a minute for each tied value.
+the two cycles of the multiply.
+
+Every proof of an equivalent row is decided by induction, so none needs abc
+pdr. The times below are from two runs of ``taskset -c 6,7 env
+MUTANT_IDS="..." MUTANT_JOBS=2 dv/mutants/run.sh`` on an otherwise idle
+machine, one naming the eleven proofs of CI and one naming M57 and M60. The
+eleven proofs of CI took 102 seconds of wall time and 192 seconds of CPU
+together, so they add about 100 seconds to ``make mutants`` on 2 cores. M57
+and M60 took 443 seconds together, so they run only with
+``MUTANT_PROOFS=all``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 40 10 10 16
+
+   * - row
+     - module
+     - settings
+     - s of CPU
+     - s, 2 cores
+     - in ``make mutants``
+   * - M35
+     - ``nbl_vec_pack``
+     - none
+     - 4
+     - 6
+     - yes
+   * - M57
+     - ``nbl_rsel``
+     - ``EQUIV_CFG=CFG_GF256``
+     - 442
+     - 443
+     - ``MUTANT_PROOFS=all``
+   * - M58
+     - ``nbl_vec_pack``
+     - ``field_p`` tied to 4, 5 and 6
+     - 15
+     - 17
+     - yes
+   * - M60
+     - ``nbl_perm_mul``
+     - ``CFG_GF256``, ``field_p`` tied to 4 to 8, depth 3
+     - 240
+     - 242
+     - ``MUTANT_PROOFS=all``
+   * - M61
+     - ``nbl_symllr``
+     - none
+     - 24
+     - 25
+     - yes
+   * - M67
+     - ``nbl_symllr``
+     - none
+     - 23
+     - 24
+     - yes
+   * - M69
+     - ``nbl_symllr``
+     - none
+     - 24
+     - 25
+     - yes
+   * - M71
+     - ``nbl_ctrl_out``
+     - ``CFG_GF256``
+     - 22
+     - 23
+     - yes
+   * - M73
+     - ``nbl_ctrl_out``
+     - ``CFG_GF256``
+     - 22
+     - 23
+     - yes
+   * - M75
+     - ``nbl_ctrl_out``
+     - ``CFG_GF256``
+     - 22
+     - 24
+     - yes
+   * - M76
+     - ``nbl_ctrl_out``
+     - ``CFG_GF256``
+     - 21
+     - 23
+     - yes
+   * - M77
+     - ``nbl_ctrl_out``
+     - none
+     - 2
+     - 3
+     - yes
+   * - M78
+     - ``nbl_ctrl_out``
+     - none
+     - 2
+     - 3
+     - yes
+
+Under a load average of about 30 on six cores, three proofs at a time, the
+same proofs took up to four times their CPU in wall time, M57 1,688 seconds.
+The wall time limit of a proof is therefore ``MUTANT_PROOF_TIMEOUT`` and not
+the 1,800 seconds that ``dv/mutants/equiv.sh`` gives each step by default
+when it is run alone.
+
+With the equivalent rows in the table, ``taskset -c 2-7 make mutants
+MUTANT_JOBS=3`` killed all 48 rows with a test and proved the eleven
+equivalent rows of CI in 1,286 seconds (1,957 seconds of CPU) at a load
+average of about 15, and listed M57 and M60 as proved outside CI. ``taskset
+-c 2-7 make mutants MUTANT_UNITS="vnu app" MUTANT_PROOFS=all
+MUTANT_JOBS=3`` then killed the seven rows of those units with a test and
+proved M35, M57, M58 and M60 in 711 seconds, with M57 at 545 seconds of CPU
+and M60 at 291 at a load average of 4 to 15.
 
 After an RTL change you bring the table up to date with one command::
 
