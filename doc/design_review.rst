@@ -34,7 +34,10 @@ in the design. Rows 71 to 75 come from the review of the plan's GF(256) build,
 made on the plan alone before its design work. Rows 76 to 85 come from a
 review of the same kind of section "GF(256) build" of the design chapter,
 made on the chapter and the requirements alone while the units were being
-widened. The README lists which tests fail today.
+widened. Rows 86 to 92 come from a review of the same kind of the count stage
+of the output reads. Rows 93 and 94 come from a read of the GF(256) RTL, its
+tests and its mutant table as they landed. The README lists which tests fail
+today.
 
 .. list-table::
    :header-rows: 1
@@ -704,3 +707,13 @@ widened. The README lists which tests fail today.
      - low
      - The stage is generated only when GF_PMAX exceeds 6. ``make synth`` of the default build on cf8fda0, with the stage, gave 890,912 cells, 112,302 um2, 91,909 flop bits, 374,592 SRAM bits and +0.661 ns, so the default netlist did not grow (README, section Measured results).
      - ``make synth`` of the default build, ``make test_core`` at 8-16-6 (output reads answer after 3 cycles, asserted in ``nbl_ctrl_out``).
+   * - 93
+     - A default build ignored bit 3 of ``CODE_GEOM.P``, so a table written with p = 12, 13 or 14 committed as GF(16), GF(32) or GF(64) and its jobs decoded with OK. An exponent with bit 14 or 15 set was likewise taken modulo 64.
+     - medium
+     - Every build holds the four bits of P, and a commit refuses a p outside 4 to GF_PMAX with reason FIELD. Below GF_PMAX 8 a ``CODE_DATA`` write that sets bit 14 or 15 stores the exponent as 63, which the commit refuses with reason RANGE. The slots gain no bit, and ``nbl_host`` alone grows by 1 flop bit.
+     - ``make test_host`` (every p from GF_PMAX + 1 to 15 on loaded and empty slots, with jobs on them afterwards, and the saturated exponents) and the top-level tests ``gf256_refused`` (p = 12 to 15 on the default build, then a decode and an encode on the refused slot end BAD_CODE) and ``regs``.
+   * - 94
+     - Twelve mutant rows proved equivalent (M57, M58, M60, M61, M67, M69, M71, M73, M75 to M78), and M35 before them, had been taken out of the table, although a row may leave it only when it does not build or its line is gone.
+     - medium
+     - The rows are back with the status ``equivalent`` and the ``dv/mutants/equiv.sh`` command that proves each. ``make mutants`` reruns eleven of the proofs and fails unless each proves. M57 and M60 take 4 to 9 minutes each, so CI reports them as proved outside CI with their last time, and ``MUTANT_PROOFS=all`` runs them.
+     - ``make mutants`` (48 killed, 11 proved, M17 waived) and ``make mutants MUTANT_UNITS="vnu app" MUTANT_PROOFS=all``.

@@ -139,7 +139,7 @@ counts from `nproc`. Other targets:
 | `make coverage` | line and branch coverage of the RTL over the top-level runs of each build, one report per build, after `make test_top`, `make test_top2` and `make test_top256_ci` |
 | `make elab` | Yosys `read_slang` on the units and on `nbl_top` with one and with two pipelines and at the GF(256) build, no latch, loop, undriven or multiply driven net, and an elaboration of two pipelines at GF_PMAX 8 that must fail |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
-| `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it |
+| `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it, and the proof of every row proved equivalent except M57 and M60, which are too slow for CI and run with `MUTANT_PROOFS=all` |
 | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes through the top level, split into runs that go at once (`SIM_JOBS`, `SIM_RUN_FRAMES`), on a build of its own without line coverage, and ends with the frames run, the frames bit-exact with the model, the FER of the RTL and of the model, and their undetected errors (OK with a word other than the one sent). Codes over GF(128) and GF(256) replay on the GF(256) build (`CODE=g256_r56`) |
 | `make synth SYN_TOP=<unit>` | synthesis of one unit to ASAP7 and OpenSTA at the slow corner (`SYN_PIPES=2` for the whole block with two pipelines, `SYN_GF_PMAX=8 SYN_NM=24` for the GF(256) build), outside CI |
 | `make pnr PNR_TOP=<unit>` | layout of one unit with the OpenROAD flow at the WC and BC corners (`PNR_LANES`, `PNR_NM`, `PNR_GF_PMAX`, `PNR_SLOTS`, `PNR_SLOT_ENTRIES`, `PNR_PIPES` and `PNR_PARAMS` set a reduced build), outside CI |
@@ -190,7 +190,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | wall time of `make sim FRAMES=20` on a clean build folder, same machine | 290 s (18 s frames, 177 s build, 95 s for 7 runs of up to 3 frames) against 530 s as one run before (52 s frames with the first compile of the model, 294 s build, 182 s run); the one-run binary took 142 s on the same frames just after | | `make sim FRAMES=20` |
 | RTL line coverage over the 28 runs of `make test_top` | 97.6% (3,464 of 3,549) on the RTL with the GF(256) build option and its cover properties, before the register stage of `nbl_ctrl_out` (98.0%, 3,409 of 3,478, with the second pipeline as the latest option, and 98.0%, 3,365 of 3,432, on the RTL of release 1.0) | 90% | `make coverage` |
 | RTL branch coverage over the same runs | 96.1% (1,315 of 1,369) on the same RTL (98.1%, 1,297 of 1,322, with the second pipeline as the latest option, and 98.2%, 1,275 of 1,298, on the RTL of release 1.0) | 90% | `make coverage` |
-| mutant rows killed | 48 of 48 run, 8 of them (M43 to M52) drawn on the lines changed for the second pipeline and 10 (M55 to M78) on the lines changed for GF(256), in 581 s with 2 at a time (`taskset -c 6,7 make mutants MUTANT_JOBS=2 VERILATOR_JOBS=1` on 0daeb7d, load average about 15); 38 of 38 in 141 s with 8 at a time in `.ci/run` of c38534c; 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
+| mutant rows killed or proved equivalent | 48 of 48 run killed and 11 proved equivalent by their proofs, in 1,286 s with 3 at a time (`taskset -c 2-7 make mutants MUTANT_JOBS=3` on the RTL of 709e57e, load average about 15), and M57 and M60 proved outside CI (443 s and 242 s, `make mutants MUTANT_PROOFS=all`); before the equivalent rows came back, 48 of 48 in 581 s with 2 at a time on 0daeb7d; 1 more (M17) waived as equivalent | every row not waived | `make mutants` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`, so `nproc` gives 2) | 42 minutes (2,527 s), of which the test step 37 minutes and the mutant step 5, on 13584d7 (the RTL of release 1.0 and tests; later commits change documents only), while layouts of `nbl_vnu` and `nbl_perm` with 6 threads ran on the machine | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 18 minutes (1,078 s), of which the test step 15 minutes and the mutant step 3, on be02785 (the RTL of release 1.0 and tests), while layouts of `nbl_out` and `nbl_symllr` with 6 threads ran on the same cores | at most 30 minutes on 8 cores | `.ci/run` |
 
@@ -277,7 +277,7 @@ done (see Known issues).
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
-| mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more drawn were proved equivalent and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
+| mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more are rows proved equivalent, whose proofs `make mutants` reruns (M57 and M60 only with `MUTANT_PROOFS=all`), and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | 141 minutes (8,489 s), of which the test step 7,954 s and the mutant step 533 s, on 2adac9a, with the whole-block synthesis, the accuracy runs, a replay and gate-level builds sharing cores 0 and 1 for its first 100 minutes, so the time is not that of a 2-core machine. Every step passed except formal, whose task `progress2slow` had not finished when its 1,500 s time-out ended it (see Known issues) | under 100 minutes | `.ci/run` |
@@ -408,9 +408,6 @@ or a weakness found by a probe.
   `PERM_RD_LAT`, because neither Verilator nor slang takes a parameter of a
   submodule by hierarchical name, and an assertion in `nbl_core` checks that
   the two agree.
-- A default build ignores bit 3 of `CODE_GEOM.P`, so a code written with
-  p = 12 is taken as GF(16), as in the release. p = 8 reads as 0 and is
-  refused.
 - The netlist of the default build is compared with release 1.1 by cells,
   flop bits and SRAM bits only (section Measured results). The units of the
   decode core gained logic that the default build elaborates as constants,
@@ -565,26 +562,33 @@ or a weakness found by a probe.
   M15, waived before, and M08 left the table when the edge orders of
   `nbl_code` became one bit per entry, and M41 and M42 were drawn in their
   place. Rows M19 and M32 were retired because their lines left the lane, and
-  of the six rows drawn in their place three did not build and one (M35) was
-  proved equivalent by `dv/mutants/equiv.sh`, so M36 and M38 replace them. M39
-  was drawn when M14 was taken for a row whose line had gone, and stays as a
-  later draw after M14 was followed to its renamed line. Each row's test is
-  the shortest test found to kill it. M43 to M52 were drawn on the lines of
-  the host and output units that the second pipeline changed, and M47 and M51
-  did not build and stay as comments. Every line drawn also acts with one
-  pipeline, so each row is killed by a one-pipeline build. M36 was retired when the
-  GF(256) changes of `nbl_rsel` removed its line, M53 drawn in its place
-  (seed 13) did not build, and M54 (seed 14) replaces it. Of the rows M55 to
-  M78, drawn on the lines that the GF(256) build changed, ten stay, two did
-  not build and twelve were proved equivalent by `dv/mutants/equiv.sh`. Two
-  of these proofs hold only for the legal fields, tied one at a time: M58 for
-  fields 4 to 6 and M60 for fields 4 to 8 held over the two cycles of the
-  multiply. `nbl_vec_pack` keeps no GF(256) row, the `BUILD` register of
+  of the six rows drawn in their place three did not build and one (M35) is
+  a row proved equivalent by `dv/mutants/equiv.sh`, so M36 and M38 were drawn
+  beside it. M39 was drawn when M14 was taken for a row whose line had gone,
+  and stays as a later draw after M14 was followed to its renamed line. Each
+  row's test is the shortest test found to kill it. M43 to M52 were drawn on
+  the lines of the host and output units that the second pipeline changed,
+  and M47 and M51 did not build and stay as comments. Every line drawn also
+  acts with one pipeline, so each row is killed by a one-pipeline build. M36
+  was retired when the GF(256) changes of `nbl_rsel` removed its line, M53
+  drawn in its place (seed 13) did not build, and M54 (seed 14) replaces it.
+  Of the rows M55 to M78, drawn on the lines that the GF(256) build changed,
+  ten are killed, twelve are rows proved equivalent by `dv/mutants/equiv.sh`,
+  and two did not build and stay as comments. Two of these proofs hold only
+  for the legal fields, tied one at a time: M58 for fields 4 to 6 and M60 for
+  fields 4 to 8 held over the two cycles of the multiply. The one GF(256) row
+  of `nbl_vec_pack` (M58) is equivalent, the `BUILD` register of
   `nbl_host_regs` offers no line to the operators, and the count stage of
-  `nbl_ctrl_out` keeps one control row (M74) on its prefix chain, because its
-  changed data lines are loop bounds proved equivalent. A retired row can no
-  longer be given to `dv/mutants/equiv.sh`, which reads live rows only, so
-  its proof is rerun by putting the row back in a copy of the table.
+  `nbl_ctrl_out` keeps one killed control row (M74) on its prefix chain,
+  because its changed data lines are loop bounds proved equivalent. `make
+  mutants` reruns the proof of every equivalent row and counts it only when
+  the proof succeeds. The proofs of M57 (about 7 minutes of one core) and M60
+  (about 4 minutes) are too slow for CI, so `make mutants` reports them as
+  proved outside CI with their last measured time, and `make mutants
+  MUTANT_PROOFS=all` runs them. The other eleven proofs add about 100 s on
+  2 cores. Rows whose text occurs more than once in their file (M35, M71,
+  M73, M76, M77, M78) are followed to moved lines by hand, because the rule
+  that takes the nearest line with the same text could pick another loop.
 - The changed lines of `nbl_top` (core select, init core and output rows)
   carry no mutant row, because no unit test reaches them and a top-level
   build costs about 12 minutes of CPU. A probe changed the core compare of
