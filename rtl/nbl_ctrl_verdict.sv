@@ -275,8 +275,22 @@ module nbl_ctrl_verdict #(
   assign write_count1 = flight2_out.count1;
   assign write_start2 = flight2_out.start2;
   assign write_count2 = flight2_out.count2;
-  assign write_exponent = flight2_out.exponent;
   assign write_edge_addr = flight2_out.edge_addr;
+
+  if (P > 6) begin : gen_exponent_ahead
+    // Register the exponent of the oldest window every cycle. A phase-2 vector leaves the lanes at
+    // most once a slot, so the window has been at the head for a cycle when it pops, and the FIFO
+    // read mux leaves the multiplier path of nbl_perm.
+    logic [P-1:0] head_exponent;
+
+    always_ff @(posedge clk) begin
+      head_exponent <= flight2_out.exponent;
+    end
+
+    assign write_exponent = head_exponent;
+  end else begin : gen_exponent_direct
+    assign write_exponent = flight2_out.exponent;
+  end
 
 `ifndef SYNTHESIS
   // Write no iteration before the verdict on the one before
@@ -316,6 +330,13 @@ module nbl_ctrl_verdict #(
       pop2_active
   ))
   else $error("nbl_ctrl_verdict: phase-2 VNU output without a window");
+  // Hand on the exponent of the window that pops
+  assert property (@(posedge clk) disable iff (!rst_n) pop2 |-> write_exponent == flight2_out.exponent)
+  else $error("nbl_ctrl_verdict: write exponent %0d of another window", write_exponent);
+  if (P > 6) begin : gen_head_check
+    assert property (@(posedge clk) disable iff (!rst_n) pop2 |-> $past(flight2_valid && !pop2))
+    else $error("nbl_ctrl_verdict: phase-2 window popped in its first cycle at the head");
+  end
   assert property (@(posedge clk) disable iff (!rst_n) issue1 |-> flight1_ready);
   assert property (@(posedge clk) disable iff (!rst_n) issue2 |-> flight2_ready);
 `endif

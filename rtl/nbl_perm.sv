@@ -150,7 +150,14 @@ module nbl_perm #(
 
   // Divide by alpha^e as a multiply by alpha^(q-1-e)
   assign order = P'((nbl_pkg::ORDER_W'(1) << perm_field) - nbl_pkg::ORDER_W'(1));
-  assign wr_inverse = order - wr_exponent;
+
+  // Above GF(64) clear the exponent bits from the all-ones order instead of subtracting, because
+  // e < q - 1 never borrows. This takes the carry chain off the longest write path.
+  if (P > 6) begin : gen_inverse_mask
+    assign wr_inverse = order & ~wr_exponent;
+  end else begin : gen_inverse_subtract
+    assign wr_inverse = order - wr_exponent;
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_wr_lane
     nbl_perm_mul #(
