@@ -431,6 +431,21 @@ is 96 bits. The changes are these:
   trails it. The default build elaborates the chain without the stage, and a
   compile whose field envelope differs from max(6, CFG.GF_PMAX) is refused,
   so the stage follows the build's GF_PMAX only.
+- ``nbl_ctrl_verdict`` registers the exponent of the oldest phase-2 window
+  every cycle when CFG.GF_PMAX exceeds 6, and the write path of
+  ``nbl_perm`` takes its exponent from that register instead of from the
+  read mux of the window FIFO. A phase-2 vector leaves the lanes at most
+  once a slot, so its window has been at the head of the FIFO for at least
+  one cycle when it pops, and the register adds no latency. ``nbl_perm``
+  forms the inverse exponent by clearing the bits of e from the all-ones
+  q - 1 instead of subtracting, which is exact because e < q - 1. Before
+  the change the path from the read pointer of the FIFO through the
+  subtraction into the wrap counts of a write multiplier was the longest
+  stage of ``nbl_perm`` in the whole block, with 1.705 ns of logic and
+  +0.589 ns of slack at LANES 2 (``make synth SYN_LANES=2 SYN_GF_PMAX=8
+  SYN_NM=24`` on ca86ccd). The default build elaborates neither change,
+  and ``make synth SYN_TOP=nbl_perm`` gives 86,957 cells and 5,239 flop
+  bits with and without them.
 
 Each added stage exists only at P > 6, and the NM_eff logic only where NM
 exceeds 16, so the default build elaborates none of it.
