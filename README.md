@@ -381,15 +381,27 @@ or a weakness found by a probe.
   has tried yet.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
-- Stages of the `nbl_vnu` lane hold up to 1.742 ns of logic at GF_PMAX 8
-  when the lane is synthesized alone (the minimum over the 256 sums, the
-  front minimum tree and the high-digit counters), and 1.967 ns inside the
-  whole block (front minimum into the shared recovery, +0.327 ns), over the
-  budget of about 1.6 ns. `nbl_perm` has 1.820 ns there (+0.490 ns).
-  Splitting the counters or the front minimum costs a second counter set or
-  two cycles of P1, because the counters serve both digits and the front
-  minimum keeps the parity of the shared recovery, and the minimum over the
-  sums needs a copy of them.
+- The GF(256) block does not yet have the +0.6 ns of setup slack that the
+  default build has, which it must carry because `nbl_vnu`, `nbl_cnu` and
+  `nbl_perm` at GF_PMAX 8 are not laid out. In `make synth SYN_LANES=2
+  SYN_NM=24 SYN_GF_PMAX=8` on the RTL of 709e57e the worst path is in
+  `nbl_vnu`, 1.909 ns of logic from the front minimum tree into the decision
+  register of the shared recovery (+0.385 ns). The 8-lane run of 82bd7fc had
+  1.967 ns there (+0.327 ns). The lane synthesized alone (`make synth
+  SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`) has stages of 1.743 ns (minimum
+  over the 256 sums), 1.740 ns (front minimum), 1.685 ns (high-digit
+  counters), 1.632 ns (update) and 1.617 ns (key), and no stage of it has
+  been split yet. Splitting the front minimum without a cycle needs the two
+  half winners to be chosen in the update cycle, and otherwise costs two
+  cycles of P1 and P2 (the model gives 31,236 cycles per codeword of
+  `g256_r56` at P1 21 and P2 24) and about 2,000 flop bits per lane. The
+  path of `nbl_perm` in that run (1.705 ns, from a read pointer of
+  `nbl_ctrl_verdict` to a write-side multiplier, +0.589 ns) is now cut by a
+  register of the head exponent of the phase-2 window FIFO at GF_PMAX 8,
+  which took it to 1.118 ns in a wrapper of the two units at LANES 2. No
+  whole-block synthesis has run on that RTL, and `make synth SYN_TOP=nbl_perm
+  SYN_GF_PMAX=8 SYN_NM=24` outgrew 9 GB beside other work and was stopped.
+  Every other unit of the LANES 2 run is below 1.4 ns (`nbl_code` 1.373 ns).
 - CI runs the short GF(256) top-level tests only (`make test_top256_ci`).
   `throughput256`, `throughput256_g64`, `gf256_codes`, `gf128_codes`,
   `mixed256` and `reset_mid256` run in `make test_top256` outside CI,
