@@ -1164,8 +1164,8 @@ task automatic test_regs();
         ));
   reg_write(REG_CODE_GEOM, 32'h0000_3F08);
   reg_read(REG_CODE_GEOM, value);
-  check(value[3:0] == 4'd8, $sformatf(
-        "CODE_GEOM.P of 8 reads %0d at GF_PMAX %0d", value[3:0], PMAX));
+  check(value[3:0] == 4'd8, $sformatf("CODE_GEOM.P of 8 reads %0d at GF_PMAX %0d", value[3:0], PMAX
+        ));
   reg_write(REG_CODE_INDEX, 94);
   reg_write(REG_CODE_DATA, 32'h0102_FE04);
   reg_write(REG_CODE_INDEX, 94);
