@@ -18,6 +18,10 @@ endif
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 VERILATOR_JOBS ?= $(shell echo $$(( ($(NPROC) + 3) / 4 )))
 
+# Compile the unit testbenches whose runs take seconds without optimization, as their mutant rows do, so that
+# the mutant builds of a copy take the objects of the test step from ccache
+UNIT_OPT ?= -MAKEFLAGS OPT_FAST=-O0
+
 RTL_F := rtl/nbl.f
 TOP ?= nbl_top
 
@@ -128,8 +132,26 @@ $(LINT_SLANG): lint_slang_%:
 	@echo "lint: slang $*"
 	@slang -q -Irtl -f $(RTL_F) --top $*
 
-test: $(TESTS)
+# Start the top-level suites first, because their builds and longest runs set the end of the step on 2 cores
+TESTS_FIRST := test_top2_ci test_top test_top256_ci
+test: $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
 	@echo "test: $(words $(TESTS)) test targets ran: $(TESTS)"
+
+# Tests that CI leaves out to keep within its time, each in a folder of its own: make test_long runs them all and
+# make test_full runs them after make test
+TESTS_LONG := test_core_long test_stage_long test_top2_long test_top256_long
+.PHONY: test_long test_full test_stage_long $(TESTS_LONG)
+test_long: $(TESTS_LONG)
+	@echo "test_long: $(words $(TESTS_LONG)) test targets ran: $(TESTS_LONG)"
+
+test_full: test
+	@$(MAKE) --no-print-directory test_long
+
+# Staging builds of GF_PMAX 8, whose logic the GF(256) top-level tests of CI also run
+STAGE_LONG_CONFIGS := 8-24-8 4-24-8
+test_stage_long:
+	@echo "test_stage_long: builds $(STAGE_LONG_CONFIGS)"
+	@$(MAKE) --no-print-directory test_stage STAGE_BUILD=$(BUILD)/stage_long STAGE_CONFIGS="$(STAGE_LONG_CONFIGS)"
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -24,7 +24,7 @@ $(APP_RUNS): test_app_%:
 	envelope=; if [ $$3 -gt 6 ]; then envelope=+define+NBL_GF_PMAX=$$3; fi; \
 	$(PYTHON) dv/tb/app/app_vectors.py --lanes $$1 --nm $$2 --pmax $$3 --seed 7 \
 	  --out $(APP_BUILD)/$$cfg.vec \
-	&& $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) $$envelope -Irtl $(APP_RTL) $(APP_TB) \
+	&& $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) $(UNIT_OPT) $$envelope -Irtl $(APP_RTL) $(APP_TB) \
 	  --top-module tb_app -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -Mdir $(APP_BUILD)/obj_$$cfg -o tb_app \
 	  > $(APP_BUILD)/$$cfg.build.log 2>&1 \
 	&& $(APP_BUILD)/obj_$$cfg/tb_app +vectors=$(APP_BUILD)/$$cfg.vec 2>&1 \

@@ -25,7 +25,7 @@ $(CNU_RUNS): test_cnu_%:
 	rm -f $(CNU_BUILD)/$$cfg.log $(CNU_BUILD)/$$cfg.status; \
 	echo "test_cnu: NM=$$1 GF_PMAX=$$2 vectors and build"; \
 	$(PYTHON) dv/tb/cnu/cnu_vectors.py --nm $$1 --pmax $$2 --seed 11 --out $(CNU_BUILD)/vec_$$cfg \
-	&& $(VERILATOR) --binary --timing --assert -Wall $(CNU_WAIVE) -j $(VERILATOR_JOBS) -Irtl \
+	&& $(VERILATOR) --binary --timing --assert -Wall $(CNU_WAIVE) -j $(VERILATOR_JOBS) $(UNIT_OPT) -Irtl \
 	  $$([ $$2 -gt 6 ] && echo +define+NBL_GF_PMAX=$$2) $(CNU_RTL) $(CNU_TB) \
 	  --top-module tb_cnu -GNM=$$1 -GPMAX=$$2 -Mdir $(CNU_BUILD)/obj_$$cfg -o tb_cnu \
 	  > $(CNU_BUILD)/$$cfg.build.log 2>&1 \

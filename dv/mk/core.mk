@@ -23,10 +23,9 @@ STOP_FIRST ?= 0
 CORE_PLUSARGS := $(if $(filter 1,$(STOP_FIRST)),+stop_first=1)
 
 # Builds as LANES-NM-GF_PMAX, each with the cases it replays as case:jobs (0 for all jobs). A build with
-# GF_PMAX above 6 is compiled with that field envelope. The GF(256) build at LANES 4 runs outside CI
-# (make test_core CORE_CONFIGS=4-24-8), because its build and its decode of g256_r56 at half the lanes would push
-# CI on 2 cores past its time.
-CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5 8-24-8
+# GF_PMAX above 6 is compiled with that field envelope. The gate-level checks of the GF(256) build run on a reduced
+# block at 2-24-8, so that build is one of these.
+CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5 8-24-8 2-24-8
 CORE_CASES_8-16-6 := core_g16_z8_r1:0 core_g64_z8_r1:0 core_g32_z8_r2:0 core_g64_z8_r2:0 core_g16_z15:0 \
 	core_g32_z31:0 core_g64_z21:0 core_g32_r8:0 core_g16_c32:2 punct_g64_z21:0 short_g32_z31:0 \
 	tie_g64_z21:0 tie_g16_z8_r1:0 tie_g32_z8_r2:0 et1_g64_z21:3 et1_g64_z8_r1:0 mixed_g64_z21:0 \
@@ -37,8 +36,15 @@ CORE_CASES_4-16-5 := core_g32_z31:0 core_g16_z15:0 core_g32_z8_r2:0 short_g32_z3
 CORE_CASES_2-8-6 := nm8_g64_z21:0 nm8_g16_z15:0
 CORE_CASES_8-12-5 := nm12_g32_z31:0
 CORE_CASES_8-24-8 := nm24_g256_z8_r1:0 nm24_g256_z21:0 nm24_g128_z21:0 nm24p_g256_z21:0 nm24_g64_z21:0 \
-	nm24_g32_z31:0 nm24_g16_z15:0 nm24_g256_r56:0 nm24_g64_r56:0
+	nm24_g32_z31:0 nm24_g16_z15:0
+CORE_CASES_2-24-8 := nm24_g256_z8_r1:0
 CORE_CASES_4-24-8 := nm24_g256_z21:0 nm24_g128_z21:0 nm24_g16_z15:0 nm24_g256_r56:0
+
+# Builds and cases that only make test_core_long runs, because CI on 2 cores must stay within its time: whole
+# builds, and for a build of CORE_CONFIGS the cases of CORE_LONG_CASES_<build>. The reason for each is given in the
+# continuous integration section of the verification chapter.
+CORE_LONG_CONFIGS := 4-24-8
+CORE_LONG_CASES_8-24-8 := nm24_g256_r56:0 nm24_g64_r56:0
 
 # Builds whose failures are listed as known issues and do not fail test_core, each with its reason in the
 # known issues of the README
@@ -60,19 +66,30 @@ CORE_FRAMES_NM24 := nm24_g256_z8_r1:g256_z8_r1:4:3:1:0 nm24_g256_z21:g256_z21:4:
 CORE_ALL_CASES := $(sort $(foreach cfg,$(CORE_CONFIGS),$(foreach spec,$(CORE_CASES_$(cfg)),$(firstword $(subst :, ,$(spec))))))
 CORE_RUNS := $(CORE_CONFIGS:%=test_core_%)
 
-.PHONY: test_core test_core_cases $(CORE_RUNS)
+# Make only the frames of cases that run and have no committed folder, which the case step would take instead
+core_case_of = $(firstword $(subst :, ,$(1)))
+core_frames_needed = $(and $(filter $(1),$(CORE_ALL_CASES)),$(if $(wildcard $(CORE_CASES_IN)/$(1)),,$(1)))
+CORE_FRAMES_RUN := $(foreach spec,$(CORE_FRAMES),$(if $(call core_frames_needed,et_$(call core_case_of,$(spec))),$(spec)))
+CORE_FRAMES_NM24_RUN := $(foreach spec,$(CORE_FRAMES_NM24),$(if $(call core_frames_needed,$(call core_case_of,$(spec))),$(spec)))
+
+# Builds of make test_core_long, with their case lists
+CORE_LONG_RUN_CONFIGS := $(strip $(CORE_LONG_CONFIGS) $(foreach cfg,$(CORE_CONFIGS),$(if $(CORE_LONG_CASES_$(cfg)),$(cfg))))
+CORE_LONG_CASE_SETTINGS := $(foreach cfg,$(filter-out $(CORE_LONG_CONFIGS),$(CORE_LONG_RUN_CONFIGS)),\
+	CORE_CASES_$(cfg)="$(CORE_LONG_CASES_$(cfg))")
+
+.PHONY: test_core test_core_cases test_core_long $(CORE_RUNS)
 
 # Complete every case with the model's channel vectors, iteration decisions and edge orders
 test_core_cases:
 	@mkdir -p $(CORE_BUILD)/cases $(CORE_BUILD)/frames
-	@set -e; for spec in $(CORE_FRAMES); do \
+	@set -e; for spec in $(CORE_FRAMES_RUN); do \
 	  code=$${spec%%:*}; ebn0=$${spec##*:}; \
 	  $(PYTHON) -m nblmodel frames --code $$code --ebn0 $$ebn0 --frames 4 --seed 5 --et 1 \
 	    --out $(CORE_BUILD)/frames/et_$$code > $(CORE_BUILD)/frames/et_$$code.log 2>&1 \
 	    || { cat $(CORE_BUILD)/frames/et_$$code.log; exit 1; }; \
 	  echo "test_core: frames et_$$code made at $$ebn0 dB"; \
 	done
-	@set -e; for spec in $(if $(filter %-24-8,$(CORE_CONFIGS)),$(CORE_FRAMES_NM24)); do \
+	@set -e; for spec in $(CORE_FRAMES_NM24_RUN); do \
 	  set -- $$(echo $$spec | tr : ' '); \
 	  $(PYTHON) -m nblmodel frames --code $$2 --ebn0 $$3 --frames $$4 --seed 5 --et $$5 --punct $$6 --nm 24 \
 	    --out $(CORE_BUILD)/frames/$$1 > $(CORE_BUILD)/frames/$$1.log 2>&1 \
@@ -136,3 +153,9 @@ test_core: $(CORE_RUNS)
 	echo "test_core: $(words $(CORE_CONFIGS)) configurations"; \
 	echo "$$passed passed, $$failed failed, $$known failed in known issues"; \
 	[ $$failed -eq 0 ]
+
+# Run the builds and cases that CI leaves out, in a folder of their own
+test_core_long:
+	@echo "test_core_long: builds $(CORE_LONG_RUN_CONFIGS)"
+	@$(MAKE) --no-print-directory test_core CORE_BUILD=$(BUILD)/core_long CORE_CONFIGS="$(CORE_LONG_RUN_CONFIGS)" \
+	  $(CORE_LONG_CASE_SETTINGS)

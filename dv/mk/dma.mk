@@ -4,7 +4,7 @@ DMA_BUILD := $(BUILD)/dma
 DMA_TB := dv/tb/dma/tb_dma_axi_mem.sv dv/tb/dma/tb_dma.sv
 DMA_FV := formal/dma/nbl_dma_fv.sv dv/tb/dma/tb_dma_fv.sv
 # The cover properties count only in a build with --coverage-user
-DMA_VERILATE := $(VERILATOR) --binary --timing --assert --coverage-user -Irtl -f $(RTL_F) -j $(VERILATOR_JOBS)
+DMA_VERILATE := $(VERILATOR) --binary --timing --assert --coverage-user -Irtl -f $(RTL_F) -j $(VERILATOR_JOBS) $(UNIT_OPT)
 
 # Benches: name, top, sources, parameters, seed. The block bench has the client buffers and bursts of
 # nbl_top, and checks them against nbl_pkg, and the layout bench is the reduced build of make pnr.

@@ -23,7 +23,7 @@ $(HOST_RUNS): test_host_%:
 	@mkdir -p $(HOST_BUILD)
 	@set -- $$(echo $* | tr - ' '); envelope=$$(( $$3 > 6 ? $$3 : 6 )); \
 	echo "test_host: LANES=$$1 NM=$$2 GF_PMAX=$$3 SLOTS=$${4:-4} SLOT_ENTRIES=$${5:-96} PIPES=$${6:-1} build"; \
-	$(VERILATOR) -j $(VERILATOR_JOBS) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) -j $(VERILATOR_JOBS) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(UNIT_OPT) \
 	  +define+NBL_GF_PMAX=$$envelope -Irtl -f dv/tb/host/host.f \
 	  --top-module tb_host -GLANES=$$1 -GNM=$$2 -GPMAX=$$3 -GBUILT_SLOTS=$${4:-4} -GSLOT_ENTRIES=$${5:-96} -GPIPES=$${6:-1} \
 	  -Mdir $(HOST_BUILD)/obj_$* -o tb_host \

@@ -19,7 +19,7 @@ STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) -Irtl
 # Builds as LANES-NM-GF_PMAX, each with its run list (only the default build runs the long cases).
 # A GF_PMAX 8 build also sets the field envelope of the package. The GF(256) build at LANES 4 runs outside CI
 # (make test_stage STAGE_CONFIGS=4-24-8) to keep CI on 2 cores within its time.
-STAGE_CONFIGS := 8-16-6 4-8-6 2-12-5 8-24-8
+STAGE_CONFIGS := 8-16-6 4-8-6 2-12-5
 STAGE_LIST_8-16-6 := list6
 STAGE_LIST_4-8-6 := list6s
 STAGE_LIST_2-12-5 := list5

@@ -1,6 +1,6 @@
 # Top-level testbench, bus models and model replay
 
-TESTS += test_bfm test_top test_top2 test_top256_ci
+TESTS += test_bfm test_top test_top2_ci test_top256_ci
 
 TOPTB_BUILD := $(BUILD)/top
 TOPTB_SEED ?= 3
@@ -184,7 +184,13 @@ TOPTB2_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_co
 TOPTB2_RUNS := $(TOPTB2_TESTS:%=top2_run_%)
 TOPTB2_KNOWN ?=
 
-.PHONY: test_top2 top2_build $(TOPTB2_RUNS)
+# Tests of the suite that CI runs on the release build only, the longest of those whose cover points other tests
+# of the two-pipeline build also hit. make test_top2 runs them with the rest, and make test_top2_long alone.
+TOPTB2_LONG_TESTS := mixed_fields init_slow_output init_lengths layer_hazard awgn_decode back_to_back \
+	early_stop_next throughput
+TOPTB2_CI_TESTS := $(filter-out $(TOPTB2_LONG_TESTS),$(TOPTB2_TESTS))
+
+.PHONY: test_top2 test_top2_ci test_top2_long top2_build $(TOPTB2_RUNS)
 
 top2_build: $(TOPTB2_BUILD)/obj/tb_top
 
@@ -224,6 +230,15 @@ test_top2: $(TOPTB2_RUNS)
 	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB2_BUILD) --tests "$(TOPTB2_TESTS)" --known "$(TOPTB2_KNOWN)" \
 	  --pipes 2
 
+# Every cover point of the build must be hit by the tests of CI alone
+test_top2_ci: $(TOPTB2_CI_TESTS:%=top2_run_%)
+	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB2_BUILD) --tests "$(TOPTB2_CI_TESTS)" \
+	  --known "$(TOPTB2_KNOWN)" --pipes 2 --all-cover
+
+test_top2_long: $(TOPTB2_LONG_TESTS:%=top2_run_%)
+	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB2_BUILD) --tests "$(TOPTB2_LONG_TESTS)" \
+	  --known "$(TOPTB2_KNOWN)" --pipes 2
+
 # Tests of the GF(256) build on a build of its own: the short runs that CI takes through make test, then the long
 # ones that only make test_top256 adds
 TOPTB256_CI_TESTS := axi_err_llr256 fields256 punct256 short256 harq256 rank256 regs
@@ -239,7 +254,7 @@ TOPTB256_KNOWN ?=
 TOPTB256_DEPTHS_G256 ?= --p1 19 --p2 22 --basis 60
 TOPTB256_DEPTHS_G64 ?= --p1 19 --p2 22 --basis 42
 
-.PHONY: test_top256 test_top256_ci top256_build top256_cases top256_predicted $(TOPTB256_RUNS)
+.PHONY: test_top256 test_top256_ci test_top256_long top256_build top256_cases top256_predicted $(TOPTB256_RUNS)
 
 top256_build: $(TOPTB256_BUILD)/obj/tb_top
 
@@ -308,6 +323,10 @@ test_top256: $(TOPTB256_RUNS)
 	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB256_BUILD) --tests "$(TOPTB256_TESTS)" --known "$(TOPTB256_KNOWN)" \
 	  --build gf256
 
+test_top256_long: $(TOPTB256_LONG_TESTS:%=top256_run_%)
+	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB256_BUILD) --tests "$(TOPTB256_LONG_TESTS)" \
+	  --known "$(TOPTB256_KNOWN)" --build gf256
+
 test_top256_ci: $(TOPTB256_CI_TESTS:%=top256_run_%)
 	@$(PYTHON) dv/tb/top/top_summary.py --dir $(TOPTB256_BUILD) --tests "$(TOPTB256_CI_TESTS)" \
 	  --known "$(TOPTB256_KNOWN)" --build gf256
@@ -318,8 +337,8 @@ test_top256_ci: $(TOPTB256_CI_TESTS:%=top256_run_%)
 coverage:
 	@echo "coverage: RTL lines and branches over the top-level runs in $(TOPTB_BUILD)/cov"
 	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB_BUILD)/cov --out $(BUILD)/coverage
-	@echo "coverage: RTL lines and branches over the runs with two pipelines in $(TOPTB2_BUILD)/cov"
-	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB2_BUILD)/cov --out $(BUILD)/coverage2
+	@echo "coverage: RTL lines and branches over the runs with two pipelines of make test_top2_ci in $(TOPTB2_BUILD)/cov"
+	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB2_BUILD)/cov --runs "$(TOPTB2_CI_TESTS)" --out $(BUILD)/coverage2
 	@echo "coverage: RTL lines and branches over the GF(256) runs of make test_top256_ci in $(TOPTB256_BUILD)/cov"
 	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB256_BUILD)/cov --runs "$(TOPTB256_CI_TESTS)" \
 	  --out $(BUILD)/coverage256

@@ -210,6 +210,7 @@ def main(argv=None):
     parser.add_argument("--known", default="")
     parser.add_argument("--pipes", type=int, choices=(1, 2), default=1, help="decode pipelines of the build")
     parser.add_argument("--build", choices=("default", "gf256"), default="default", help="field envelope of the build")
+    parser.add_argument("--all-cover", action="store_true", help="fail on a cover point that none of the tests can hit")
     args = parser.parse_args(argv)
     expected_cover = EXPECTED_COVER_PIPES2 if args.pipes == 2 else EXPECTED_COVER
     cover_minimum = COVER_MINIMUM_PIPES2 if args.pipes == 2 else {}
@@ -264,6 +265,9 @@ def main(argv=None):
         total = totals.get(point, 0)
         if total > 0:
             log(f"cover: {point} {total}")
+        elif not set(hitters) & set(tests) and args.all_cover:
+            log(f"cover point {point} never hit, and none of {', '.join(hitters)} ran")
+            failed += 1
         elif not set(hitters) & set(tests):
             log(f"cover point {point} not checked, because none of {', '.join(hitters)} ran")
         elif set(hitters) & set(tests) <= failed_known:
