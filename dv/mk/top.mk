@@ -187,7 +187,7 @@ TOPTB2_KNOWN ?=
 # Tests of the suite that CI runs on the release build only, the longest of those whose cover points other tests
 # of the two-pipeline build also hit. make test_top2 runs them with the rest, and make test_top2_long alone.
 TOPTB2_LONG_TESTS := mixed_fields init_slow_output init_lengths layer_hazard awgn_decode back_to_back \
-	early_stop_next throughput
+	early_stop_next throughput encode dec_enc_dec bubble_field_change reset_mid
 TOPTB2_CI_TESTS := $(filter-out $(TOPTB2_LONG_TESTS),$(TOPTB2_TESTS))
 
 .PHONY: test_top2 test_top2_ci test_top2_long top2_build $(TOPTB2_RUNS)
