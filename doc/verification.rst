@@ -181,7 +181,9 @@ first and the ten of the second, written for two pipelines
 ``make top_cases``, which fails when the model's schedule output holds no
 two-core figure. Known issues of this build go in ``TOPTB2_KNOWN`` and are
 reported as those of ``make test_top``, and its summary lines begin with
-``test_top2``.
+``test_top2``. CI runs 26 of the 38 on this build with ``make test_top2_ci``
+and leaves the other 12 to ``make test_top2_long`` (section Continuous
+integration).
 
 Tests that depend on the depth of the job table take it from the build.
 ``commit_behind_full`` fills the table with as many jobs as it holds (4, or 8
@@ -867,8 +869,10 @@ the suite and those written for two pipelines that are expected to hit them.
 in the run of one test: at least 4 of ``dispatch_beside_output`` in the test
 of that name, which the test also checks itself. At seeds 3 and 5 that run
 counts 5. When you run a subset of the tests, a point none of whose tests is
-in the subset is printed as not checked and does not fail the summary. The
-summary of ``make test_top2`` also fails when ``throughput2`` passes
+in the subset is printed as not checked and does not fail the summary. ``make
+test_top2_ci`` runs its summary with ``--all-cover``, so there such a point
+fails, and every point of the list must be hit by the 26 tests of CI alone.
+The summary of ``make test_top2`` also fails when ``throughput2`` passes
 without printing its figure.
 
 The GF(256) build prints four more kinds of cover point, counted by the
@@ -1124,7 +1128,7 @@ merges them and reports, for the files under ``rtl/``, the share of lines and
 of branches (each arm of an ``if`` or ``case``) that the runs executed, and it
 fails when either is below the requirement of 90%. The per-file table goes to
 ``build/coverage/report.txt``. It then does the same for the runs of ``make
-test_top2`` on the build with two pipelines, into
+test_top2_ci`` on the build with two pipelines, merged by name, into
 ``build/coverage2/report.txt``, with the same requirement. Last it reports
 the GF(256) build over the runs of ``make test_top256_ci``, into
 ``build/coverage256/report.txt``, again against 90%. It merges those runs by
@@ -1151,6 +1155,9 @@ as executed, so each figure is kept to the RTL that its own runs measure.
    * - two pipelines, the 38 runs of ``make test_top2``
      - 97.7% (3,481 of 3,564)
      - 96.1% (1,321 of 1,374)
+   * - two pipelines, the 26 runs of ``make test_top2_ci``
+     - 97.5% (3,478 of 3,568)
+     - 96.1% (1,321 of 1,374)
    * - GF(256) build, the 7 runs of ``make test_top256_ci``
      - 97.9% (3,461 of 3,537)
      - 96.9% (1,329 of 1,371)
@@ -1158,7 +1165,9 @@ as executed, so each figure is kept to the RTL that its own runs measure.
 The figures were measured by ``make coverage`` at seed 3 with the cover
 properties of the GF(256) build in the RTL. The default and two-pipeline
 figures were taken before the register stage of the output reads joined
-``nbl_ctrl_out``, and the GF(256) figures after it. The GF(256) report takes
+``nbl_ctrl_out``, and the GF(256) figures after it. The row of ``make
+test_top2_ci`` merges the 26 runs of CI from a run of ``make ci`` at seed 3
+on the RTL with that stage. The GF(256) report takes
 about 1 s, and the three together about 4 s. The counts of the cover properties, which the same files hold, are
 left out of the line and branch figures. The unit testbenches are not merged
 into the figures, so logic that only they reach counts as not covered, and
@@ -2045,12 +2054,15 @@ Continuous integration
 ``make ci`` runs the steps of ``CI_STEPS`` (``test coverage mutants``) in
 turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
 and it fails when any step fails. The test step runs every target of ``make
-test``, which includes ``make test_top2`` and ``make test_top256_ci``
-beside ``make test_top``, so CI runs the whole top-level suite on both
-builds of GF_PMAX 6, 28 tests with one pipeline and 38 with two, and the
-seven short tests of the GF(256) build. Every job count follows the number
-of cores that ``nproc`` reports, so the same command suits a machine of 2
-cores and one of 8:
+test``, which includes ``make test_top2_ci`` and ``make test_top256_ci``
+beside ``make test_top``, so CI runs the 28 tests of the suite on the
+release build, 26 tests on the build with two pipelines (the ten written for
+it and 16 of the suite) and the seven short tests of the GF(256) build. The
+three top-level suites come first in ``make test``, because their builds and
+longest runs set the end of the step on 2 cores, and the unit tests fill the
+cores around them. Every job count follows the number of cores that
+``nproc`` reports, so the same command suits a machine of 2 cores and one of
+8:
 
 .. list-table::
    :header-rows: 1
@@ -2080,6 +2092,64 @@ cores and one of 8:
 
 You can set any of them on the command line, for example ``make ci
 CI_BACKGROUND="formal lint elab mutants"`` to run the mutants alongside the tests.
+
+The unit testbenches of ``make test_host``, ``make test_cnu``, ``make
+test_app`` and ``make test_dma`` run for seconds, so they are compiled
+without optimization (``UNIT_OPT``, ``OPT_FAST=-O0``), as their mutant rows
+are. The rows of the mutant step then take the objects that the test step
+left in ccache. The core test makes only the frames of the cases that it
+runs and that have no committed folder.
+
+Tests outside CI
+~~~~~~~~~~~~~~~~
+
+CI must end within 120 minutes on 2 cores, and it aims at 70 to leave room
+for the tests that later changes add. The tests below therefore run outside
+CI. Each still passes, and ``make test_long`` runs them all, each in a build
+folder of its own. ``make test_full`` runs ``make test`` and then ``make
+test_long``. The CPU seconds are those of one run of ``make ci`` at seed 3
+on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - tests
+     - target
+     - reason
+   * - core test of the GF(256) build at 8-24-8, its nine cases
+     - ``make test_core_long``
+     - 746 s of CPU. The GF(256) top-level tests of CI run the same core at
+       that build on every field, and the build 2-24-8 of CI replays
+       ``nm24_g256_z8_r1`` through the core at GF_PMAX 8 and NM 24. The
+       decode-only cycles and the depths of the GF(256) build are measured
+       here
+   * - core test at 4-24-8
+     - ``make test_core_long``
+     - a build at half the lanes that no shipped figure uses, with a decode of
+       ``g256_r56``
+   * - staging test at 8-24-8 and 4-24-8 (``list8s``)
+     - ``make test_stage_long``
+     - 591 s of CPU at 8-24-8. ``fields256``, ``punct256``, ``short256`` and
+       ``harq256`` stage every field, punctured and shortened jobs and HARQ
+       pairs through the same units in CI
+   * - ``mixed_fields``, ``init_slow_output``, ``init_lengths``,
+       ``layer_hazard``, ``awgn_decode``, ``back_to_back``,
+       ``early_stop_next``, ``throughput``, ``encode``, ``dec_enc_dec``,
+       ``bubble_field_change`` and ``reset_mid`` on the build with two
+       pipelines
+     - ``make test_top2_long`` (``make test_top2`` runs all 38)
+     - 695 s of CPU. CI runs each on the release build. They are the longest
+       tests of the suite apart from those that alone hit a cover point of
+       the two-pipeline build, so the 26 left in CI still hit every point
+       of ``EXPECTED_COVER_PIPES2`` and 97.5% of lines and 96.1% of branches
+   * - ``throughput256``, ``throughput256_g64``, ``gf256_codes``,
+       ``gf128_codes``, ``mixed256`` and ``reset_mid256``
+     - ``make test_top256_long`` (``make test_top256`` runs all 13)
+     - about 30 minutes of CPU (section Tests of the GF(256) build)
+
+The coverage step merges the runs of CI only, and its three reports and the
+cover points of the three summaries pass on them.
 
 Layout and gate-level checks
 ----------------------------
