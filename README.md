@@ -132,11 +132,17 @@ counts from `nproc`. Other targets:
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX), 8-16-6-2-48 (two slots of 48 entries), 8-16-6-4-96-2 and 4-12-5-4-96-2 (two decode pipelines) and 8-24-8 and 4-24-8 (GF(256)), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
-| `make test` | every unit test, the top-level tests of the default and two-pipeline builds, the short top-level tests of the GF(256) build (`make test_top256_ci`) and the tests of the model |
+| `make test` | every unit test that CI runs, the 28 top-level tests of the default build, 26 of the 38 of the two-pipeline build (`make test_top2_ci`), the short top-level tests of the GF(256) build (`make test_top256_ci`) and the tests of the model |
+| `make test_long` | the tests that CI leaves out to keep within its time on 2 cores, each in a build folder of its own: `make test_core_long`, `make test_stage_long`, `make test_top2_long` and `make test_top256_long` |
+| `make test_full` | `make test`, then `make test_long` |
+| `make test_core_long` | the core test at 8-24-8 (9 cases) and 4-24-8 (4 cases) |
+| `make test_stage_long` | the staging test at 8-24-8 and 4-24-8 |
+| `make test_top2_long` | the 12 suite tests that CI runs on the default build only (`mixed_fields`, `init_slow_output`, `init_lengths`, `layer_hazard`, `awgn_decode`, `back_to_back`, `early_stop_next`, `throughput`, `encode`, `dec_enc_dec`, `bubble_field_change`, `reset_mid`), on the two-pipeline build |
+| `make test_top256_long` | the 6 long tests of the GF(256) build |
 | `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
-| `make test_top2` | every top-level test on the build with two decode pipelines, the 28 of the suite and the 10 written for it (`TOPTB2_TESTS`), on a build of its own with line coverage |
+| `make test_top2` | every top-level test on the build with two decode pipelines, the 28 of the suite and the 10 written for it (`TOPTB2_TESTS`), on a build of its own with line coverage. CI runs 26 of them with `make test_top2_ci`, which fails when a cover point of the build is not hit by those 26 |
 | `make test_top256` | the 13 top-level tests of the GF(256) build on a build of its own with line coverage: the 7 that CI runs (`make test_top256_ci`) and 6 long ones (`throughput256`, `throughput256_g64`, `gf256_codes`, `gf128_codes`, `mixed256`, `reset_mid256`) that only this target runs, to keep CI within its time |
-| `make coverage` | line and branch coverage of the RTL over the top-level runs of each build, one report per build, after `make test_top`, `make test_top2` and `make test_top256_ci` |
+| `make coverage` | line and branch coverage of the RTL over the top-level runs of each build, one report per build, after `make test_top`, `make test_top2_ci` and `make test_top256_ci` |
 | `make elab` | Yosys `read_slang` on the units and on `nbl_top` with one and with two pipelines and at the GF(256) build, no latch, loop, undriven or multiply driven net, and an elaboration of two pipelines at GF_PMAX 8 that must fail |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
 | `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it, and the proof of every row proved equivalent except M57 and M60, which are too slow for CI and run with `MUTANT_PROOFS=all` |
@@ -402,15 +408,19 @@ or a weakness found by a probe.
   whole-block synthesis has run on that RTL, and `make synth SYN_TOP=nbl_perm
   SYN_GF_PMAX=8 SYN_NM=24` outgrew 9 GB beside other work and was stopped.
   Every other unit of the LANES 2 run is below 1.4 ns (`nbl_code` 1.373 ns).
-- CI runs the short GF(256) top-level tests only (`make test_top256_ci`).
-  `throughput256`, `throughput256_g64`, `gf256_codes`, `gf128_codes`,
-  `mixed256` and `reset_mid256` run in `make test_top256` outside CI,
-  because together they take about 30 minutes of CPU, and so do the GF(256)
-  replays of `make sim` and the accuracy runs. The core and staging tests of
-  the GF(256) build at LANES 4 also run outside CI (`make test_core
-  CORE_CONFIGS=4-24-8`, `make test_stage STAGE_CONFIGS=4-24-8`), and both
-  passed before they left it. Without these cuts a 2-core `.ci/run` had run
-  79 minutes and was still in its top-level tests.
+- CI leaves out these tests, which pass under the named targets, to keep its
+  2-core time within its limit: the core test of the GF(256) build at 8-24-8
+  and 4-24-8 (`make test_core_long`), because the GF(256) top-level tests of
+  CI run that core on every field and the core build 2-24-8 of CI replays
+  `nm24_g256_z8_r1`; the staging test at 8-24-8 and 4-24-8 (`make
+  test_stage_long`), because `fields256`, `punct256`, `short256` and
+  `harq256` stage through the same units in CI; 12 suite tests on the
+  two-pipeline build (`make test_top2_long`), because CI runs each on the
+  default build and the 26 tests left hit every cover point of that build;
+  and the six long GF(256) top-level tests (`make test_top256_long`), about
+  30 minutes of CPU. The GF(256) replays of `make sim` and the accuracy runs
+  are outside CI too. The coverage step and its cover-point checks pass on
+  the runs that remain in CI.
 - The staging test of the GF(256) build skips the four NM 24 cases of 1,512
   symbols and the paired HARQ attempts of `nm24_harq_g256_z21`, which its
   testbench cannot run. An overflow of the channel sum of `nbl_symllr` at
