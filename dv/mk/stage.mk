@@ -16,9 +16,11 @@ STAGE_SEED ?= 5
 STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) -Irtl -y rtl \
 	--x-assign unique --x-initial unique
 
-# Builds as LANES-NM-GF_PMAX, each with its run list (only the default build runs the long cases).
+# Builds as LANES-NM-GF_PMAX, each with its run list (in CI only the default build runs the long cases).
 # A GF_PMAX 8 build also sets the field envelope of the package. The GF(256) build at LANES 4 runs outside CI
-# (make test_stage STAGE_CONFIGS=4-24-8) to keep CI on 2 cores within its time.
+# (make test_stage STAGE_CONFIGS=4-24-8) to keep CI on 2 cores within its time. The cases of 1512 symbols at
+# NM 24 run on the GF(256) build in make test_stage_nm24 (list8), also outside CI, because they take about
+# 230 s of CPU.
 STAGE_CONFIGS := 8-16-6 4-8-6 2-12-5 8-24-8
 STAGE_LIST_8-16-6 := list6
 STAGE_LIST_4-8-6 := list6s
@@ -29,7 +31,7 @@ STAGE_DEFINES_8-24-8 := +define+NBL_GF_PMAX=8
 STAGE_DEFINES_4-24-8 := +define+NBL_GF_PMAX=8
 STAGE_RUNS := $(STAGE_CONFIGS:%=test_stage_%)
 
-.PHONY: test_stage stage_cases $(STAGE_RUNS)
+.PHONY: test_stage test_stage_nm24 stage_cases $(STAGE_RUNS)
 
 # Write the combining cases and the run list of each field size
 stage_cases:
@@ -37,7 +39,8 @@ stage_cases:
 	@echo "test_stage: combining cases and run lists"
 	@$(PYTHON) dv/tb/stage/stage_cases.py --out $(STAGE_BUILD)/cases \
 	  --list 6:$(STAGE_BUILD)/list6.txt --list 6:$(STAGE_BUILD)/list6s.txt:short \
-	  --list 5:$(STAGE_BUILD)/list5.txt --list 8:$(STAGE_BUILD)/list8s.txt:short
+	  --list 5:$(STAGE_BUILD)/list5.txt --list 8:$(STAGE_BUILD)/list8.txt \
+	  --list 8:$(STAGE_BUILD)/list8s.txt:short
 
 # Build and run one configuration from a random initial state
 $(STAGE_RUNS): test_stage_%: stage_cases
@@ -52,7 +55,13 @@ $(STAGE_RUNS): test_stage_%: stage_cases
 	  | sed -u "s/^/[$$cfg] /" | tee $(STAGE_BUILD)/$$cfg.log; \
 	echo $$? > $(STAGE_BUILD)/$$cfg.status
 
-# Sum the results of every configuration
+# Run the GF(256) build on its full list, with the cases of 1512 symbols at NM 24
+test_stage_nm24:
+	@$(MAKE) --no-print-directory test_stage STAGE_CONFIGS=8-24-8 STAGE_LIST_8-24-8=list8
+
+# Sum the results of every configuration, with the measurements of the default build when it ran
+STAGE_MEASURE_LOG = $(if $(filter 8-16-6,$(STAGE_CONFIGS)),$(STAGE_BUILD)/8-16-6.log,/dev/null)
+
 test_stage: $(STAGE_RUNS)
 	@passed=0; failed=0; \
 	for cfg in $(STAGE_CONFIGS); do \
@@ -71,6 +80,6 @@ test_stage: $(STAGE_RUNS)
 	echo "test_stage: $(words $(STAGE_CONFIGS)) configurations"; \
 	awk '/stall 0%/ { on = 1 } on && /job 0 (init|staging|encode) of (1512|9072|N=1512)/ \
 	  { print "test_stage: default code without stalls, " $$0 } /after case/ { on = 0 }' \
-	  $(STAGE_BUILD)/8-16-6.log 2>/dev/null | sed 's/\[8-16-6\] stage: //'; \
+	  $(STAGE_MEASURE_LOG) 2>/dev/null | sed 's/\[8-16-6\] stage: //'; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

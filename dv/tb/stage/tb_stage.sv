@@ -37,9 +37,8 @@ module tb_stage #(
   localparam int unsigned LANE_SIDE_W = SYM_W + 1;
   localparam int unsigned MAX_JOBS = 32;
   localparam int unsigned CASE_CYCLES = 2_000_000;
-  // About ten times the longest wait in make test_stage (9798 cycles, the channel vectors of a
-  // 1512-symbol job held behind the output of the job before) and five times the longest retire
-  // hold-back (18144 cycles)
+  // About eight times the longest wait in make test_stage_nm24 (12787 cycles, the staging of a
+  // 1512-symbol GF(256) job) and four times the longest retire hold-back (24192 cycles at GF(256))
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
 
   // Error kinds
@@ -650,6 +649,8 @@ module tb_stage #(
     int unsigned decodes = 0;
     int unsigned last_p;
     int unsigned last_nm;
+    bit harq_pairs;
+    logic [31:0] attempt_addr;
     last_p  = code_p;
     last_nm = case_nm;
     if (!append) begin
@@ -685,6 +686,11 @@ module tb_stage #(
     append_hex({dir, "/app0.hex"}, app0_words, 0);
     append_hex({dir, "/harq_out.hex"}, harq_out_bytes, 0);
     read_hex({dir, "/harq.hex"}, harq_bytes, 0);
+
+    // A case with write-backs but no starting buffer pairs its attempts: a DECODE that combines
+    // reads the buffer of the DECODE before it, and every other DECODE writes a buffer of its own
+    harq_pairs   = harq_bytes.size() == 0 && harq_out_bytes.size() > harq_out_base;
+    attempt_addr = '0;
     if (append) begin
       check(harq_bytes.size() == 0, $sformatf("%s: a following case has no HARQ chain", dir));
       harq_bytes = {};
@@ -754,7 +760,13 @@ module tb_stage #(
       job_finished[j] = 1'b0;
       if (job.op == nbl_pkg::OP_DECODE) begin
         if (harq_chain) job.harq_addr = region(1, 0);
+        else if (harq_pairs) job.harq_addr = job.combine ? attempt_addr : region(1, j);
         else if (j % 3 != 2) job.harq_addr = region(1, j);
+        if (harq_pairs && !harq_chain) begin
+          check(!job.combine || attempt_addr != '0, $sformatf(
+                "%s: job %0d combines with the write-back of an earlier DECODE", dir, j));
+          attempt_addr = job.harq_addr;
+        end
         staged_at[j] = staged_pos;
         llr_at[j] = llr_pos;
         out_at[j] = out_pos;
