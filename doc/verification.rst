@@ -87,8 +87,9 @@ furthest downstream wait that has lasted at least half the bound.
    * - ``tb_top`` (top level and gate level)
      - 100,000 cycles without completion progress, 20,000,000 in all
    * - ``tb_stage``
-     - 100,000 cycles on any wait for a unit (longest wait in ``make
-       test_stage`` 9,798 cycles), 2,000,000 a case
+     - 100,000 cycles on any wait for a unit (longest wait 12,113 cycles in
+       ``make test_stage`` and 12,787 in ``make test_stage_nm24``), 2,000,000
+       a case
    * - ``tb_core``
      - 400,000 cycles a wait, 10,000 for the end of a commit
    * - ``tb_dma``
@@ -1114,6 +1115,89 @@ checks that it did when the decode outlasts the commit. It rebuilds both
 orders of every layer from the bits that ``nbl_code`` derived and compares
 them, and the layer table, with the orders of the model. It also prints the
 entries that each job read through the code port.
+
+Staging test
+------------
+
+``make test_stage`` runs ``tb_stage`` of ``dv/tb/stage``, which holds the
+units between the DMA and the decode core: ``nbl_ratemat``, ``nbl_symllr``,
+the channel-vector path of the ``nbl_vnu`` lanes, ``nbl_enc`` and
+``nbl_out``. A byte memory with random stalls and planted error responses
+takes the place of the DMA, and a model of the core takes the channel
+vectors and answers the output reads with the model's decisions. Each job is
+compared with the model: the LLRs in the staging RAM, the HARQ write-back,
+the channel decision of every symbol, the output or codeword bytes with the
+bytes around them, and the count of symbols changed. The channel vector of
+every symbol is compared as well when the case gives them (``app0.hex``) for
+the NM of the build.
+
+``dv/tb/stage/stage_cases.py`` writes the HARQ chains and the GF(256) job
+streams from the model into ``build/stage/cases`` and writes the run list of
+each build. A line of a run list names a case folder, the stall percentage,
+and the job and kind of an error or reset, if any. Every build runs from a
+random initial state at seed 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 30 46
+
+   * - build
+     - run list
+     - target
+     - cases
+   * - 8-16-6
+     - ``list6``
+     - ``make test_stage`` (CI)
+     - every case of GF(64) or below at NM 16 or less, the 1,512-symbol
+       cases included
+   * - 4-8-6
+     - ``list6s``
+     - ``make test_stage`` (CI)
+     - the same without the 1,512-symbol cases
+   * - 2-12-5
+     - ``list5``
+     - ``make test_stage`` (CI)
+     - every case of GF(32) or below at NM 16 or less
+   * - 8-24-8
+     - ``list8s``
+     - ``make test_stage`` (CI)
+     - the cases of NM 24 of up to 279 symbols, the attempt pairs of
+       ``nm24_harq_g256_z21``, four narrower cases, and the staging and
+       encode of ``g256_r56`` without stalls
+   * - 8-24-8
+     - ``list8``
+     - ``make test_stage_nm24``
+     - ``list8s`` and the four cases of 1,512 symbols at NM 24
+       (``nm24_g64_r56``, ``nm24_g128_r56``, ``nm24_g256_r56`` and
+       ``nm24_punct_g256_r56``), with an LLR read error in job 1 of
+       ``nm24_g256_r56`` and a HARQ write error in job 1 of
+       ``nm24_punct_g256_r56``
+   * - 4-24-8
+     - ``list8s``
+     - ``make test_stage STAGE_CONFIGS=4-24-8``
+     - as 8-24-8 in CI
+
+A case with ``harq.hex`` chains all its decodes on one HARQ buffer, which
+starts with the contents of that file. A case with ``harq_out.hex`` but no
+``harq.hex`` pairs its attempts, as ``nm24_harq_g256_z21`` does. A decode
+with ``combine`` = 0 writes a buffer of its own, and the decode with
+``combine`` = 1 after it reads that buffer as the block wrote it. The
+write-back of every decode of both kinds is compared with the model's
+``harq_out.hex``. In the other cases two decodes in three write back to a
+buffer of their own, which must hold their staged LLRs.
+
+The committed cases of NM 24 that have no ``app0.hex`` (the four of 1,512
+symbols and ``nm24_harq_g256_z21``) are copied into ``build/stage/cases``
+with the channel vectors of every decode in the layout of the GF(256) build.
+The model computes them from the staged LLRs of the case, and the copy fails
+if its channel decisions differ from the case's ``chdec.hex``.
+
+The cases of 1,512 symbols at NM 24 stay out of CI because of their run
+time. At seed 5 the four took 162 s of CPU and their two error runs 65 s,
+while ``nm24_harq_g256_z21`` took 7 s (the lines of ``list8`` that ``make
+test_stage_nm24`` runs, each group run alone on its build). The simulation
+of ``make test_stage_nm24`` takes 499 s of CPU in all, and that of the
+8-24-8 build in ``make test_stage`` 246 s.
 
 Code coverage
 -------------
