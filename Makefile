@@ -147,11 +147,12 @@ test_long: $(TESTS_LONG)
 test_full: test
 	@$(MAKE) --no-print-directory test_long
 
-# Staging builds of GF_PMAX 8, whose logic the GF(256) top-level tests of CI also run
+# Staging builds of GF_PMAX 8, whose logic the GF(256) top-level tests of CI also run, with the long cases at 8-24-8
 STAGE_LONG_CONFIGS := 8-24-8 4-24-8
 test_stage_long:
 	@echo "test_stage_long: builds $(STAGE_LONG_CONFIGS)"
-	@$(MAKE) --no-print-directory test_stage STAGE_BUILD=$(BUILD)/stage_long STAGE_CONFIGS="$(STAGE_LONG_CONFIGS)"
+	@$(MAKE) --no-print-directory test_stage STAGE_BUILD=$(BUILD)/stage_long STAGE_CONFIGS="$(STAGE_LONG_CONFIGS)" \
+	  STAGE_LIST_8-24-8=list8
 
 elab:
 	@mkdir -p $(BUILD)/elab

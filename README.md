@@ -136,7 +136,8 @@ counts from `nproc`. Other targets:
 | `make test_long` | the tests that CI leaves out to keep within its time on 2 cores, each in a build folder of its own: `make test_core_long`, `make test_stage_long`, `make test_top2_long` and `make test_top256_long` |
 | `make test_full` | `make test`, then `make test_long` |
 | `make test_core_long` | the core test at 8-24-8 (9 cases) and 4-24-8 (4 cases) |
-| `make test_stage_long` | the staging test at 8-24-8 and 4-24-8 |
+| `make test_stage_long` | the staging test at 8-24-8, with the NM 24 cases of 1,512 symbols, and at 4-24-8 |
+| `make test_stage_nm24` | the staging test of the GF(256) build (8-24-8) on its full list, with the four NM 24 cases of 1,512 symbols and two error runs, which `make test_stage_long` also runs |
 | `make test_top2_long` | the 12 suite tests that CI runs on the default build only (`mixed_fields`, `init_slow_output`, `init_lengths`, `layer_hazard`, `awgn_decode`, `back_to_back`, `early_stop_next`, `throughput`, `encode`, `dec_enc_dec`, `bubble_field_change`, `reset_mid`), on the two-pipeline build |
 | `make test_top256_long` | the 6 long tests of the GF(256) build |
 | `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
@@ -422,11 +423,6 @@ or a weakness found by a probe.
   30 minutes of CPU. The GF(256) replays of `make sim` and the accuracy runs
   are outside CI too. The coverage step and its cover-point checks pass on
   the runs that remain in CI.
-- The staging test of the GF(256) build skips the four NM 24 cases of 1,512
-  symbols and the paired HARQ attempts of `nm24_harq_g256_z21`, which its
-  testbench cannot run. An overflow of the channel sum of `nbl_symllr` at
-  p = 8 was first found by the top-level test `fields256`, not by the unit
-  test. The top-level tests cover both.
 - `nbl_core` copies the read latency of `nbl_perm` into its own
   `PERM_RD_LAT`, because neither Verilator nor slang takes a parameter of a
   submodule by hierarchical name, and an assertion in `nbl_core` checks that
