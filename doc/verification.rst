@@ -1185,13 +1185,13 @@ random initial state at seed 5.
      - every case of GF(32) or below at NM 16 or less
    * - 8-24-8
      - ``list8s``
-     - ``make test_stage`` (CI)
+     - ``make test_stage STAGE_CONFIGS=8-24-8``
      - the cases of NM 24 of up to 279 symbols, the attempt pairs of
        ``nm24_harq_g256_z21``, four narrower cases, and the staging and
        encode of ``g256_r56`` without stalls
    * - 8-24-8
      - ``list8``
-     - ``make test_stage_nm24``
+     - ``make test_stage_nm24`` and ``make test_stage_long``
      - ``list8s`` and the four cases of 1,512 symbols at NM 24
        (``nm24_g64_r56``, ``nm24_g128_r56``, ``nm24_g256_r56`` and
        ``nm24_punct_g256_r56``), with an LLR read error in job 1 of
@@ -1199,8 +1199,8 @@ random initial state at seed 5.
        ``nm24_punct_g256_r56``
    * - 4-24-8
      - ``list8s``
-     - ``make test_stage STAGE_CONFIGS=4-24-8``
-     - as 8-24-8 in CI
+     - ``make test_stage STAGE_CONFIGS=4-24-8`` and ``make test_stage_long``
+     - as the first 8-24-8 row
 
 A case with ``harq.hex`` chains all its decodes on one HARQ buffer, which
 starts with the contents of that file. A case with ``harq_out.hex`` but no
@@ -1217,8 +1217,9 @@ with the channel vectors of every decode in the layout of the GF(256) build.
 The model computes them from the staged LLRs of the case, and the copy fails
 if its channel decisions differ from the case's ``chdec.hex``.
 
-The cases of 1,512 symbols at NM 24 stay out of CI because of their run
-time. At seed 5 the four took 162 s of CPU and their two error runs 65 s,
+No build of GF_PMAX 8 runs the staging test in CI, which keeps its 2-core
+time within its limit, because the GF(256) top-level tests of CI stage
+through the same units. At seed 5 the four took 162 s of CPU and their two error runs 65 s,
 while ``nm24_harq_g256_z21`` took 7 s (the lines of ``list8`` that ``make
 test_stage_nm24`` runs, each group run alone on its build). The simulation
 of ``make test_stage_nm24`` takes 499 s of CPU in all, and that of the
