@@ -293,6 +293,10 @@ done (see Known issues).
 | whole block `nbl_top`, slow corner | 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | test `gate` on the RTL with `NBL_GATE`, the reference for the netlist | the first decode and the first encode of `nm24_g256_z8_r1` (code `g256_z8_r1`, jobs 0 and 6) both match the model (12 checks), done at cycles 3,347 and 3,380, 3,727 cycles in all, 43 lines of events, bus cover counts and cycle count to compare, on 2adac9a (with the count stage of the output reads) | | `make gate_rtl GATE_GF_PMAX=8 GATE_NM=24` |
 | whole-block netlist at gate level | not run: the Icarus build of the reset check was killed at 24.1 GB and the Verilator build of the test outgrew the machine (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
+| whole block at LANES 2, NM 24, GF_PMAX 8, the reduced build of the gate-level checks, slow corner | 933,780 cells, 117,007 um2 of standard cells, 90,136 flop bits, 6 RAM macros and 788,312 bits of SRAM on the RTL of 709e57e, in 42.5 minutes at 5.6 GB. Worst setup slack +0.385 ns in `nbl_vnu` (1.909 ns of logic), +0.589 ns in `nbl_perm` (1.705 ns), every other unit at +0.9 ns or more | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
+| reduced whole-block netlist at gate level, reset from X in Icarus | every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles, in 3 minutes at 9.3 GB peak | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| test `gate` on the RTL at LANES 2, NM 24, GF_PMAX 8 | the decode and encode of `g256_z8_r1` match the model (12 checks), 4,730 cycles in all, 5.6 GB peak | | `make gate_rtl GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| reduced whole-block netlist at gate level, decode and encode | not run (see Known issues) | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 
 Area by unit in the whole GF(256) block of that run, in um2 of standard
 cells, beside the default build's on cf8fda0 (section Measured results):
@@ -374,13 +378,23 @@ or a weakness found by a probe.
   where the specification had 28 in 400 frames at 4.75 dB. The punctured
   options of the default code were not run at GF(256) (model chapter,
   section Accuracy).
-- The gate-level checks of the GF(256) build have not run on its netlist,
-  because neither fits the 24 GB of the machine. On the netlist of 82bd7fc
-  (3,188,000 cells) the Icarus build of `make gate_reset GATE_GF_PMAX=8
-  GATE_NM=24` was killed at 24.1 GB, and `make gate_test GATE_GF_PMAX=8
-  GATE_NM=24` held 14.2 GB in its parent Verilator process before the
-  lane blocks had started, so it was stopped. The RTL side of the comparison
-  (`make gate_rtl GATE_GF_PMAX=8 GATE_NM=24`) passes.
+- The full GF(256) netlist (3,188,000 cells on 82bd7fc) is past what a
+  24 GB machine simulates at gate level: the Icarus build of `make gate_reset
+  GATE_GF_PMAX=8 GATE_NM=24` was killed at 24.1 GB, and `make gate_test`
+  held 14.2 GB in its parent Verilator process before the lane blocks had
+  started. The gate-level checks of the GF(256) build therefore run on a
+  reduced whole block at LANES 2, NM 24 and GF_PMAX 8, which `make test`
+  runs as the core build 2-24-8 on `nm24_g256_z8_r1`. Its reset check
+  passes (section GF(256) build), but its decode and encode on the netlist
+  have not run. The first Verilator build of `make gate_test GATE_LANES=2
+  GATE_NM=24 GATE_GF_PMAX=8` looped between the hierarchical blocks of
+  `nbl_core` and the testbench until Verilator stopped it at 16 levels of
+  re-entry, after 15 minutes and 5.6 GB. A second build without the
+  `nbl_core` block, an edit of the generated block list that is not
+  committed, was killed for lack of memory at 6.7 GB after 24 minutes while
+  a CI run and a layout shared the machine. The RTL side (`make gate_rtl
+  GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8`) passes. The netlist is that of
+  the RTL before the register of the write exponent in `nbl_ctrl_verdict`.
 - The 2-core CI time of the GF(256) build is not known. A `.ci/run` pinned to
   2 cores took 141 minutes while other work shared those cores for its first
   100 minutes, and in that run the proof `progress2slow` of `formal_host`,
