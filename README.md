@@ -295,7 +295,7 @@ done (see Known issues).
 | whole-block netlist at gate level | not run: the Icarus build of the reset check was killed at 24.1 GB and the Verilator build of the test outgrew the machine (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | whole block at LANES 2, NM 24, GF_PMAX 8, the reduced build of the gate-level checks, slow corner | 933,780 cells, 117,007 um2 of standard cells, 90,136 flop bits, 6 RAM macros and 788,312 bits of SRAM on the RTL of 709e57e, in 42.5 minutes at 5.6 GB. Worst setup slack +0.385 ns in `nbl_vnu` (1.909 ns of logic), +0.589 ns in `nbl_perm` (1.705 ns), every other unit at +0.9 ns or more | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
 | reduced whole-block netlist at gate level, reset from X in Icarus | every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles, in 3 minutes at 9.3 GB peak | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
-| test `gate` on the RTL at LANES 2, NM 24, GF_PMAX 8 | the decode and encode of `g256_z8_r1` match the model (12 checks), 4,730 cycles in all, 5.6 GB peak | | `make gate_rtl GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| test `gate` on the RTL at LANES 2, NM 24, GF_PMAX 8 | the decode and encode of `g256_z8_r1` match the model (12 checks), 4,730 cycles in all, 3.8 GB peak for the build and run | | `make gate_rtl GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | reduced whole-block netlist at gate level, decode and encode | not run (see Known issues) | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 
 Area by unit in the whole GF(256) block of that run, in um2 of standard
