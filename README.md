@@ -81,14 +81,18 @@ reference code `g256_r56` in 31,381 cycles per codeword and the default code
 in 30,626, both against the target of 32,000, bit-exact with the model on
 every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
 PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
-with BAD_CODE. Its whole block meets 400 MHz at the slow corner with
-+0.327 ns of worst slack. Its fixed point reaches FER 1e-2 within 0.060 dB
+with BAD_CODE, as is a table whose p lies outside 4 to GF_PMAX in any
+build. Its whole block meets 400 MHz at the slow corner with +0.327 ns of
+worst slack, short of the +0.6 ns that the default build has (see Known
+issues). Its fixed point reaches FER 1e-2 within 0.060 dB
 of floating point on `g256_r56` and within 0.053 dB on `g128_r56`, with
 5,000 frames per point, so the fixed point at p = 7 and 8 is frozen, but it
 is 0.338 dB away with one punctured block column. Its mutant rows and the
-coverage of its runs are done. The layouts of its changed units and its
-gate-level runs are not, so release 1.2 is not named, and the section
-"GF(256) build" below gives what was measured.
+coverage of its runs are done. Its gate-level checks run on a reduced whole
+block at LANES 2, whose reset from X passes and whose decode and encode on
+the netlist have not run. The layouts of its changed units are not all
+done, so release 1.2 is not named, and the section "GF(256) build" below
+gives what was measured.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
 (the bit-exact decoding algorithm), `interface.rst` (ports, registers,
