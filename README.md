@@ -399,12 +399,20 @@ or a weakness found by a probe.
   a CI run and a layout shared the machine. The RTL side (`make gate_rtl
   GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8`) passes. The netlist is that of
   the RTL before the register of the write exponent in `nbl_ctrl_verdict`.
-- The 2-core CI time of the GF(256) build is not known. A `.ci/run` pinned to
-  2 cores took 141 minutes while other work shared those cores for its first
-  100 minutes, and in that run the proof `progress2slow` of `formal_host`,
-  which runs beside the tests, did not finish within its 1,500 s time-out.
-  The time-out is now 5,400 s when make sees 2 cores or fewer, which no run
-  has tried yet.
+- The 2-core CI time of the present tree is not measured. A `.ci/run` of
+  ca86ccd pinned to 2 cores on an otherwise idle machine took 112 minutes
+  (6,717 s, the test step 6,259 s), 8 minutes from the 120 minutes at which
+  CI fails. Measured by recipe on 709e57e, `make ci` took 11,209 s of CPU
+  on a loaded machine, of which the top-level runs 2,896 s, their three
+  builds 1,791 s, the core test 1,628 s, the staging test 1,026 s and the
+  mutants 1,020 s. The tests that CI now leaves out (see below) save about
+  2,100 s of CPU, the added core build 2-24-8 and the proofs of the
+  equivalent mutant rows cost about 350 s, and the top-level suites start
+  first so that 2 cores stay busy. By the ratio of wall time to CPU of the
+  earlier run, that gives about 95 minutes on 2 cores, which is still above
+  the aim of 90 minutes. A 2-core `.ci/run` of the cuts was started but had
+  not finished when the work stopped, and ran while the machine was short of
+  memory, so it would not have given the time of a 2-core machine.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
 - The GF(256) block does not yet have the +0.6 ns of setup slack that the
