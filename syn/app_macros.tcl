@@ -7,6 +7,10 @@ set channel 12.0
 set back_gap 4.0
 set tier_gap 4.0
 
+# Flip every odd tier upside down when asked, so that the clock pins at the top edge of a macro meet those of the
+# tier above across the tier gap
+set face_tiers [expr {[info exists ::env(NBL_APP_FACE_TIERS)] && $::env(NBL_APP_FACE_TIERS)}]
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 
@@ -72,13 +76,14 @@ foreach entry $macros {
   set array_column [expr {($bank % $banks_across) * $columns + $column}]
   set tier [expr {($bank / $banks_across) * $rows + $row}]
   set x [expr {$x0 + ($array_column / 2) * $pair_w}]
+  set facing [expr {$face_tiers && $tier % 2}]
   if {$array_column % 2} {
     set x [expr {$x + $width + $channel}]
-    set orient R0
+    set orient [expr {$facing ? "MX" : "R0"}]
   } else {
-    set orient MY
+    set orient [expr {$facing ? "R180" : "MY"}]
   }
   set y [expr {$y0 + $tier * ($height + $tier_gap)}]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient
 }
-puts "app_macros: [llength $macros] macros in $array_columns columns and $array_tiers tiers, ${array_w} x ${array_h} um"
+puts "app_macros: [llength $macros] macros in $array_columns columns and $array_tiers tiers, ${array_w} x ${array_h} um[expr {$face_tiers ? ", odd tiers flipped" : ""}]"

@@ -33,6 +33,30 @@ export CORE_UTILIZATION = 25
 export MACRO_PLACEMENT_TCL = $(SYN_ROOT)/syn/app_macros.tcl
 endif
 
+# Field envelope of the compile, 7 or 8 in a GF(256) build
+NBL_WIDE_FIELD := $(filter NBL_GF_PMAX=7 NBL_GF_PMAX=8,$(VERILOG_DEFINES))
+
+# The GF(256) words stack the 112 macros of nbl_app in 8 tiers, every macro with its clock pins at its top edge.
+# After clock tree synthesis and its legalization the macro clocks spread from 335 to 772 ps at WC, hold reached
+# -106.6 ps at a macro's wdata_in, and hold repair stopped at the flow's buffer limit after 10,051 buffers. Every
+# odd tier is therefore flipped, so that the clock pins of two tiers face each other across the tier gap. On the
+# same placement this left -27.7 ps of hold and a ninth of the summed shortfall to 20 ps at BC.
+ifneq ($(NBL_WIDE_FIELD),)
+ifeq ($(DESIGN_NAME),nbl_app)
+export NBL_APP_FACE_TIERS = 1
+endif
+endif
+
+# At the GF(256) build, detailed routing of nbl_symllr had 2,140 violations left in its third pass at a placement
+# density of 0.5, and neither it nor nbl_ctrl had finished routing when they were stopped. Their cells are spread
+# further at the same core size, so that the router has more free tracks around the wide selects and the memory
+# of detailed routing does not grow with the core.
+ifneq ($(NBL_WIDE_FIELD),)
+ifneq ($(filter nbl_symllr nbl_ctrl,$(DESIGN_NAME)),)
+export PLACE_DENSITY = 0.45
+endif
+endif
+
 # nbl_perm has about 3,180 ports at its layout build. At 40 % they would take 80 % of the pin slots of the core,
 # against 23 % for nbl_ctrl, so this unit gets a larger core, where they take about 69 %.
 ifeq ($(DESIGN_NAME),nbl_perm)
