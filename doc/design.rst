@@ -2313,6 +2313,51 @@ load average stayed between 8 and 24, so runtimes are long.
      - 30.8 min
      - 11.27 GB
      - passed
+   * - ``nbl_out``
+     - LANES 8, NM 24, GF_PMAX 8
+     - 709e57e
+     - 4
+     - 2,255 + 0
+     - 274.9
+     - 46.1 %
+     - +1,315.4 / +1,362.3
+     - 0 / 0
+     - +35.6 / +15.5
+     - 0
+     - 0
+     - 14.4 min
+     - 2.55 GB
+     - passed
+   * - ``nbl_enc``
+     - LANES 8, NM 24, GF_PMAX 8
+     - 709e57e
+     - 3
+     - 11,004 + 0
+     - 1,284.0
+     - 41.8 %
+     - +519.0 / +1,129.6
+     - 0 / 0
+     - +44.3 / +18.2
+     - 0
+     - 0
+     - 32.9 min
+     - 3.41 GB
+     - passed
+   * - ``nbl_code``
+     - LANES 8, NM 24, GF_PMAX 8
+     - 709e57e
+     - 3
+     - 19,469 + 0
+     - 2,508.0
+     - 40.9 %
+     - +765.4 / +1,159.8
+     - 0 / 0
+     - +35.3 / +18.6
+     - 0
+     - 0
+     - 36.6 min
+     - 6.26 GB
+     - passed
 
 ``nbl_enc``, ``nbl_ratemat``, ``nbl_out`` and ``nbl_symllr`` were laid out
 again on the release RTL, with the same set-up, and pass. ``nbl_enc`` has
