@@ -365,16 +365,22 @@ and the slot storage grows to 8-bit exponents.
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
-- The GF(256) build is not closed: the layouts of its changed units and its
-  gate-level runs have not been done. A layout of `nbl_app` at the GF(256)
-  build (`make pnr PNR_TOP=nbl_app PNR_GF_PMAX=8 PNR_NM=24`) stopped in
-  clock-tree synthesis, where hold repair reached the flow's buffer limit
-  after 10,051 buffers, once its 112 macros had been stacked in 8 tiers to
-  fit the core. Layouts of `nbl_symllr` and `nbl_ctrl` at the GF(256) build
-  had not left detailed routing (2,140 violations in the third iteration for
-  `nbl_symllr`) when the work stopped, and give no result. Its line and branch coverage is
-  measured over the 7 runs of `make test_top256_ci` only, and the 6 long
-  runs of `make test_top256` are not merged into it.
+- The GF(256) build is not closed. Of the layouts of its changed units,
+  `nbl_out`, `nbl_enc` and `nbl_code` pass at GF_PMAX 8 on the RTL of
+  709e57e (`make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24`, design chapter,
+  section Layout), every net routed with no DRC and positive setup and hold
+  slack at WC and BC. A layout of `nbl_app` at GF_PMAX 8, with every odd tier
+  of its macro array flipped so that the clock pins of two tiers face across
+  the gap between them, passed clock-tree synthesis, where the earlier run
+  had stopped when hold repair reached the flow's buffer limit, and was in
+  global routing when the work stopped, so it gives no result. `nbl_symllr`
+  and `nbl_ctrl` have a lower placement density at that build and were not
+  run again, and `nbl_host` was not laid out because its RTL changed (field
+  refusal). `nbl_vnu`, `nbl_cnu` and `nbl_perm` at GF_PMAX 8 are past what
+  a 24 GB machine routes, and their layouts of the default build stand as
+  their reduced builds. Its line and branch coverage is measured over the 7
+  runs of `make test_top256_ci` only, and the 6 long runs of `make
+  test_top256` are not merged into it.
 - With one punctured block column of `g256_r56` the fixed point as specified
   is 0.338 dB from floating point at FER 1e-2 (4.834 dB against 4.496 dB,
   5,000 frames per point), and misses the 0.3 dB target by 0.038 dB. The
