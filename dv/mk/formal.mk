@@ -2,9 +2,9 @@
 
 HOST_FV_BUILD := $(BUILD)/host_fv
 HOST_FV_TASKS := order progress order2 progress2 progress2slow
-# The proofs run beside the tests in CI, so on 2 cores they get a longer time-out: there progress2slow had not
-# finished after 1,500 s of wall time
-HOST_FV_TIMEOUT ?= $(if $(filter 1 2,$(NPROC)),5400,1500)
+# The proofs run beside the tests in CI, so they get a long time-out. On 2 cores, and on 6 cores of a machine that
+# was short of memory, progress2slow had not finished after 1,500 s of wall time.
+HOST_FV_TIMEOUT ?= $(if $(filter 1 2,$(NPROC)),5400,3600)
 HOST_FV_JOBS ?= 3
 HOST_FV_SRC := rtl/nbl_pkg.sv rtl/nbl_host_regs.sv rtl/nbl_host_fetch.sv rtl/nbl_host_jobs.sv \
 	formal/host/nbl_host_fv.sv formal/host/tb_host_fv.sv
