@@ -418,7 +418,11 @@ or a weakness found by a probe.
   earlier run, that gives about 95 minutes on 2 cores, which is still above
   the aim of 90 minutes. A 2-core `.ci/run` of the cuts was started but had
   not finished when the work stopped, and ran while the machine was short of
-  memory, so it would not have given the time of a 2-core machine.
+  memory, so it would not have given the time of a 2-core machine. A
+  `.ci/run` of bc42cee pinned to 6 cores on that machine passed test
+  (3,205 s, 61 top-level runs), coverage, mutants (272 s), lint and elab in
+  3,479 s, and failed formal only because `progress2slow` had not finished
+  within its 1,500 s time-out, which is now 3,600 s above 2 cores.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
 - The GF(256) block does not yet have the +0.6 ns of setup slack that the
