@@ -132,7 +132,7 @@ $(LINT_SLANG): lint_slang_%:
 	@echo "lint: slang $*"
 	@slang -q -Irtl -f $(RTL_F) --top $*
 
-# Start the top-level suites first, because their builds and longest runs set the end of the step on 2 cores
+# Start the builds of the top-level suites first, because they are the longest jobs of the step
 TESTS_FIRST := test_top2_ci test_top test_top256_ci
 test: $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
 	@echo "test: $(words $(TESTS)) test targets ran: $(TESTS)"

@@ -2058,9 +2058,9 @@ test``, which includes ``make test_top2_ci`` and ``make test_top256_ci``
 beside ``make test_top``, so CI runs the 28 tests of the suite on the
 release build, 26 tests on the build with two pipelines (the ten written for
 it and 16 of the suite) and the seven short tests of the GF(256) build. The
-three top-level suites come first in ``make test``, because their builds and
-longest runs set the end of the step on 2 cores, and the unit tests fill the
-cores around them. Every job count follows the number of cores that
+three top-level suites come first in ``make test``, so that their builds,
+the longest jobs of the step, start first. Make then starts the unit tests,
+and the top-level runs after them, longest first. Every job count follows the number of cores that
 ``nproc`` reports, so the same command suits a machine of 2 cores and one of
 8:
 
