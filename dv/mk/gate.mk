@@ -22,6 +22,7 @@ GATE_COMBINATIONAL = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
 GATE_MODELS := dv/tb/gate/nbl_gate_ram_1p.sv dv/tb/gate/nbl_gate_ram_2p.sv
 GATE_TIMEOUT ?= 14400
 GATE_JOBS ?= 3
+GATE_VERILATE_JOBS ?= $(GATE_JOBS)
 
 # Parameters and field envelope of the build, for the netlist testbench, the RTL run and the port fields
 GATE_ENVELOPE := $(if $(filter 7 8,$(GATE_GF_PMAX)),$(GATE_GF_PMAX),6)
@@ -30,7 +31,7 @@ GATE_PARAMS := -GPIPES=$(GATE_PIPES) $(if $(GATE_BUILD),-GLANES=$(GATE_LANES) -G
 	$(GATE_DEFINES)
 
 # Unit delays and timing checks are off, so the cells act as zero-delay logic
-GATE_VFLAGS := --binary --timing --timescale 1ns/1ps --build-jobs $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+GATE_VFLAGS := --cc --exe --main --timing --timescale 1ns/1ps --build-jobs $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-MULTIDRIVEN -Irtl -Idv/tb/top -Idv/tb/gate -DNBL_GATE -DNBL_GATE_NETLIST --x-assign unique --x-initial unique -CFLAGS -O0 \
 	$(GATE_PARAMS)
 
@@ -79,17 +80,31 @@ $(GATE_WORK)/blocks.v $(GATE_WORK)/blocks.vlt: $(GATE_NETLIST) dv/tb/gate/gate_b
 	@mkdir -p $(GATE_WORK)
 	@$(PYTHON) dv/tb/gate/gate_blocks.py $< --out $(GATE_WORK)/blocks.v --config $(GATE_WORK)/blocks.vlt
 
-# One top-level test on the netlist in Verilator
+# One top-level test on the netlist in Verilator, in three steps. The first run only writes the block
+# plan and exits (MAKE=true stands in for the make it would start), so its memory is free before the
+# blocks are verilated. Verilator's own hier_build asks for the wrapper and the makefile of a block as
+# two targets, which a parallel make verilates twice, and a late wrapper then leaves Vtb_top.mk out of
+# date while the top-level run leaves it as it was, so a build that re-enters make never ends.
+GATE_OBJ = $(GATE_WORK)/obj
+GATE_BUILD_LOG = $(GATE_WORK)/test.build.log
+
 gate_test: gate_check $(GATE_WORK)/rams.sv $(GATE_WORK)/blocks.v top_cases
-	@echo "gate_test: verilator build, log in $(GATE_WORK)/test.build.log"
-	@rm -rf $(GATE_WORK)/obj
-	@$(VERILATOR) $(GATE_VFLAGS) --hierarchical $(GATE_WORK)/blocks.vlt rtl/nbl_pkg.sv $(TOPTB_BFM) \
+	@echo "gate_test: verilator block plan, log in $(GATE_BUILD_LOG)"
+	@rm -rf $(GATE_OBJ)
+	@MAKE=true $(VERILATOR) $(GATE_VFLAGS) --hierarchical $(GATE_WORK)/blocks.vlt rtl/nbl_pkg.sv $(TOPTB_BFM) \
 	  dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv $(GATE_WORK)/blocks.v $(GATE_WORK)/rams.sv $(GATE_MODELS) \
-	  $(GATE_COMBINATIONAL) dv/tb/gate/nbl_gate_flops.v --top-module tb_top -Mdir $(GATE_WORK)/obj -o tb_gate \
-	  > $(GATE_WORK)/test.build.log 2>&1 \
-	  || { tail -30 $(GATE_WORK)/test.build.log; echo "gate_test: build failed"; exit 1; }
+	  $(GATE_COMBINATIONAL) dv/tb/gate/nbl_gate_flops.v --top-module tb_top -Mdir $(GATE_OBJ) -o tb_gate \
+	  > $(GATE_BUILD_LOG) 2>&1 && test -f $(GATE_OBJ)/Vtb_top_hier.mk \
+	  || { tail -30 $(GATE_BUILD_LOG); echo "gate_test: block plan failed"; exit 1; }
+	@echo "gate_test: verilate $$(grep -c hier_block $(GATE_WORK)/blocks.vlt) blocks and the testbench, $(GATE_VERILATE_JOBS) at a time"
+	@$(MAKE) --no-print-directory -C $(GATE_OBJ) -f Vtb_top_hier.mk -j $(GATE_VERILATE_JOBS) hier_verilation \
+	  >> $(GATE_BUILD_LOG) 2>&1 \
+	  || { tail -30 $(GATE_BUILD_LOG); echo "gate_test: verilation failed"; exit 1; }
+	@echo "gate_test: compile, $(GATE_JOBS) jobs"
+	@$(MAKE) --no-print-directory -C $(GATE_OBJ) -f Vtb_top.mk -j $(GATE_JOBS) >> $(GATE_BUILD_LOG) 2>&1 \
+	  || { tail -30 $(GATE_BUILD_LOG); echo "gate_test: compile failed"; exit 1; }
 	@echo "gate_test: run"
-	@set -o pipefail; timeout $(GATE_TIMEOUT) $(GATE_WORK)/obj/tb_gate +TEST=gate +SEED=$(TOPTB_SEED) \
+	@set -o pipefail; timeout $(GATE_TIMEOUT) $(GATE_OBJ)/tb_gate +TEST=gate +SEED=$(TOPTB_SEED) \
 	  +CASES=$(TOPTB_CASES) +WORK=$(TOPTB_BUILD)/cases +verilator+seed+$(TOPTB_SEED) +verilator+rand+reset+2 \
 	  2>&1 | tee $(GATE_WORK)/test.log
 	@grep -qE "^[0-9]+ passed, 0 failed$$" $(GATE_WORK)/test.log
