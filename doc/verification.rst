@@ -2452,11 +2452,11 @@ Gate-level simulation) describes the set-up and gives the results.
        the same events at the same times, the same bus cover counts and the
        same cycle count as the same test on the RTL (``make gate_rtl``)
    * - reset from X, GF(256) build
-     - ``make gate_reset GATE_GF_PMAX=8 GATE_NM=24``
-     - as ``make gate_reset``, on the netlist of ``make synth SYN_GF_PMAX=8
-       SYN_NM=24``
+     - ``make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8``
+     - as ``make gate_reset``, on the netlist of ``make synth SYN_LANES=2
+       SYN_NM=24 SYN_GF_PMAX=8``
    * - one decode and one encode, GF(256) build
-     - ``make gate_test GATE_GF_PMAX=8 GATE_NM=24``
+     - ``make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8``
      - as ``make gate_test``, with the first decode and the first encode of
        case ``nm24_g256_z8_r1`` (code ``g256_z8_r1``) on the same netlist
 
@@ -2481,3 +2481,62 @@ the gate folder beside it. They give the netlist testbench, the RTL run and
 the port fields the parameters of that build, and at GF_PMAX 8 the define
 ``NBL_GF_PMAX=8``. ``GATE_NETLIST`` and ``GATE_RAM_LIST`` name a netlist and
 its RAM list in another folder.
+
+The GF(256) checks run on a whole block reduced to two lanes (LANES 2,
+NM 24, GF_PMAX 8), because the Icarus elaboration and the Verilator build of
+the eight-lane GF(256) netlist need more memory than a 24 GB machine has
+(design chapter, section Gate-level simulation).
+
+``make gate_test`` builds the netlist testbench in three steps, and
+``test.build.log`` in the gate folder holds the output of all three:
+
+#. A first Verilator run reads the whole netlist, writes the plan of the
+   hierarchical blocks (their makefile and argument files) and exits.
+#. ``make`` verilates each block once and then the testbench,
+   ``GATE_VERILATE_JOBS`` at a time (``GATE_JOBS`` unless you set it).
+#. ``make`` compiles the blocks and the testbench with ``GATE_JOBS`` jobs.
+
+Verilator's own hierarchical build is not used. Its first process stays in
+memory until the last block is built, and its makefile asks for the wrapper
+and the makefile of each block as two targets, which a parallel make
+verilates twice. When the late copy rewrites a wrapper, the makefile of the
+testbench is out of date, and the testbench run, which leaves an unchanged
+makefile as it was, enters make again and again. The first build of the
+reduced GF(256) netlist stopped that way at 16 levels of re-entry. Note
+that every block verilation reads the whole netlist, so
+``GATE_VERILATE_JOBS`` sets the memory that the build needs.
+
+The results below were measured on the netlist of ``make synth SYN_LANES=2
+SYN_NM=24 SYN_GF_PMAX=8`` on 709e57e, ``gate_test`` on two cores
+(``taskset -c 0,1``). The RTL side
+of the comparison is the later RTL, which differs in ``nbl_host_slots``, a
+register of ``nbl_ctrl_verdict`` and a mask of ``nbl_perm`` and adds no
+cycle. Peak memory is that of the largest process as ``/usr/bin/time``
+reports it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 42 24
+
+   * - command
+     - result
+     - time and peak memory
+   * - ``make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8``
+     - passes, 225 data output bits unknown after 200 cycles
+     - 3 minutes, 9.3 GB
+   * - ``make gate_rtl GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8``
+     - passes, 12 checks, 4,730 cycles
+     - 3.8 GB
+   * - ``make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8
+       GATE_JOBS=2 GATE_VERILATE_JOBS=1``
+     - passes, 12 checks, the decode done at cycle 4,358 and the encode at
+       cycle 4,382, 4,730 cycles in all, and the 43 compared lines the same
+       as on the RTL
+     - 38 minutes, 6.7 GB
+
+The ``gate_test`` time splits as follows: the block plan 2 minutes, the
+verilation of the 14 blocks and the testbench 29 minutes, the compile 4
+minutes, the netlist run 25 seconds, and the build and run of
+``gate_rtl`` 3 minutes. The block plan is the largest process. The blocks
+took from 36 seconds (``nbl_core``) to 388 seconds (``nbl_vnu``) each, and
+Verilator reports from 3.8 GB to 5.5 GB (``nbl_vnu``) allocated for each.
