@@ -1,7 +1,8 @@
 # Gate-level simulation of the synthesized top, outside CI
 
 # GATE_PIPES=2 takes the netlist of make synth SYN_PIPES=2 and builds the testbench for it, and
-# GATE_GF_PMAX=8 GATE_NM=24 does the same for the GF(256) build of make synth SYN_GF_PMAX=8 SYN_NM=24
+# GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8 does the same for the reduced GF(256) build of make synth
+# SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8
 GATE_PIPES ?= 1
 GATE_LANES ?= 8
 GATE_NM ?= 16
@@ -22,6 +23,8 @@ GATE_COMBINATIONAL = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS))
 GATE_MODELS := dv/tb/gate/nbl_gate_ram_1p.sv dv/tb/gate/nbl_gate_ram_2p.sv
 GATE_TIMEOUT ?= 14400
 GATE_JOBS ?= 3
+
+# Every block verilation reads the whole netlist (4 to 5.5 GB each on the reduced GF(256) build)
 GATE_VERILATE_JOBS ?= $(GATE_JOBS)
 
 # Parameters and field envelope of the build, for the netlist testbench, the RTL run and the port fields
@@ -80,11 +83,11 @@ $(GATE_WORK)/blocks.v $(GATE_WORK)/blocks.vlt: $(GATE_NETLIST) dv/tb/gate/gate_b
 	@mkdir -p $(GATE_WORK)
 	@$(PYTHON) dv/tb/gate/gate_blocks.py $< --out $(GATE_WORK)/blocks.v --config $(GATE_WORK)/blocks.vlt
 
-# One top-level test on the netlist in Verilator, in three steps. The first run only writes the block
-# plan and exits (MAKE=true stands in for the make it would start), so its memory is free before the
-# blocks are verilated. Verilator's own hier_build asks for the wrapper and the makefile of a block as
-# two targets, which a parallel make verilates twice, and a late wrapper then leaves Vtb_top.mk out of
-# date while the top-level run leaves it as it was, so a build that re-enters make never ends.
+# One top-level test on the netlist in Verilator, built in three steps. The first run writes only the
+# plan of the hierarchical blocks (MAKE=true stands in for the make it would start) and exits, so its
+# memory is free before the blocks are verilated. Verilator's own build is avoided because a parallel
+# make verilates each block twice, and a late wrapper then makes the top-level run re-enter make
+# without end.
 GATE_OBJ = $(GATE_WORK)/obj
 GATE_BUILD_LOG = $(GATE_WORK)/test.build.log
 
