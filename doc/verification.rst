@@ -2532,11 +2532,14 @@ reports it.
      - passes, 12 checks, the decode done at cycle 4,358 and the encode at
        cycle 4,382, 4,730 cycles in all, and the 43 compared lines the same
        as on the RTL
-     - 38 minutes, 6.7 GB
+     - 34 minutes, 6.7 GB
 
-The ``gate_test`` time splits as follows: the block plan 2 minutes, the
-verilation of the 14 blocks and the testbench 29 minutes, the compile 4
-minutes, the netlist run 25 seconds, and the build and run of
-``gate_rtl`` 3 minutes. The block plan is the largest process. The blocks
-took from 36 seconds (``nbl_core``) to 388 seconds (``nbl_vnu``) each, and
-Verilator reports from 3.8 GB to 5.5 GB (``nbl_vnu``) allocated for each.
+The ``gate_test`` time is that of a run without the compiler cache
+(``CCACHE_DISABLE=1``), and splits as follows: the block plan 1.5 minutes,
+the verilation of the 14 blocks and the testbench 25 minutes, the compile
+5 minutes, the netlist run 17 seconds, and the build and run of
+``gate_rtl`` 2.5 minutes. An earlier run of the same command with the
+cache took 38 minutes and gave the same results. The block plan is the
+largest process. The blocks took from 34 seconds (``nbl_core``) to 371
+seconds (``nbl_vnu``) each, and Verilator reports from 3.8 GB to 5.5 GB
+(``nbl_vnu``) allocated for each.
