@@ -2713,8 +2713,10 @@ gate_test GATE_GF_PMAX=8 GATE_NM=24 GATE_JOBS=2`` held 14.2 GB in its parent
 Verilator process while the first two block builds (``nbl_dma`` and
 ``nbl_enc``, 3.3 GB each) ran, and it was stopped after 16 minutes when the
 machine had no memory left, before the blocks of the lanes had started.
-Both checks need a machine with more memory, or a reduced GF(256) build for
-gate level, which no test runs yet.
+Both checks therefore run on a reduced whole block at LANES 2, NM 24 and
+GF_PMAX 8, which ``make test`` runs as the core build 2-24-8, and their
+results are given in the verification chapter (section Gate-level
+simulation).
 
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``

@@ -301,7 +301,7 @@ done (see Known issues).
 | whole block at LANES 2, NM 24, GF_PMAX 8, the reduced build of the gate-level checks, slow corner | 933,780 cells, 117,007 um2 of standard cells, 90,136 flop bits, 6 RAM macros and 788,312 bits of SRAM on the RTL of 709e57e, in 42.5 minutes at 5.6 GB. Worst setup slack +0.385 ns in `nbl_vnu` (1.909 ns of logic), +0.589 ns in `nbl_perm` (1.705 ns), every other unit at +0.9 ns or more | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
 | reduced whole-block netlist at gate level, reset from X in Icarus | every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles, in 3 minutes at 9.3 GB peak | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | test `gate` on the RTL at LANES 2, NM 24, GF_PMAX 8 | the decode and encode of `g256_z8_r1` match the model (12 checks), 4,730 cycles in all, 3.8 GB peak for the build and run | | `make gate_rtl GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
-| reduced whole-block netlist at gate level, decode and encode | not run (see Known issues) | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| reduced whole-block netlist at gate level, decode and encode | the decode and encode of `g256_z8_r1` match the model (12 checks), done at cycles 4,358 and 4,382, 4,730 cycles in all, and the 43 compared lines equal those of `make gate_rtl` at the same build; netlist of 709e57e, 34 minutes on 2 cores with one block verilation at a time, 6.7 GB peak | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8 GATE_JOBS=2 GATE_VERILATE_JOBS=1` |
 
 Area by unit in the whole GF(256) block of that run, in um2 of standard
 cells, beside the default build's on cf8fda0 (section Measured results):
@@ -396,16 +396,17 @@ or a weakness found by a probe.
   started. The gate-level checks of the GF(256) build therefore run on a
   reduced whole block at LANES 2, NM 24 and GF_PMAX 8, which `make test`
   runs as the core build 2-24-8 on `nm24_g256_z8_r1`. Its reset check
-  passes (section GF(256) build), but its decode and encode on the netlist
-  have not run. The first Verilator build of `make gate_test GATE_LANES=2
-  GATE_NM=24 GATE_GF_PMAX=8` looped between the hierarchical blocks of
-  `nbl_core` and the testbench until Verilator stopped it at 16 levels of
-  re-entry, after 15 minutes and 5.6 GB. A second build without the
-  `nbl_core` block, an edit of the generated block list that is not
-  committed, was killed for lack of memory at 6.7 GB after 24 minutes while
-  a CI run and a layout shared the machine. The RTL side (`make gate_rtl
-  GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8`) passes. The netlist is that of
-  the RTL before the register of the write exponent in `nbl_ctrl_verdict`.
+  and its decode and encode pass on the netlist of 709e57e (section GF(256)
+  build). That netlist predates the register of the write exponent in
+  `nbl_ctrl_verdict`, the mask of `nbl_perm` and the field check of
+  `nbl_host_slots`, none of which adds a cycle, and the comparison with
+  `make gate_rtl` on the RTL of 9a34574 agrees on all 43 lines. The netlist
+  is not yet made again from the present RTL. `make gate_test` now builds
+  its blocks in three steps of its own, because the hierarchical build of
+  Verilator verilated each block twice under a parallel make and re-entered
+  make until it stopped (verification chapter, section Gate-level
+  simulation). The default build's `make gate_test` has not been run with
+  those steps, because no default netlist was made again.
 - The 2-core CI time of the present tree is not measured. A `.ci/run` of
   ca86ccd pinned to 2 cores on an otherwise idle machine took 112 minutes
   (6,717 s, the test step 6,259 s), 8 minutes from the 120 minutes at which
