@@ -2715,8 +2715,8 @@ Verilator process while the first two block builds (``nbl_dma`` and
 machine had no memory left, before the blocks of the lanes had started.
 Both checks therefore run on a reduced whole block at LANES 2, NM 24 and
 GF_PMAX 8, which ``make test`` runs as the core build 2-24-8, and their
-results are given in the verification chapter (section Gate-level
-simulation).
+results are given in the verification chapter (section Layout and
+gate-level checks).
 
 ``make gate_test`` verilates each unit module of the netlist as a block of
 its own (Verilator's hierarchical mode, with ``dv/tb/gate/gate_blocks.py``

@@ -404,8 +404,8 @@ or a weakness found by a probe.
   is not yet made again from the present RTL. `make gate_test` now builds
   its blocks in three steps of its own, because the hierarchical build of
   Verilator verilated each block twice under a parallel make and re-entered
-  make until it stopped (verification chapter, section Gate-level
-  simulation). The default build's `make gate_test` has not been run with
+  make until it stopped (verification chapter, section Layout and
+  gate-level checks). The default build's `make gate_test` has not been run with
   those steps, because no default netlist was made again.
 - The 2-core CI time of the present tree is not measured. A `.ci/run` of
   ca86ccd pinned to 2 cores on an otherwise idle machine took 112 minutes
