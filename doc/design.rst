@@ -2106,10 +2106,15 @@ only timing exception is a false path from ``rst_n``, because the reset is
 asynchronous and is released through ``nbl_sync_reset`` at the top.
 
 The table below gives every finished run of the present set-up, in which
-hold is repaired to 20 ps (see below). Each row is the output of
+hold is repaired to 20 ps (see below), and the runs of the GF(256) build that
+were stopped. Each row of a finished run is the output of
 ``syn/pnr_report.py`` at the end of ``make pnr PNR_TOP=<unit>``, run with the
 build of the second column and the ``PNR_THREADS`` of the fourth, on the RTL
 of the commit of the third. That commit was not recorded for the older runs.
+A stopped run gives its cells, area and utilization after global routing,
+its runtime summed up to the stop and its largest memory, sampled every
+5 seconds over the processes of the run, and names the step where it
+stopped.
 *Instances* counts the standard cells and, after the plus sign, the RAM
 macros. Runtime is the wall time summed over the flow's steps and peak memory
 is that of the largest step. Both were measured on a shared machine whose
@@ -2358,6 +2363,36 @@ load average stayed between 8 and 24, so runtimes are long.
      - 36.6 min
      - 6.26 GB
      - passed
+   * - ``nbl_symllr``
+     - LANES 8, NM 24, GF_PMAX 8
+     - 709e57e
+     - 3
+     - 29,763 + 0
+     - 4,262.5
+     - 43.3 %
+     - +869.0 / +1,154.6
+     - 0 / 0
+     - +32.9 / +19.9
+     - 0
+     - 0
+     - 72.5 min
+     - 10.10 GB
+     - passed
+   * - ``nbl_app``
+     - LANES 8, NM 24, GF_PMAX 8
+     - 709e57e
+     - 3
+     - 53,302 + 112
+     - 34,225.8
+     - 26.6 %
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 35.0 min
+     - 10.73 GB
+     - stopped in detailed routing for memory
 
 ``nbl_enc``, ``nbl_ratemat``, ``nbl_out`` and ``nbl_symllr`` were laid out
 again on the release RTL, with the same set-up, and pass. ``nbl_enc`` has
@@ -2467,6 +2502,31 @@ width changes, which at GF_PMAX 5 narrow their symbol and exponent paths
 of the table are the runs on the present RTL. The RTL of 0921bdb differs from
 that of the release (the RTL of 13584d7) only in the revision that the ``ID`` register
 of ``nbl_host`` reads, and ``nbl_host`` was laid out on 13584d7.
+
+At the GF(256) build (``make pnr PNR_TOP=<unit> PNR_GF_PMAX=8
+PNR_NM=24``), ``nbl_out``, ``nbl_enc``, ``nbl_code`` and ``nbl_symllr`` pass
+at full size. ``syn/config.mk`` gives ``nbl_symllr`` and ``nbl_ctrl`` a
+placement density of 0.45 at this build, because at 0.5 the detailed router
+of ``nbl_symllr`` still had 2,140 violations in its third pass. At 0.45 the
+passes ended with 9,502, 2,188, 1,628, 238, 40, 2, 2 and 0 violations.
+Detailed routing took 57 minutes and 10.10 GB with three threads, the most
+memory of any unit that passes at this build. Its first attempt was stopped
+during pin access, and the run of the table resumed from the globally routed
+design of that attempt, whose set-up is the present one. The RTL of
+``nbl_symllr`` and of ``nbl_app`` has not changed since 709e57e.
+
+``nbl_app`` at the GF(256) build holds 112 register-file macros in 8 tiers,
+with every odd tier flipped (``syn/config.mk``). Its run passed clock tree
+synthesis and reached global routing, where the flow inserted 2,516 hold
+buffers after clock tree synthesis and 688 after global routing, and
+estimated +669.3 ps of setup and +13.2 ps of hold slack. Its core is
+128,430 um2, against about 55,000 um2 at GF_PMAX 6. Detailed routing,
+resumed from that design with three threads, reached 10.73 GB within
+3.5 minutes of its first pass and was still growing by about 3 GB a minute,
+so it was stopped to keep the run within 11 GB. At GF_PMAX 6 the same step
+had peaked at 14.15 GB with two threads. The layout of ``nbl_app`` at this
+build therefore needs more memory than was available for it, and gives no
+result.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the
