@@ -2393,6 +2393,21 @@ load average stayed between 8 and 24, so runtimes are long.
      - 35.0 min
      - 10.73 GB
      - stopped in detailed routing for memory
+   * - ``nbl_ctrl``
+     - LANES 8, NM 24, GF_PMAX 8
+     - 9a34574
+     - 3
+     - 29,685 + 0
+     - 3,534.5
+     - 41.6 %
+     - +773.3 / +1,214.1
+     - 0 / 0
+     - +24.2 / +17.6
+     - 0
+     - 0
+     - 47.0 min
+     - 8.75 GB
+     - passed
 
 ``nbl_enc``, ``nbl_ratemat``, ``nbl_out`` and ``nbl_symllr`` were laid out
 again on the release RTL, with the same set-up, and pass. ``nbl_enc`` has
@@ -2504,8 +2519,8 @@ that of the release (the RTL of 13584d7) only in the revision that the ``ID`` re
 of ``nbl_host`` reads, and ``nbl_host`` was laid out on 13584d7.
 
 At the GF(256) build (``make pnr PNR_TOP=<unit> PNR_GF_PMAX=8
-PNR_NM=24``), ``nbl_out``, ``nbl_enc``, ``nbl_code`` and ``nbl_symllr`` pass
-at full size. ``syn/config.mk`` gives ``nbl_symllr`` and ``nbl_ctrl`` a
+PNR_NM=24``), ``nbl_out``, ``nbl_enc``, ``nbl_code``, ``nbl_symllr`` and
+``nbl_ctrl`` pass at full size. ``syn/config.mk`` gives ``nbl_symllr`` and ``nbl_ctrl`` a
 placement density of 0.45 at this build, because at 0.5 the detailed router
 of ``nbl_symllr`` still had 2,140 violations in its third pass. At 0.45 the
 passes ended with 9,502, 2,188, 1,628, 238, 40, 2, 2 and 0 violations.
@@ -2514,6 +2529,15 @@ memory of any unit that passes at this build. Its first attempt was stopped
 during pin access, and the run of the table resumed from the globally routed
 design of that attempt, whose set-up is the present one. The RTL of
 ``nbl_symllr`` and of ``nbl_app`` has not changed since 709e57e.
+
+``nbl_ctrl``, with ``nbl_ctrl_out``, passes at the same density on the
+present RTL, whose ``nbl_ctrl_verdict`` changed after 709e57e. The passes of
+its detailed router ended with 8,190, 1,022, 648, 13, 4, 4 and 0 violations,
+in 30 minutes and 8.75 GB with three threads. Its first attempt at detailed
+routing ran beside that of ``nbl_symllr`` and was stopped in its first pass
+to keep both within 11 GB, and the run of the table resumed from its
+globally routed design, so its runtime leaves out those 20 minutes.
+``nbl_host`` has not been laid out at this build.
 
 ``nbl_app`` at the GF(256) build holds 112 register-file macros in 8 tiers,
 with every odd tier flipped (``syn/config.mk``). Its run passed clock tree
