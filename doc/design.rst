@@ -2534,9 +2534,10 @@ design of that attempt, whose set-up is the present one. The RTL of
 present RTL, whose ``nbl_ctrl_verdict`` changed after 709e57e. The passes of
 its detailed router ended with 8,190, 1,022, 648, 13, 4, 4 and 0 violations,
 in 30 minutes and 8.75 GB with three threads. Its first attempt at detailed
-routing ran beside that of ``nbl_symllr`` and was stopped in its first pass
-to keep both within 11 GB, and the run of the table resumed from its
-globally routed design, so its runtime leaves out those 20 minutes.
+routing ran beside that of ``nbl_symllr`` and was stopped at the start of its
+first pass to keep both within 11 GB, and the run of the table resumed from
+its globally routed design, so its runtime leaves out the 4 minutes of that
+attempt.
 ``nbl_host`` has not been laid out at this build.
 
 ``nbl_app`` at the GF(256) build holds 112 register-file macros in 8 tiers,
