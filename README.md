@@ -443,11 +443,25 @@ or a weakness found by a probe.
   1.967 ns there (+0.327 ns). The lane synthesized alone (`make synth
   SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`) has stages of 1.743 ns (minimum
   over the 256 sums), 1.740 ns (front minimum), 1.685 ns (high-digit
-  counters), 1.632 ns (update) and 1.617 ns (key), and no stage of it has
-  been split yet. Splitting the front minimum without a cycle needs the two
-  half winners to be chosen in the update cycle, and otherwise costs two
-  cycles of P1 and P2 (the model gives 31,236 cycles per codeword of
-  `g256_r56` at P1 21 and P2 24) and about 2,000 flop bits per lane. The
+  counters), 1.632 ns (update) and 1.617 ns (key), and no stage of it is
+  split on main. A restructured lane with no added cycle (the front minimum
+  in two halves of 128 symbols whose winners are chosen at the end of the
+  minimum cycle, y carried in polynomial form into the recovery, the
+  phase-2 minimum without the field mask, registered pass bits in the
+  digit stages of `nbl_rsel`, the compaction of `nbl_vec_pack` registered
+  after its first step) passed `make test_vnu`, but in its last synthesized
+  form it reached only +0.477 ns (1.808 ns from the choice of the lower
+  winner into the update), its final form was not synthesized, the
+  top-level and core tests were not run on it, and a parameter it added to
+  `nbl_recover` changed the default netlist (52,757 cells against 52,909)
+  although the default build elaborates the same logic. It is therefore
+  not merged. A review of its design text on the chapter alone found no
+  fault in its arithmetic but six statements to make exact (the field mask
+  that the select keeps, the range of m, the tie rule inside a half, the
+  meaning of the pass bits, which decision becomes y, and the stage table
+  at P above 6). The other way to split the front minimum costs two cycles
+  of P1 and P2 (the model gives 31,236 cycles per codeword of `g256_r56` at
+  P1 21 and P2 24) and about 2,000 flop bits per lane. The
   path of `nbl_perm` in that run (1.705 ns, from a read pointer of
   `nbl_ctrl_verdict` to a write-side multiplier, +0.589 ns) is now cut by a
   register of the head exponent of the phase-2 window FIFO at GF_PMAX 8,
