@@ -293,7 +293,7 @@ done (see Known issues).
 | mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more are rows proved equivalent, whose proofs `make mutants` reruns (M57 and M60 only with `MUTANT_PROOFS=all`), and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`), with the CI cuts | 86 minutes (5,182 s), of which the test step 4,724 s and the mutant step 457 s, on eba0f44, every step passed, with other work on the other 6 cores and the machine short of memory; before the equivalent mutant proofs and the field-code tests | under 90 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`), with the CI cuts | 108 minutes (6,508 s) on 8265cc5 with nothing else running: the test step 5,824 s, coverage 3 s and the mutant step 677 s, with formal, lint and elab alongside until 6,504 s; every step passed, a miss of the 90-minute aim (see Known issues) | under 90 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | 141 minutes (8,489 s), of which the test step 7,954 s and the mutant step 533 s, on 2adac9a, with the whole-block synthesis, the accuracy runs, a replay and gate-level builds sharing cores 0 and 1 for its first 100 minutes, so the time is not that of a 2-core machine. Every step passed except formal, whose task `progress2slow` had not finished when its 1,500 s time-out ended it (see Known issues) | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 26 minutes (1,585 s) on 9a34574 with nothing else running: the test step 1,371 s, coverage 2 s and the mutant step 208 s, with formal, lint and elab alongside until 1,581 s (formal is the last to end) | at most 30 minutes on 8 cores | `.ci/run` |
 | whole block `nbl_top`, slow corner | 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
@@ -410,28 +410,18 @@ or a weakness found by a probe.
   make until it stopped (verification chapter, section Layout and
   gate-level checks). The default build's `make gate_test` has not been run with
   those steps, because no default netlist was made again.
-- The 2-core CI time of the present tree is not measured. A `.ci/run` of
-  ca86ccd pinned to 2 cores on an otherwise idle machine took 112 minutes
-  (6,717 s, the test step 6,259 s), 8 minutes from the 120 minutes at which
-  CI fails. Measured by recipe on 709e57e, `make ci` took 11,209 s of CPU
-  on a loaded machine, of which the top-level runs 2,896 s, their three
-  builds 1,791 s, the core test 1,628 s, the staging test 1,026 s and the
-  mutants 1,020 s. The tests that CI now leaves out (see below) save about
-  2,100 s of CPU, the added core build 2-24-8 and the proofs of the
-  equivalent mutant rows cost about 350 s, and the top-level suites start
-  first so that 2 cores stay busy. By the ratio of wall time to CPU of the
-  earlier run, that gives about 95 minutes on 2 cores, which is still above
-  the aim of 90 minutes. A `.ci/run` of the cuts on a clean clone of
-  eba0f44, pinned to 2 cores (`taskset -c 0,1`) while other work filled the
-  other 6 cores and the machine was short of memory, passed all six steps in
-  86 minutes (5,182 s, the test step 4,724 s, the mutants 457 s). That run
-  had neither the proofs of the equivalent mutant rows (about 100 s on
-  2 cores) nor the field-code tests, and a quiet 2-core machine has not
-  timed the present tree. A
-  `.ci/run` of bc42cee pinned to 6 cores on that machine passed test
-  (3,205 s, 61 top-level runs), coverage, mutants (272 s), lint and elab in
-  3,479 s, and failed formal only because `progress2slow` had not finished
-  within its 1,500 s time-out, which is now 3,600 s above 2 cores.
+- The 2-core CI time misses its aim of 90 minutes. A `.ci/run` of 8265cc5
+  pinned to 2 cores on an otherwise idle machine passed every step in 108
+  minutes (6,508 s, the test step 5,824 s and the mutant step 677 s, with
+  formal, lint and elab sharing the two cores), 12 minutes from the 120
+  minutes at which CI fails. The cuts of the test step (see below) took the
+  run of ca86ccd from 112 minutes to that figure, while the proofs of the
+  equivalent mutant rows and the field-code tests were added. An earlier
+  run of the cuts on eba0f44 took 86 minutes with other work on the other
+  cores, so that figure was not that of a quiet machine. On 8 cores
+  9a34574, which differs only in documents and in the gate-level recipe
+  that CI does not run, passed in 26 minutes (1,585 s). Further cuts of unit-test
+  configurations that the top-level runs repeat have not been made.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
 - The GF(256) block does not yet have the +0.6 ns of setup slack that the
