@@ -42,6 +42,7 @@ rtl/nbl_vnu_count.sv
 rtl/nbl_vnu_prefix.sv
 rtl/nbl_vnu_min.sv
 rtl/nbl_vnu_first.sv
+rtl/nbl_vnu_winners.sv
 rtl/nbl_vec_unpack.sv
 rtl/nbl_vec_pack.sv
 rtl/nbl_rsel.sv

@@ -4,7 +4,8 @@ module nbl_vnu #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
     localparam int unsigned WIDE_STAGES = (CFG.GF_PMAX > 6) ? 3 : 0,
-    localparam int unsigned VNU_LAT = 12 + WIDE_STAGES,
+    localparam int unsigned FRONT_STAGES = (CFG.GF_PMAX > 6) ? 2 : 0,
+    localparam int unsigned VNU_LAT = 12 + WIDE_STAGES + FRONT_STAGES,
     localparam int unsigned INIT_LAT = 9 + WIDE_STAGES
 ) (
     clk,
@@ -45,6 +46,7 @@ module nbl_vnu #(
   localparam int unsigned LLR_W = nbl_pkg::LLR_W;
   localparam int unsigned EDGE_W = nbl_pkg::EDGE_W;
   localparam int unsigned RAW_W = LLR_W + 1;
+  localparam int unsigned SEARCH_W = (CFG.GF_PMAX > 6) ? LLR_W - 1 : LLR_W;
   localparam logic [LLR_W-1:0] SAT = LLR_W'(nbl_pkg::SAT);
 
   // Kind of a vector, carried with it
@@ -111,6 +113,8 @@ module nbl_vnu #(
   // New check state of the phase-2 vector
   state_t new_state;
   logic [EDGE_W-1:0] new_edge;
+  state_t late_state;
+  logic [EDGE_W-1:0] late_edge;
 
   // Update
   logic [Q-1:0][RAW_W-1:0] difference;
@@ -123,6 +127,8 @@ module nbl_vnu #(
   // Phase-2 renormalization
   logic m_valid;
   full_t clipped;
+  logic [Q-1:0][SEARCH_W-1:0] search_value;
+  logic [SEARCH_W-1:0] search_minimum;
   logic [LLR_W-1:0] w_minimum;
   logic [LLR_W-1:0] minimum;
   logic at_sat;
@@ -196,19 +202,31 @@ module nbl_vnu #(
     end
   end
 
+  // Keep the new state a cycle longer at fields above GF(64), because the recovery takes it after
+  // the next phase-2 vector has entered
+  if (FRONT_STAGES != 0) begin : gen_late_state
+    always_ff @(posedge clk) begin
+      late_state <= new_state;
+      late_edge  <= new_edge;
+    end
+  end else begin : gen_state
+    assign late_state = new_state;
+    assign late_edge  = new_edge;
+  end
+
   // One recovery serves both messages from one input register. It takes the old state in the entry
-  // cycle and the new state with the decision of u three cycles later, so the old message comes out
-  // in the cycle after a vector enters and the new one four cycles after. Vectors enter in cycles of
-  // one parity, so the two never meet.
+  // cycle and the new state with the decision of u three cycles later (five at fields above GF(64)),
+  // so the old message comes out in the cycle after a vector enters and the new one in the output
+  // cycle of the front end. Vectors enter in cycles of one parity, so the two never meet.
   always_ff @(posedge clk) begin
     if (in_valid) begin
       recover_state <= in_state_old;
       recover_y <= in_y_old;
       recover_edge <= in_edge;
     end else begin
-      recover_state <= new_state;
+      recover_state <= late_state;
       recover_y <= front_next_y;
-      recover_edge <= new_edge;
+      recover_edge <= late_edge;
     end
   end
 
@@ -261,12 +279,41 @@ module nbl_vnu #(
 
   nbl_vnu_min #(
       .COUNT(Q),
-      .WIDTH(LLR_W)
+      .WIDTH(SEARCH_W)
   ) u_sum_minimum (
-      .values (clipped),
+      .values (search_value),
       .enable (in_field),
-      .minimum(w_minimum)
+      .minimum(search_minimum)
   );
+
+  // Search the low bits among the sums below half of SAT beside the search among all, and let
+  // the top bit choose at fields above GF(64), because the search one bit at a time over 256 sums
+  // is too long for one cycle
+  if (SEARCH_W == LLR_W) begin : gen_sum_whole
+    assign search_value = clipped;
+    assign w_minimum = search_minimum;
+  end else begin : gen_sum_split
+    logic [Q-1:0] below_half;
+    logic [SEARCH_W-1:0] below_minimum;
+
+    always_comb begin
+      for (int unsigned x = 0; x < Q; x++) begin
+        search_value[x] = clipped[x][SEARCH_W-1:0];
+        below_half[x]   = in_field[x] && !clipped[x][LLR_W-1];
+      end
+    end
+
+    nbl_vnu_min #(
+        .COUNT(Q),
+        .WIDTH(SEARCH_W)
+    ) u_sum_below (
+        .values (search_value),
+        .enable (below_half),
+        .minimum(below_minimum)
+    );
+
+    assign w_minimum = (below_half != '0) ? {1'b0, below_minimum} : {1'b1, search_minimum};
+  end
 
   always_ff @(posedge clk) begin
     minimum <= w_minimum;
@@ -280,9 +327,20 @@ module nbl_vnu #(
   assign at_sat = minimum == SAT;
   assign floor  = at_sat ? SAT - 1'b1 : minimum;
 
-  always_comb begin
-    for (int unsigned x = 0; x < Q; x++) begin
-      key[x] = (at_sat && w_value[x] == RAW_W'(SAT)) ? SAT - 1'b1 : clipped[x];
+  if (SEARCH_W == LLR_W) begin : gen_key_whole
+    always_comb begin
+      for (int unsigned x = 0; x < Q; x++) begin
+        key[x] = (at_sat && w_value[x] == RAW_W'(SAT)) ? SAT - 1'b1 : clipped[x];
+      end
+    end
+  end else begin : gen_key_split
+    // Take every bit but the lowest from the clipped sum at fields above GF(64), so that the
+    // digit counts of the select do not wait for the minimum. SAT is odd, so SAT - 1 differs from
+    // it in the lowest bit only.
+    always_comb begin
+      for (int unsigned x = 0; x < Q; x++) begin
+        key[x] = {clipped[x][LLR_W-1:1], !(at_sat && w_value[x] == RAW_W'(SAT)) && clipped[x][0]};
+      end
     end
   end
 
@@ -436,6 +494,23 @@ module nbl_vnu #(
   assert property (@(posedge clk) disable iff (!rst_n)
       w_valid && !w_init |-> w_value[w_carry[CARRY_W-1-:P]] <= RAW_W'(SAT))
   else $error("nbl_vnu: sum at the decision of u above SAT");
+
+  // Split search and keys above GF(64) as the whole ones would give them
+  if (SEARCH_W != LLR_W) begin : gen_check_split
+    always_comb begin
+      logic reached;
+      reached = 1'b0;
+      for (int unsigned x = 0; x < Q; x++) begin
+        if (in_field[x] && clipped[x] == w_minimum) reached = 1'b1;
+        assert (!w_valid || !in_field[x] || w_minimum <= clipped[x])
+        else $error("nbl_vnu: split minimum above sum %0d", x);
+        assert (!m_valid || key[x] == ((at_sat && w_value[x] == RAW_W'(SAT)) ? SAT - 1'b1 : clipped[x]))
+        else $error("nbl_vnu: split key %0d differs from the whole key", x);
+      end
+      assert (!w_valid || reached)
+      else $error("nbl_vnu: split minimum is none of the sums");
+    end
+  end
 
   // A channel vector has a zero, so the renormalization keeps it
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && w_init |-> minimum == '0)

@@ -3,7 +3,8 @@
 module nbl_vnu_front #(
     parameter nbl_pkg::cfg_t CFG = nbl_pkg::CFG_DEFAULT,
     parameter int unsigned SIDE_W = 1,
-    localparam int unsigned FRONT_LAT = 4
+    localparam int unsigned SPLIT_STAGES = (CFG.GF_PMAX > 6) ? 2 : 0,
+    localparam int unsigned FRONT_LAT = 4 + SPLIT_STAGES
 ) (
     clk,
     rst_n,
@@ -39,9 +40,11 @@ module nbl_vnu_front #(
   localparam int unsigned RAW_W = LLR_W + 1;
   localparam int unsigned KEY_W = RAW_W + 1;
   localparam int unsigned HALF = Q / 2;
-  localparam int unsigned LEAVES = HALF + 1;
   localparam int unsigned NODE_W = KEY_W + P;
   localparam int unsigned MIN_GROUP = 4;
+  localparam int unsigned EARLY_LEVELS = 2;
+  localparam int unsigned EARLY_WINNERS = HALF / (MIN_GROUP ** EARLY_LEVELS);
+  localparam int unsigned LEAVES = (SPLIT_STAGES != 0) ? EARLY_WINNERS + 1 : HALF + 1;
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = Q / GROUP;
   localparam int unsigned HALF_GROUPS = GROUPS / 2;
@@ -99,6 +102,7 @@ module nbl_vnu_front #(
   logic valid1;
   logic valid2;
   logic valid3;
+  logic last_valid;
   logic upper;
   logic [HALF-1:0][LLR_W-1:0] half_c2v;
   logic [HALF-1:0][LLR_W-1:0] app_value;
@@ -125,6 +129,8 @@ module nbl_vnu_front #(
   logic [P-1:0] stage_app_dec;
   logic [P-1:0] stage_exponent;
   logic [SIDE_W-1:0] stage_side;
+  logic valid4;
+  logic valid5;
 
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) in_field[x] = nbl_pkg::in_field(x, field_p);
@@ -209,7 +215,7 @@ module nbl_vnu_front #(
       valid1 <= in_valid;
       valid2 <= valid1;
       valid3 <= valid2;
-      out_valid <= valid3 || init_valid;
+      out_valid <= last_valid || init_valid;
     end
   end
 
@@ -275,11 +281,60 @@ module nbl_vnu_front #(
 
   // Leaf 0 is the lower half's winner while the upper half is keyed, so a tie goes to the lower
   // index, and a copy of leaf 1 while the lower half is keyed
-  always_comb begin
-    for (int unsigned i = 0; i < HALF; i++) begin
-      leaf[i+1] = {key_half[i], valid3 ? P'(HALF + i) : P'(i)};
+  if (SPLIT_STAGES == 0) begin : gen_whole_leaf
+    assign valid4 = 1'b0;
+    assign valid5 = 1'b0;
+    assign last_valid = valid3;
+
+    always_comb begin
+      for (int unsigned i = 0; i < HALF; i++) begin
+        leaf[i+1] = {key_half[i], valid3 ? P'(HALF + i) : P'(i)};
+      end
+      leaf[0] = valid3 ? {low_key, low_y} : leaf[1];
     end
-    leaf[0] = valid3 ? {low_key, low_y} : leaf[1];
+  end else begin : gen_split_leaf
+    logic [HALF-1:0][NODE_W-1:0] node;
+    logic [EARLY_WINNERS-1:0][NODE_W-1:0] early;
+    logic [EARLY_WINNERS-1:0][NODE_W-1:0] early_held;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid4 <= 1'b0;
+        valid5 <= 1'b0;
+      end else begin
+        valid4 <= valid3;
+        valid5 <= valid4;
+      end
+    end
+
+    assign last_valid = valid5;
+
+    // Take the first levels of the minimum a cycle ahead, at fields above GF(64), where the whole
+    // tree and the recovery of the new message no longer fit one cycle
+    always_comb begin
+      for (int unsigned i = 0; i < HALF; i++) begin
+        node[i] = {key_half[i], valid3 ? P'(HALF + i) : P'(i)};
+      end
+    end
+
+    nbl_vnu_winners #(
+        .COUNT (HALF),
+        .NODE_W(NODE_W),
+        .KEY_W (KEY_W),
+        .LEVELS(EARLY_LEVELS)
+    ) u_early (
+        .nodes  (node),
+        .winners(early)
+    );
+
+    always_ff @(posedge clk) begin
+      early_held <= early;
+    end
+
+    always_comb begin
+      for (int unsigned i = 0; i < EARLY_WINNERS; i++) leaf[i+1] = early_held[i];
+      leaf[0] = valid4 ? {low_key, low_y} : leaf[1];
+    end
   end
 
   // Reduce groups of four by comparing every pair, keeping the first of equal keys
@@ -330,51 +385,109 @@ module nbl_vnu_front #(
   end
 
   // Keep the lower half's winner for the upper half's cycle, which gives the minimum and the decision
-  always_ff @(posedge clk) begin
-    low_key <= best_key;
-    low_y   <= best_y;
-    if (init_valid) minimum <= '0;
-    else minimum <= best_key[KEY_W-1:1];
-  end
+  if (SPLIT_STAGES == 0) begin : gen_whole_minimum
+    always_ff @(posedge clk) begin
+      low_key <= best_key;
+      low_y   <= best_y;
+      if (init_valid) minimum <= '0;
+      else minimum <= best_key[KEY_W-1:1];
+    end
 
-  // The decision goes to the recovery of the new message, which registers it
-  assign next_y = init_valid ? '0 : best_y;
+    // The decision goes to the recovery of the new message, which registers it
+    assign next_y = init_valid ? '0 : best_y;
 
-  // Collect the vector, where a channel vector enters with a minimum of 0
-  always_ff @(posedge clk) begin
-    if (init_valid) begin
-      for (int unsigned x = 0; x < HALF; x++) begin
-        raw_low_late[x]  <= RAW_W'(init_value[x]);
-        raw_high_late[x] <= RAW_W'(init_value[HALF+x]);
-      end
-      stage_app_dec <= '0;
-      stage_exponent <= '0;
-      stage_side <= init_side;
-    end else begin
-      if (valid2) begin
-        for (int unsigned i = 0; i < HALF; i++) raw_low_late[i] <= key_half[i][KEY_W-1:1];
-        stage_app_dec <= low_decision | half_decision;
-        stage_exponent <= hold_exponent;
-        stage_side <= hold_side;
-      end
-      if (valid3) begin
-        for (int unsigned i = 0; i < HALF; i++) raw_high_late[i] <= key_half[i][KEY_W-1:1];
+    // Collect the vector, where a channel vector enters with a minimum of 0
+    always_ff @(posedge clk) begin
+      if (init_valid) begin
+        for (int unsigned x = 0; x < HALF; x++) begin
+          raw_low_late[x]  <= RAW_W'(init_value[x]);
+          raw_high_late[x] <= RAW_W'(init_value[HALF+x]);
+        end
+        stage_app_dec <= '0;
+        stage_exponent <= '0;
+        stage_side <= init_side;
+      end else begin
+        if (valid2) begin
+          for (int unsigned i = 0; i < HALF; i++) raw_low_late[i] <= key_half[i][KEY_W-1:1];
+          stage_app_dec <= low_decision | half_decision;
+          stage_exponent <= hold_exponent;
+          stage_side <= hold_side;
+        end
+        if (valid3) begin
+          for (int unsigned i = 0; i < HALF; i++) raw_high_late[i] <= key_half[i][KEY_W-1:1];
+        end
       end
     end
+
+    assign out_raw = {raw_high_late, raw_low_late};
+    assign out_app_dec = stage_app_dec;
+    assign out_exponent = stage_exponent;
+    assign out_side = stage_side;
+  end else begin : gen_split_minimum
+    logic [P-1:0] decision;
+    logic [HALF-1:0][RAW_W-1:0] raw_low_out;
+    logic [HALF-1:0][RAW_W-1:0] raw_high_out;
+    logic [P-1:0] out_app_dec_held;
+    logic [P-1:0] out_exponent_held;
+    logic [SIDE_W-1:0] out_side_held;
+
+    // Register the decision for the recovery, which takes it two cycles before the output, in a
+    // cycle of the other parity than the entries. The minimum holds until the output.
+    always_ff @(posedge clk) begin
+      low_key <= best_key;
+      low_y   <= best_y;
+      if (init_valid) minimum <= '0;
+      else if (valid4) minimum <= best_key[KEY_W-1:1];
+      if (valid4) decision <= best_y;
+    end
+
+    assign next_y = init_valid ? '0 : decision;
+
+    // Collect the vector and hold it two cycles more, because the next vector reloads the
+    // collecting registers before the output
+    always_ff @(posedge clk) begin
+      if (init_valid) begin
+        for (int unsigned x = 0; x < HALF; x++) begin
+          raw_low_out[x]  <= RAW_W'(init_value[x]);
+          raw_high_out[x] <= RAW_W'(init_value[HALF+x]);
+        end
+        out_app_dec_held <= '0;
+        out_exponent_held <= '0;
+        out_side_held <= init_side;
+      end else begin
+        if (valid2) begin
+          for (int unsigned i = 0; i < HALF; i++) raw_low_late[i] <= key_half[i][KEY_W-1:1];
+          stage_app_dec <= low_decision | half_decision;
+          stage_exponent <= hold_exponent;
+          stage_side <= hold_side;
+        end
+        if (valid3) begin
+          for (int unsigned i = 0; i < HALF; i++) raw_high_late[i] <= key_half[i][KEY_W-1:1];
+        end
+        if (valid4) begin
+          raw_low_out <= raw_low_late;
+          out_app_dec_held <= stage_app_dec;
+          out_exponent_held <= stage_exponent;
+          out_side_held <= stage_side;
+        end
+        if (valid5) raw_high_out <= raw_high_late;
+      end
+    end
+
+    assign out_raw = {raw_high_out, raw_low_out};
+    assign out_app_dec = out_app_dec_held;
+    assign out_exponent = out_exponent_held;
+    assign out_side = out_side_held;
   end
 
-  assign out_raw = {raw_high_late, raw_low_late};
   assign out_minimum = minimum;
-  assign out_app_dec = stage_app_dec;
-  assign out_exponent = stage_exponent;
-  assign out_side = stage_side;
 
 `ifndef SYNTHESIS
   logic out_decode;
   logic [P-1:0] out_y;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_decode <= 1'b0;
-    else out_decode <= valid3;
+    else out_decode <= last_valid;
   end
   always_ff @(posedge clk) out_y <= next_y;
 
@@ -388,7 +501,7 @@ module nbl_vnu_front #(
   assume property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
   else $error("nbl_vnu_front: in_valid in consecutive cycles");
   assume property (@(posedge clk) disable iff (!rst_n) !(init_valid && (in_valid || valid1 || valid2 ||
-                                                                          valid3)))
+                                                                          valid3 || valid4 || valid5)))
   else $error("nbl_vnu_front: channel vector with decode vectors in flight");
 
   // Stored-vector invariants of the APP vector read

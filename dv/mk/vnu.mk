@@ -9,7 +9,7 @@ VNU_SEED ?= 1
 VNU_ROWS ?= 40
 VNU_VEC = $(VNU_BUILD)/vec_s$(VNU_SEED)_r$(VNU_ROWS)
 VNU_RTL := rtl/nbl_pkg.sv rtl/nbl_recover.sv rtl/nbl_vnu_lowest.sv rtl/nbl_vnu_count.sv \
-	rtl/nbl_vnu_prefix.sv rtl/nbl_vnu_min.sv rtl/nbl_vnu_first.sv rtl/nbl_vec_unpack.sv \
+	rtl/nbl_vnu_prefix.sv rtl/nbl_vnu_min.sv rtl/nbl_vnu_first.sv rtl/nbl_vnu_winners.sv rtl/nbl_vec_unpack.sv \
 	rtl/nbl_vec_pack.sv rtl/nbl_rsel.sv rtl/nbl_vnu_front.sv rtl/nbl_vnu.sv
 VNU_VERILATOR_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
