@@ -157,8 +157,16 @@ module nbl_vnu #(
     lane_field <= field_p;
   end
 
-  always_comb begin
-    for (int unsigned x = 0; x < Q; x++) in_field[x] = nbl_pkg::in_field(x, lane_field);
+  // Register the field symbols beside the field at fields above GF(64), because their decode and
+  // its fanout to 256 sums would stand ahead of the minimum
+  if (SEARCH_W == LLR_W) begin : gen_field_decoded
+    always_comb begin
+      for (int unsigned x = 0; x < Q; x++) in_field[x] = nbl_pkg::in_field(x, lane_field);
+    end
+  end else begin : gen_field_registered
+    always_ff @(posedge clk) begin
+      for (int unsigned x = 0; x < Q; x++) in_field[x] <= nbl_pkg::in_field(x, field_p);
+    end
   end
 
   assign in_valid  = p1_valid || p2_valid;
