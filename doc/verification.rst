@@ -561,7 +561,7 @@ top256_cases`` writes the loopback streams of ``gf256_codes`` and
 schedule --pipes 1`` for ``g256_r56`` and ``g64_r56`` at the depths (P1, P2
 and basis latency) of this build, which ``TOPTB256_DEPTHS_G256`` and
 ``TOPTB256_DEPTHS_G64`` give as the schedule options from the design chapter
-(P1 19, P2 22, basis 60 at GF(256) and 42 at GF(64)). Without them there is
+(P1 21, P2 24, basis 60 at GF(256) and 42 at GF(64)). Without them there is
 no prediction, and ``throughput256`` fails its comparison with the model. Known issues of this build go in
 ``TOPTB256_KNOWN``, and its summary lines begin with ``test_top256``.
 

@@ -251,8 +251,8 @@ TOPTB256_KNOWN ?=
 
 # Depths of the GF(256) build at GF(256) and at GF(64) (P1, P2 and basis latency, as the design chapter states
 # them), from which the model predicts the cycles per codeword of throughput256 and throughput256_g64
-TOPTB256_DEPTHS_G256 ?= --p1 19 --p2 22 --basis 60
-TOPTB256_DEPTHS_G64 ?= --p1 19 --p2 22 --basis 42
+TOPTB256_DEPTHS_G256 ?= --p1 21 --p2 24 --basis 60
+TOPTB256_DEPTHS_G64 ?= --p1 21 --p2 24 --basis 42
 
 .PHONY: test_top256 test_top256_ci test_top256_long top256_build top256_cases top256_predicted $(TOPTB256_RUNS)
 
