@@ -408,9 +408,28 @@ is 96 bits. The changes are these:
   take at P > 6, and then the upper and lower limit of each group after the
   group prefix, so the prefix and the take each fit one cycle. The take reads
   the tie registers in place, because vectors arrive at least two cycles
-  apart. ``nbl_vec_pack`` registers each half of its compaction midway. The
-  three stages make ``VNU_LAT`` 15 and ``INIT_LAT`` 12 at P = 8 (12 and 9 at
-  P <= 6), and P1 and P2 19 and 22 cycles (16 and 19).
+  apart. ``nbl_vec_pack`` registers each half of its compaction midway.
+  These three stages and the two of the front end below make ``VNU_LAT`` 17
+  and ``INIT_LAT`` 12 at P = 8 (12 and 9 at P <= 6), and P1 and P2 21 and 24
+  cycles (16 and 19).
+- ``nbl_vnu_front`` takes the minimum of u_raw over two cycles at P > 6. Two
+  levels of groups of four reduce the 128 keys of a half to 8 winners, which
+  are registered, and the next cycle finds the smallest of them and of the
+  lower half's winner. The decision of u is then known in a cycle of the
+  parity of the entries, when the shared recovery takes the old state of the
+  next vector. The front end therefore registers the decision and the
+  recovery takes it one cycle later, five cycles after the entry, and
+  ``nbl_vnu`` keeps the new state one cycle longer for it. The front end
+  holds the collected vector two cycles more and hands it on 6 cycles after
+  the entry instead of 4. Channel vectors still pass the front end in one
+  cycle, so ``INIT_LAT`` does not change.
+- The search for the minimum of w in ``nbl_vnu`` decides its lower five bits
+  twice at P > 6, among the sums below 32 and among all sums, and the top
+  bit chooses between the two. The search thus takes one step of 256 bits
+  less and no cycle more. The key that the select receives takes every bit
+  but the lowest straight from the clipped sum, because SAT is odd and
+  SAT - 1 differs from it in the lowest bit only, so the digit counters of
+  the select do not wait for the minimum.
 - ``nbl_cnu_extract`` takes three entries from each end of the mask to feed
   NM/4 = 6 deviations per cycle, and a slot beyond the list of a small field
   sends no deviation. ``nbl_basis`` splits its minimum search 256 to 16 to 1
@@ -463,11 +482,11 @@ exceeds 16, so the default build elaborates none of it.
      - ``make test_app``
    * - ``VNU_LAT``, ``INIT_LAT``
      - 12, 9 cycles
-     - 15, 12 cycles
+     - 17, 12 cycles
      - ``make test_vnu``
    * - P1, P2
      - 16, 19 cycles
-     - 19, 22 cycles
+     - 21, 24 cycles
      - ``make test_core``
    * - basis latency at GF(16), GF(32), GF(64)
      - 38, 41, 44 cycles
@@ -492,11 +511,11 @@ exceeds 16, so the default build elaborates none of it.
      - worst slack (ns)
      - longest stage logic (ns)
    * - ``nbl_vnu``, one lane
-     - 242,456
-     - 29,686
-     - 15,887
-     - +0.519
-     - 1.742
+     - 244,726
+     - 30,363
+     - 18,053
+     - +0.409
+     - 1.864
    * - ``nbl_cnu``, one lane
      - 131,620
      - 15,733
@@ -516,17 +535,19 @@ exceeds 16, so the default build elaborates none of it.
      - +1.452
      - 0.826
 
-Each row comes from ``make synth SYN_TOP=<unit> SYN_GF_PMAX=8 SYN_NM=24``.
-The lane of ``nbl_vnu`` meets its area goal of 32,000 um2. Before the limit
-stage of ``nbl_rsel`` it measured 238,770 cells, 29,065 um2 and 1.911 ns of
-logic in the take. Some of its stages still hold more than 1.6 ns of logic at
-P = 8 (the minimum over the 256 sums at 1.742 ns, the front minimum tree at
-1.708 ns and the high-digit counters at 1.694 ns), with positive slack on
-every path. The counters serve both digits every two cycles and the front
-minimum feeds the shared recovery, whose parity a one-cycle shift would break.
-The minimum over the sums holds its input for two cycles only, so a split
-needs a copy of the 256 sums or the key step moved into ``nbl_rsel``. None of
-these was built.
+Each row comes from ``make synth SYN_TOP=<unit> SYN_GF_PMAX=8 SYN_NM=24``,
+the row of ``nbl_vnu`` on 0c4947e, the first RTL with the front minimum over
+two cycles. The lane meets its area goal of 32,000 um2. Before the split it
+measured 242,456 cells, 29,686 um2, 15,887 flop bits and +0.519 ns, with
+stages of 1.742 ns (the minimum over the 256 sums), 1.708 ns (the front
+minimum tree) and 1.694 ns (the high-digit counters of ``nbl_rsel``). The
+split added 2,166 flop bits and took the front end to 1.589 ns. The minimum
+over the sums measured 1.864 ns in that run, of which 0.63 ns are the decode
+of the field register and its fanout to the 256 sums ahead of the search,
+and the high-digit counters 1.738 ns, of which 0.46 ns are the same decode
+inside ``nbl_rsel``. ``nbl_vnu`` therefore registers the field symbols of
+the search beside the field register at P > 6. The counters of ``nbl_rsel``
+still decode the field, which the README lists as a known issue.
 
 ``make synth SYN_GF_PMAX=8 SYN_NM=24`` synthesized the whole block on the
 RTL of 82bd7fc, with the count stage of ``nbl_ctrl_out``, to 3,188,000

@@ -274,7 +274,7 @@ done (see Known issues).
 | the same on the default code `g64_r56` | 30,626, model 30,445 (30,550 before the count stage) | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
 | decode only, last init row to done | 31,354 on `g256_r56`, 30,598 on `g64_r56` | | `make test_core` (8-24-8) |
 | decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56`, measured before the limit stage of `nbl_rsel`, which adds about 120 | none | `make test_core` (4-24-8) |
-| phase-1 depth P1, phase-2 depth P2 | 19 and 22 cycles (16 and 19 in the default build) | | `make test_core` |
+| phase-1 depth P1, phase-2 depth P2 | 21 and 24 cycles (16 and 19 in the default build), with the front minimum of `nbl_vnu` over two cycles (19 and 22 before) | | `make test_core` (2-24-8) |
 | basis latency, last vector to check state | 60 cycles at GF(256), 49 at GF(128), 42 at GF(64), 37 at GF(32), 33 at GF(16), and up to 85 on rows of low degree (`g256_z21`) | | `make test_cnu`, `make test_core` |
 | channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 to 775 cycles (1,529 to 1,531 at LANES = 4) | at least LANES/4 per cycle | `make test_stage` |
 | staging of 12,096 bit LLRs, encode | 12,108 to 12,112 cycles, 8,615 to 8,619 cycles | | `make test_stage` |
@@ -285,7 +285,7 @@ done (see Known issues).
 | Eb/N0 at FER 1e-2, floating-point Min-max and fixed point as specified | 3.874 dB and 3.934 dB, gap 0.060 dB (5,000 frames per point, float at 3.8125 and 3.9375 dB, fixed at 3.875 and 4.0 dB, 1,022 s and 1,205 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4` |
 | the same on `g128_r56` | 3.805 dB and 3.858 dB, gap 0.053 dB (5,000 frames per point, float at 3.75, 3.8125 and 3.875 dB, fixed at 3.8125, 3.875 and 3.9375 dB, 520 s and 802 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g128_r56 ACC_MODELS=float ACC_EBN0="3.75 3.8125 3.875" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g128_r56 ACC_MODELS=fixed ACC_EBN0="3.8125 3.875 3.9375" ACC_PROCESSES=4` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.496 dB and 4.834 dB, gap 0.338 dB (5,000 frames per point, float at 4.4375 and 4.5625 dB, fixed at 4.8125 and 4.9375 dB, 926 s and 1,056 s on 4 processes), a miss (see Known issues) | within 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="4.4375 4.5625" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="4.8125 4.9375" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"` |
-| one `nbl_vnu` lane | 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns, longest stage 1.742 ns of logic | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
+| one `nbl_vnu` lane | 244,726 cells, 30,363 um2, 18,053 flop bits, +0.409 ns, longest stage 1.864 ns of logic (the sum search) on 0c4947e, with the front minimum over two cycles; 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns and 1.742 ns on d4f859d | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
@@ -431,27 +431,24 @@ or a weakness found by a probe.
   `nbl_vnu`, 1.909 ns of logic from the front minimum tree into the decision
   register of the shared recovery (+0.385 ns). The 8-lane run of 82bd7fc had
   1.967 ns there (+0.327 ns). The lane synthesized alone (`make synth
-  SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`) has stages of 1.743 ns (minimum
-  over the 256 sums), 1.740 ns (front minimum), 1.685 ns (high-digit
-  counters), 1.632 ns (update) and 1.617 ns (key), and no stage of it is
-  split on main. A restructured lane with no added cycle (the front minimum
-  in two halves of 128 symbols whose winners are chosen at the end of the
-  minimum cycle, y carried in polynomial form into the recovery, the
-  phase-2 minimum without the field mask, registered pass bits in the
-  digit stages of `nbl_rsel`, the compaction of `nbl_vec_pack` registered
-  after its first step) passed `make test_vnu`, but in its last synthesized
-  form it reached only +0.477 ns (1.808 ns from the choice of the lower
-  winner into the update), its final form was not synthesized, the
-  top-level and core tests were not run on it, and a parameter it added to
-  `nbl_recover` changed the default netlist (52,757 cells against 52,909)
-  although the default build elaborates the same logic. It is therefore
-  not merged. A review of its design text on the chapter alone found no
-  fault in its arithmetic but six statements to make exact (the field mask
-  that the select keeps, the range of m, the tie rule inside a half, the
-  meaning of the pass bits, which decision becomes y, and the stage table
-  at P above 6). The other way to split the front minimum costs two cycles
-  of P1 and P2 (the model gives 31,236 cycles per codeword of `g256_r56` at
-  P1 21 and P2 24) and about 2,000 flop bits per lane. The
+  SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`) had stages of 1.742 ns (minimum
+  over the 256 sums, from the field register), 1.708 ns (front minimum) and
+  1.694 ns (high-digit counters of `nbl_rsel`, from the field register) on
+  d4f859d. The GF(256) build now takes the front minimum over two cycles,
+  registers the decision of u for the shared recovery, and splits the sum
+  search by its top bit, which adds two cycles to P1 and P2 (21 and 24).
+  Synthesized alone on 0c4947e, the lane has its front end at 1.589 ns
+  (+0.702 ns), but the sum search measured 1.864 ns (+0.409 ns), 0.63 ns of
+  it the decode of the field register and its fanout to the 256 sums, and
+  the high-digit counters 1.738 ns (+0.529 ns), 0.46 ns of it the same
+  decode inside `nbl_rsel`. The next commit registers the field symbols of
+  the sum search beside the field register, which removes that decode from
+  the search, but no synthesis has run on it yet. The counters of
+  `nbl_rsel` still decode the field ahead of them, and need the same kind of
+  register or the field symbols as an input. The restructured lane with no
+  added cycle described in earlier releases of this list (it reached +0.477
+  ns, and a parameter it added to `nbl_recover` changed the default netlist)
+  is not merged. The
   path of `nbl_perm` in that run (1.705 ns, from a read pointer of
   `nbl_ctrl_verdict` to a write-side multiplier, +0.589 ns) is now cut by a
   register of the head exponent of the phase-2 window FIFO at GF_PMAX 8,
