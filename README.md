@@ -285,7 +285,7 @@ done (see Known issues).
 | Eb/N0 at FER 1e-2, floating-point Min-max and fixed point as specified | 3.874 dB and 3.934 dB, gap 0.060 dB (5,000 frames per point, float at 3.8125 and 3.9375 dB, fixed at 3.875 and 4.0 dB, 1,022 s and 1,205 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4` |
 | the same on `g128_r56` | 3.805 dB and 3.858 dB, gap 0.053 dB (5,000 frames per point, float at 3.75, 3.8125 and 3.875 dB, fixed at 3.8125, 3.875 and 3.9375 dB, 520 s and 802 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g128_r56 ACC_MODELS=float ACC_EBN0="3.75 3.8125 3.875" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g128_r56 ACC_MODELS=fixed ACC_EBN0="3.8125 3.875 3.9375" ACC_PROCESSES=4` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.496 dB and 4.834 dB, gap 0.338 dB (5,000 frames per point, float at 4.4375 and 4.5625 dB, fixed at 4.8125 and 4.9375 dB, 926 s and 1,056 s on 4 processes), a miss (see Known issues) | within 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="4.4375 4.5625" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="4.8125 4.9375" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"` |
-| one `nbl_vnu` lane | 244,726 cells, 30,363 um2, 18,053 flop bits, +0.409 ns, longest stage 1.864 ns of logic (the sum search) on 0c4947e, with the front minimum over two cycles; 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns and 1.742 ns on d4f859d | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
+| one `nbl_vnu` lane | 258,138 cells, 31,706 um2, 18,309 flop bits, +0.526 ns, longest stage 1.752 ns of logic (the high-digit counters of `nbl_rsel`) on eb79009; 244,726 cells, 30,363 um2, 18,053 flop bits, +0.409 ns, longest stage 1.864 ns of logic (the sum search) on 0c4947e, with the front minimum over two cycles; 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns and 1.742 ns on d4f859d | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
@@ -443,7 +443,10 @@ or a weakness found by a probe.
   the high-digit counters 1.738 ns (+0.529 ns), 0.46 ns of it the same
   decode inside `nbl_rsel`. The next commit registers the field symbols of
   the sum search beside the field register, which removes that decode from
-  the search, but no synthesis has run on it yet. The counters of
+  the search. On eb79009 the lane measures 258,138 cells, 31,706 um2 and
+  18,309 flop bits, the search and update 1.652 ns (+0.626 ns) and the
+  front end 1.612 ns (+0.674 ns), and its worst stage is still the
+  high-digit counters, 1.752 ns (+0.526 ns). The counters of
   `nbl_rsel` still decode the field ahead of them, and need the same kind of
   register or the field symbols as an input. The restructured lane with no
   added cycle described in earlier releases of this list (it reached +0.477
