@@ -139,20 +139,27 @@ test: $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 # Tests that CI leaves out to keep within its time, each in a folder of its own: make test_long runs them all and
 # make test_full runs them after make test
-TESTS_LONG := test_core_long test_stage_long test_top2_long test_top256_long
-.PHONY: test_long test_full test_stage_long $(TESTS_LONG)
+TESTS_LONG := test_core_long test_stage_long test_units_long test_top2_long test_top256_long
+.PHONY: test_long test_full test_stage_long test_units_long $(TESTS_LONG)
 test_long: $(TESTS_LONG)
 	@echo "test_long: $(words $(TESTS_LONG)) test targets ran: $(TESTS_LONG)"
 
 test_full: test
 	@$(MAKE) --no-print-directory test_long
 
-# Staging builds of GF_PMAX 8, whose logic the GF(256) top-level tests of CI also run, with the long cases at 8-24-8
-STAGE_LONG_CONFIGS := 8-24-8 4-24-8
+# Staging builds whose logic the top-level tests of CI also run: the default build with its long cases, and
+# GF_PMAX 8 with the long cases at 8-24-8
+STAGE_LONG_CONFIGS := 8-16-6 8-24-8 4-24-8
 test_stage_long:
 	@echo "test_stage_long: builds $(STAGE_LONG_CONFIGS)"
 	@$(MAKE) --no-print-directory test_stage STAGE_BUILD=$(BUILD)/stage_long STAGE_CONFIGS="$(STAGE_LONG_CONFIGS)" \
 	  STAGE_LIST_8-24-8=list8
+
+# Unit builds of the GF(256) build at half the lanes
+test_units_long:
+	@echo "test_units_long: test_app at $(APP_LONG_CONFIGS), test_vnu at $(VNU_LONG_CONFIGS)"
+	@$(MAKE) --no-print-directory test_app APP_BUILD=$(BUILD)/app_long APP_CONFIGS="$(APP_LONG_CONFIGS)"
+	@$(MAKE) --no-print-directory test_vnu VNU_BUILD=$(BUILD)/vnu_long VNU_CONFIGS="$(VNU_LONG_CONFIGS)" RSEL_CONFIGS=
 
 elab:
 	@mkdir -p $(BUILD)/elab

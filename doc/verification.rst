@@ -182,9 +182,12 @@ first and the ten of the second, written for two pipelines
 ``make top_cases``, which fails when the model's schedule output holds no
 two-core figure. Known issues of this build go in ``TOPTB2_KNOWN`` and are
 reported as those of ``make test_top``, and its summary lines begin with
-``test_top2``. CI runs 26 of the 38 on this build with ``make test_top2_ci``
-and leaves the other 12 to ``make test_top2_long`` (section Continuous
-integration).
+``test_top2``. CI runs 18 of the 38 on this build with ``make test_top2_ci``
+and leaves the other 20 to ``make test_top2_long`` (section Continuous
+integration). The build of CI collects no line coverage, because line
+coverage more than doubled the run time of each test of this build (168 s
+against 57 s of CPU for ``small_codes``), and ``make coverage_top2`` runs all
+38 on a build with line coverage in ``build/top2_cov``.
 
 Tests that depend on the depth of the job table take it from the build.
 ``commit_behind_full`` fills the table with as many jobs as it holds (4, or 8
@@ -878,7 +881,7 @@ of that name, which the test also checks itself. At seeds 3 and 5 that run
 counts 5. When you run a subset of the tests, a point none of whose tests is
 in the subset is printed as not checked and does not fail the summary. ``make
 test_top2_ci`` runs its summary with ``--all-cover``, so there such a point
-fails, and every point of the list must be hit by the 26 tests of CI alone.
+fails, and every point of the list must be hit by the 18 tests of CI alone.
 The summary of ``make test_top2`` also fails when ``throughput2`` passes
 without printing its figure.
 
@@ -1233,14 +1236,15 @@ run writes its own coverage file. ``make coverage``
 merges them and reports, for the files under ``rtl/``, the share of lines and
 of branches (each arm of an ``if`` or ``case``) that the runs executed, and it
 fails when either is below the requirement of 90%. The per-file table goes to
-``build/coverage/report.txt``. It then does the same for the runs of ``make
-test_top2_ci`` on the build with two pipelines, merged by name, into
-``build/coverage2/report.txt``, with the same requirement. Last it reports
+``build/coverage/report.txt``. It then reports
 the GF(256) build over the runs of ``make test_top256_ci``, into
 ``build/coverage256/report.txt``, again against 90%. It merges those runs by
 name, so the report fails when any of them has left no coverage file, and a
 long run of ``make test_top256`` left in the same folder is not counted.
-Nothing is excluded.
+Nothing is excluded. The build with two pipelines of CI has no line
+coverage, so ``make coverage_top2``, outside CI, builds it with line coverage
+in ``build/top2_cov``, runs all 38 tests there and reports them into
+``build/coverage2/report.txt`` against the same 90%.
 
 Each build gets its own report rather than one merged figure. The builds
 elaborate different logic from the same files (the stages that exist only at
@@ -1261,9 +1265,6 @@ as executed, so each figure is kept to the RTL that its own runs measure.
    * - two pipelines, the 38 runs of ``make test_top2``
      - 97.7% (3,481 of 3,564)
      - 96.1% (1,321 of 1,374)
-   * - two pipelines, the 26 runs of ``make test_top2_ci``
-     - 97.5% (3,478 of 3,568)
-     - 96.1% (1,321 of 1,374)
    * - GF(256) build, the 7 runs of ``make test_top256_ci``
      - 97.9% (3,461 of 3,537)
      - 96.9% (1,329 of 1,371)
@@ -1271,9 +1272,8 @@ as executed, so each figure is kept to the RTL that its own runs measure.
 The figures were measured by ``make coverage`` at seed 3 with the cover
 properties of the GF(256) build in the RTL. The default and two-pipeline
 figures were taken before the register stage of the output reads joined
-``nbl_ctrl_out``, and the GF(256) figures after it. The row of ``make
-test_top2_ci`` merges the 26 runs of CI from a run of ``make ci`` at seed 3
-on the RTL with that stage. The GF(256) report takes
+``nbl_ctrl_out``, and the GF(256) figures after it. The two-pipeline row
+comes from ``make test_top2``, which now runs as ``make coverage_top2``. The GF(256) report takes
 about 1 s, and the three together about 4 s. The counts of the cover properties, which the same files hold, are
 left out of the line and branch figures. The unit testbenches are not merged
 into the figures, so logic that only they reach counts as not covered, and
@@ -2323,8 +2323,9 @@ turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
 and it fails when any step fails. The test step runs every target of ``make
 test``, which includes ``make test_top2_ci`` and ``make test_top256_ci``
 beside ``make test_top``, so CI runs the 28 tests of the suite on the
-release build, 26 tests on the build with two pipelines (the ten written for
-it and 16 of the suite) and the seven short tests of the GF(256) build. The
+release build, 18 tests on the build with two pipelines (the ten written for
+it and eight of the suite, on a build without line coverage) and the seven
+short tests of the GF(256) build. The
 three top-level suites come first in ``make test``, so that their builds,
 the longest jobs of the step, start first. Make then starts the unit tests,
 and the top-level runs after them, longest first. Every job count follows the number of cores that
@@ -2395,27 +2396,51 @@ on a shared machine.
      - ``make test_core_long``
      - a build at half the lanes that no shipped figure uses, with a decode of
        ``g256_r56``
+   * - core test of the default build at 8-16-6, its 26 cases
+     - ``make test_core_long``
+     - 468 s of CPU. The 28 top-level tests of CI run the same core at that
+       build and compare every decode with the model, and the builds 4-16-5,
+       2-8-6, 8-12-5 and 2-24-8 of CI keep the core test's checks of every
+       iteration. The decode-only cycles and the depths of the default build
+       are measured here
    * - staging test at 8-24-8 and 4-24-8 (``list8s``)
      - ``make test_stage_long``
      - 591 s of CPU at 8-24-8. ``fields256``, ``punct256``, ``short256`` and
        ``harq256`` stage every field, punctured and shortened jobs and HARQ
        pairs through the same units in CI
+   * - staging test of the default build at 8-16-6 (``list6``)
+     - ``make test_stage_long``
+     - 415 s of CPU. Every top-level test of CI stages through the same units
+       at that build, and the builds 4-8-6 (``list6s``) and 2-12-5 of CI keep
+       the staging test's checks. The staging and encode cycles of the
+       default code are measured here
+   * - ``test_app`` and ``test_vnu`` at 4-24-8
+     - ``make test_units_long``
+     - 110 s of CPU, a build at half the lanes that no shipped figure uses
    * - ``mixed_fields``, ``init_slow_output``, ``init_lengths``,
        ``layer_hazard``, ``awgn_decode``, ``back_to_back``,
        ``early_stop_next``, ``throughput``, ``encode``, ``dec_enc_dec``,
-       ``bubble_field_change`` and ``reset_mid`` on the build with two
-       pipelines
+       ``bubble_field_change``, ``reset_mid``, ``commit_behind_full``,
+       ``short_after_long``, ``axi_err_llr``, ``axi_err_out``,
+       ``axi_err_aw``, ``harq``, ``bad_code`` and ``gf256_refused`` on the
+       build with two pipelines
      - ``make test_top2_long`` (``make test_top2`` runs all 38)
-     - 695 s of CPU. CI runs each on the release build. They are the longest
-       tests of the suite apart from those that alone hit a cover point of
-       the two-pipeline build, so the 26 left in CI still hit every point
-       of ``EXPECTED_COVER_PIPES2`` and 97.5% of lines and 96.1% of branches
+     - 1,305 s of CPU on a build with line coverage. CI runs each on the
+       release build. Each point of ``EXPECTED_COVER_PIPES2`` is hit in CI by
+       one of the 18 tests left, which are the ten written for two pipelines
+       and ``small_codes``, ``read_limit``, ``fetch_err``, ``cpl_err``,
+       ``axi_err_wstrb``, ``handover_bubble``, ``load_cpl_full`` and ``regs``
+   * - line and branch coverage of the build with two pipelines
+     - ``make coverage_top2``
+     - line coverage more than doubled the run time of every test of that
+       build, and with it the 2-core time of CI. The build of CI checks the
+       same RTL without it, with its cover properties
    * - ``throughput256``, ``throughput256_g64``, ``gf256_codes``,
        ``gf128_codes``, ``mixed256`` and ``reset_mid256``
      - ``make test_top256_long`` (``make test_top256`` runs all 13)
      - about 30 minutes of CPU (section Tests of the GF(256) build)
 
-The coverage step merges the runs of CI only, and its three reports and the
+The coverage step merges the runs of CI only, and its two reports and the
 cover points of the three summaries pass on them.
 
 Layout and gate-level checks

@@ -10,7 +10,10 @@ APP_RTL := rtl/nbl_pkg.sv rtl/nbl_ram_2p.sv rtl/nbl_perm_count.sv rtl/nbl_perm_r
 APP_TB := dv/tb/app/tb_app.sv
 
 # Builds as LANES-NM-GF_PMAX, a GF_PMAX above 6 compiled with its field envelope
-APP_CONFIGS := 8-16-6 8-12-5 4-8-6 4-16-5 2-12-6 2-8-5 8-24-8 4-24-8
+APP_CONFIGS := 8-16-6 8-12-5 4-8-6 4-16-5 2-12-6 2-8-5 8-24-8
+
+# The GF(256) build at half the lanes runs outside CI (make test_units_long), because no shipped figure uses it
+APP_LONG_CONFIGS := 4-24-8
 APP_RUNS := $(APP_CONFIGS:%=test_app_%)
 
 .PHONY: test_app $(APP_RUNS)

@@ -25,7 +25,7 @@ CORE_PLUSARGS := $(if $(filter 1,$(STOP_FIRST)),+stop_first=1)
 # Builds as LANES-NM-GF_PMAX, each with the cases it replays as case:jobs (0 for all jobs). A build with
 # GF_PMAX above 6 is compiled with that field envelope. The gate-level checks of the GF(256) build run on a reduced
 # block at 2-24-8, so that build is one of these.
-CORE_CONFIGS := 8-16-6 4-16-5 2-8-6 8-12-5 2-24-8
+CORE_CONFIGS := 4-16-5 2-8-6 8-12-5 2-24-8
 CORE_CASES_8-16-6 := core_g16_z8_r1:0 core_g64_z8_r1:0 core_g32_z8_r2:0 core_g64_z8_r2:0 core_g16_z15:0 \
 	core_g32_z31:0 core_g64_z21:0 core_g32_r8:0 core_g16_c32:2 punct_g64_z21:0 short_g32_z31:0 \
 	tie_g64_z21:0 tie_g16_z8_r1:0 tie_g32_z8_r2:0 et1_g64_z21:3 et1_g64_z8_r1:0 mixed_g64_z21:0 \
@@ -43,7 +43,7 @@ CORE_CASES_4-24-8 := nm24_g256_z21:0 nm24_g128_z21:0 nm24_g16_z15:0 nm24_g256_r5
 # Builds and cases that only make test_core_long runs, because CI on 2 cores must stay within its time: whole
 # builds, and for a build of CORE_CONFIGS the cases of CORE_LONG_CASES_<build>. The reason for each is given in the
 # continuous integration section of the verification chapter.
-CORE_LONG_CONFIGS := 8-24-8 4-24-8
+CORE_LONG_CONFIGS := 8-16-6 8-24-8 4-24-8
 
 # Builds whose failures are listed as known issues and do not fail test_core, each with its reason in the
 # known issues of the README

@@ -16,12 +16,12 @@ STAGE_SEED ?= 5
 STAGE_VFLAGS := --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) -Irtl -y rtl \
 	--x-assign unique --x-initial unique
 
-# Builds as LANES-NM-GF_PMAX, each with its run list (in CI only the default build runs the long cases).
-# A GF_PMAX 8 build also sets the field envelope of the package. The GF(256) build at LANES 4 runs outside CI
-# (make test_stage STAGE_CONFIGS=4-24-8) to keep CI on 2 cores within its time, and so does the GF(256) build at
-# LANES 8 (make test_stage_long). The cases of 1512 symbols at NM 24 run on the GF(256) build in
+# Builds as LANES-NM-GF_PMAX, each with its run list. A GF_PMAX 8 build also sets the field envelope of the
+# package. The default build with the long cases (list6) and the GF(256) builds at LANES 8 and 4 run outside CI
+# (make test_stage_long) to keep CI on 2 cores within its time, because the top-level tests of CI stage through
+# the same units at those builds. The cases of 1512 symbols at NM 24 run on the GF(256) build in
 # make test_stage_nm24 (list8), because they take about 230 s of CPU.
-STAGE_CONFIGS := 8-16-6 4-8-6 2-12-5
+STAGE_CONFIGS := 4-8-6 2-12-5
 STAGE_LIST_8-16-6 := list6
 STAGE_LIST_4-8-6 := list6s
 STAGE_LIST_2-12-5 := list5

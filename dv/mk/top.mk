@@ -184,10 +184,15 @@ TOPTB2_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_co
 TOPTB2_RUNS := $(TOPTB2_TESTS:%=top2_run_%)
 TOPTB2_KNOWN ?=
 
+# The build of CI collects no line coverage, which more than doubled the run time of every test of this build.
+# make coverage_top2 runs the whole suite on a build with line coverage in a folder of its own.
+TOPTB2_COVERAGE ?=
+
 # Tests of the suite that CI runs on the release build only, the longest of those whose cover points other tests
 # of the two-pipeline build also hit. make test_top2 runs them with the rest, and make test_top2_long alone.
 TOPTB2_LONG_TESTS := mixed_fields init_slow_output init_lengths layer_hazard awgn_decode back_to_back \
-	early_stop_next throughput encode dec_enc_dec bubble_field_change reset_mid
+	early_stop_next throughput encode dec_enc_dec bubble_field_change reset_mid commit_behind_full short_after_long \
+	axi_err_llr axi_err_out axi_err_aw harq bad_code gf256_refused
 TOPTB2_CI_TESTS := $(filter-out $(TOPTB2_LONG_TESTS),$(TOPTB2_TESTS))
 
 .PHONY: test_top2 test_top2_ci test_top2_long top2_build $(TOPTB2_RUNS)
@@ -198,7 +203,7 @@ $(TOPTB2_BUILD)/obj/tb_top: $(TOPTB_DEPS)
 	@mkdir -p $(TOPTB2_BUILD)
 	@echo "test_top2: build with two pipelines, log in $(TOPTB2_BUILD)/build.log"
 	@start=$$(date +%s); rm -rf $(TOPTB2_BUILD)/obj; \
-	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB_COVERAGE) $(TOPTB_SPLIT) -GPIPES=2 -f $(RTL_F) $(TOPTB_BFM) \
+	{ $(VERILATOR) $(TOPTB_VFLAGS) $(TOPTB2_COVERAGE) $(TOPTB_SPLIT) -GPIPES=2 -f $(RTL_F) $(TOPTB_BFM) \
 	    dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv --top-module tb_top -Mdir $(TOPTB2_BUILD)/obj -o tb_top \
 	  && dv/tb/top/tb_compile.sh $(TOPTB2_BUILD)/obj Vtb_top $(TOPTB_OPT) $(TOPTB_JOBS); } \
 	  > $(TOPTB2_BUILD)/build.log 2>&1 \
@@ -337,11 +342,17 @@ test_top256_ci: $(TOPTB256_CI_TESTS:%=top256_run_%)
 coverage:
 	@echo "coverage: RTL lines and branches over the top-level runs in $(TOPTB_BUILD)/cov"
 	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB_BUILD)/cov --out $(BUILD)/coverage
-	@echo "coverage: RTL lines and branches over the runs with two pipelines of make test_top2_ci in $(TOPTB2_BUILD)/cov"
-	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB2_BUILD)/cov --runs "$(TOPTB2_CI_TESTS)" --out $(BUILD)/coverage2
 	@echo "coverage: RTL lines and branches over the GF(256) runs of make test_top256_ci in $(TOPTB256_BUILD)/cov"
 	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB256_BUILD)/cov --runs "$(TOPTB256_CI_TESTS)" \
 	  --out $(BUILD)/coverage256
+
+# Line and branch coverage of the build with two pipelines over its whole suite, outside CI
+TOPTB2_COV_BUILD := $(BUILD)/top2_cov
+.PHONY: coverage_top2
+coverage_top2:
+	@$(MAKE) --no-print-directory test_top2 TOPTB2_BUILD=$(TOPTB2_COV_BUILD) TOPTB2_COVERAGE=$(TOPTB_COVERAGE)
+	@echo "coverage: RTL lines and branches over the runs with two pipelines of make test_top2 in $(TOPTB2_COV_BUILD)/cov"
+	@$(PYTHON) dv/cov/coverage_report.py --data $(TOPTB2_COV_BUILD)/cov --runs "$(TOPTB2_TESTS)" --out $(BUILD)/coverage2
 
 # Replay frames that the model makes, for example
 # make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7

@@ -15,7 +15,10 @@ VNU_VERILATOR_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fata
 	--x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Builds as LANES-NM-GF_PMAX
-VNU_CONFIGS := 8-16-6 4-12-6 2-8-5 8-16-5 8-24-8 4-24-8
+VNU_CONFIGS := 8-16-6 4-12-6 2-8-5 8-16-5 8-24-8
+
+# The GF(256) build at half the lanes runs outside CI (make test_units_long), because no shipped figure uses it
+VNU_LONG_CONFIGS := 4-24-8
 RSEL_CONFIGS := 8-16-6 2-8-5 8-24-8
 VNU_RUNS := $(VNU_CONFIGS:%=test_vnu_%)
 RSEL_RUNS := $(RSEL_CONFIGS:%=test_rsel_%)

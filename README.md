@@ -136,18 +136,20 @@ counts from `nproc`. Other targets:
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every unit top and on the builds 4-16-5, 2-8-6 and 8-12-5 (LANES-NM-GF_PMAX), 8-16-6-2-48 (two slots of 48 entries), 8-16-6-4-96-2 and 4-12-5-4-96-2 (two decode pipelines) and 8-24-8 and 4-24-8 (GF(256)), and `verible-verilog-format --verify` with the flags of `dv/lint/verible.flags` on every SystemVerilog file of `rtl/`, `dv/`, `formal/` and `syn/` |
-| `make test` | every unit test that CI runs, the 28 top-level tests of the default build, 26 of the 38 of the two-pipeline build (`make test_top2_ci`), the short top-level tests of the GF(256) build (`make test_top256_ci`) and the tests of the model |
-| `make test_long` | the tests that CI leaves out to keep within its time on 2 cores, each in a build folder of its own: `make test_core_long`, `make test_stage_long`, `make test_top2_long` and `make test_top256_long` |
+| `make test` | every unit test that CI runs, the 28 top-level tests of the default build, 18 of the 38 of the two-pipeline build (`make test_top2_ci`, on a build without line coverage), the short top-level tests of the GF(256) build (`make test_top256_ci`) and the tests of the model |
+| `make test_long` | the tests that CI leaves out to keep within its time on 2 cores, each in a build folder of its own: `make test_core_long`, `make test_stage_long`, `make test_units_long`, `make test_top2_long` and `make test_top256_long` |
 | `make test_full` | `make test`, then `make test_long` |
-| `make test_core_long` | the core test at 8-24-8 (9 cases) and 4-24-8 (4 cases) |
-| `make test_stage_long` | the staging test at 8-24-8, with the NM 24 cases of 1,512 symbols, and at 4-24-8 |
+| `make test_core_long` | the core test at 8-16-6 (26 cases), 8-24-8 (9 cases) and 4-24-8 (4 cases) |
+| `make test_stage_long` | the staging test at 8-16-6 with its long cases, at 8-24-8 with the NM 24 cases of 1,512 symbols, and at 4-24-8 |
+| `make test_units_long` | `make test_app` and `make test_vnu` at 4-24-8 |
 | `make test_stage_nm24` | the staging test of the GF(256) build (8-24-8) on its full list, with the four NM 24 cases of 1,512 symbols and two error runs, which `make test_stage_long` also runs |
-| `make test_top2_long` | the 12 suite tests that CI runs on the default build only (`mixed_fields`, `init_slow_output`, `init_lengths`, `layer_hazard`, `awgn_decode`, `back_to_back`, `early_stop_next`, `throughput`, `encode`, `dec_enc_dec`, `bubble_field_change`, `reset_mid`), on the two-pipeline build |
+| `make test_top2_long` | the 20 suite tests that CI runs on the default build only (`mixed_fields`, `init_slow_output`, `init_lengths`, `layer_hazard`, `awgn_decode`, `back_to_back`, `early_stop_next`, `throughput`, `encode`, `dec_enc_dec`, `bubble_field_change`, `reset_mid`, `commit_behind_full`, `short_after_long`, `axi_err_llr`, `axi_err_out`, `axi_err_aw`, `harq`, `bad_code`, `gf256_refused`), on the two-pipeline build |
 | `make test_top256_long` | the 6 long tests of the GF(256) build |
 | `make test_top` | the top-level tests alone, each a parallel run, on one build with line coverage |
-| `make test_top2` | every top-level test on the build with two decode pipelines, the 28 of the suite and the 10 written for it (`TOPTB2_TESTS`), on a build of its own with line coverage. CI runs 26 of them with `make test_top2_ci`, which fails when a cover point of the build is not hit by those 26 |
+| `make test_top2` | every top-level test on the build with two decode pipelines, the 28 of the suite and the 10 written for it (`TOPTB2_TESTS`), on a build of its own, without line coverage unless `TOPTB2_COVERAGE=--coverage-line` is given. CI runs 18 of them with `make test_top2_ci`, which fails when a cover point of the build is not hit by those 18 |
 | `make test_top256` | the 13 top-level tests of the GF(256) build on a build of its own with line coverage: the 7 that CI runs (`make test_top256_ci`) and 6 long ones (`throughput256`, `throughput256_g64`, `gf256_codes`, `gf128_codes`, `mixed256`, `reset_mid256`) that only this target runs, to keep CI within its time |
-| `make coverage` | line and branch coverage of the RTL over the top-level runs of each build, one report per build, after `make test_top`, `make test_top2_ci` and `make test_top256_ci` |
+| `make coverage` | line and branch coverage of the RTL over the top-level runs of the default and GF(256) builds, one report per build, after `make test_top` and `make test_top256_ci` |
+| `make coverage_top2` | the 38 top-level tests of the two-pipeline build on a build with line coverage in a folder of its own, and their coverage report |
 | `make elab` | Yosys `read_slang` on the units and on `nbl_top` with one and with two pipelines and at the GF(256) build, no latch, loop, undriven or multiply driven net, and an elaboration of two pipelines at GF_PMAX 8 that must fail |
 | `make formal` | every SymbiYosys proof and the Verilator run of the host proof's properties |
 | `make mutants` | the mutants of the units whose tests pass, each row against the shortest test that kills it, and the proof of every row proved equivalent except M57 and M60, which are too slow for CI and run with `MUTANT_PROOFS=all` |
@@ -168,13 +170,13 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6), default code g64_r56
 | figure | result | requirement | measured by |
 |---|---|---|---|
 | cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 30,423 (steady state, jobs 1 to 2 of 3) | at most 32,000 | top-level test `throughput` (`make test_top`) |
-| decode only, last init row to done | 30,475 (3,047 per iteration) | | `make test_core` |
+| decode only, last init row to done | 30,475 (3,047 per iteration) | | `make test_core_long` (8-16-6) |
 | model prediction at the measured depths | 30,321 per codeword (29,565 decode) | | `nblmodel schedule --p1 16 --p2 19 --basis 44` |
-| phase-1 depth P1, APP read to check-node input | 16 cycles | at most 16 | `make test_core` |
-| phase-2 depth P2, re-read to APP write | 19 cycles | at most 20 | `make test_core` |
-| basis latency, last vector to check state | 44 cycles on the default code, up to 57 on codes with rows of degree 8 or less (see Known issues) | at most 44 (first 40, see the design chapter) | `make test_core` |
-| channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 cycles | at least LANES/4 per cycle | `make test_stage` |
-| encode of the default code | 8,616 cycles | | `make test_stage` |
+| phase-1 depth P1, APP read to check-node input | 16 cycles | at most 16 | `make test_core_long` (8-16-6) |
+| phase-2 depth P2, re-read to APP write | 19 cycles | at most 20 | `make test_core_long` (8-16-6) |
+| basis latency, last vector to check state | 44 cycles on the default code, up to 57 on codes with rows of degree 8 or less (see Known issues) | at most 44 (first 40, see the design chapter) | `make test_core_long` (8-16-6), `make test_core` (4-16-5) |
+| channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 cycles | at least LANES/4 per cycle | `make test_stage_long` (8-16-6) |
+| encode of the default code | 8,616 cycles | | `make test_stage_long` (8-16-6) |
 | DMA throughput, bus without stalls | at least 0.95 beats per cycle each way for all clients together, at least 0.45 for one write client with its one-burst buffer | | `make test_dma` |
 | reads outstanding at the AXI port | 8 (the limit), reached in a combining decode at 200 to 400 cycles of read latency | at most 8, and 8 reachable | top-level test `read_limit` (`make test_top`), cover point `reads_at_limit` |
 | one `nbl_vnu` lane | 53,184 cells, 6,441 um2, 3,357 flop bits (before the shared recovery, counters and compaction: 78,587 cells, 9,220 um2, 3,555 flop bits) | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
@@ -245,8 +247,7 @@ figures, on 0711ccb.
 | whole block `nbl_top` at 400 MHz, slow corner | 1,671,556 cells, 208,808 um2, 164,732 flop bits and 23 RAM macros, worst setup slack +0.637 ns, longest stage 1.660 ns of logic (`nbl_perm`), against 896,738 cells, 112,839 um2, 91,909 flop bits, 12 RAM macros and +0.662 ns for the one-pipeline build of the same RTL | slack 0 or more | `make synth SYN_PIPES=2`, `make synth` |
 | SRAM | 694,752 bits in 23 RAM wrappers (the one-pipeline build plus one core's 320,160) | the 380,000 bits of the requirements apply to the one-pipeline build (see Known issues) | `make synth SYN_PIPES=2` (its `ram_lib` line) |
 | top-level tests | 37 of 37 pass: the 27 of the suite and the 10 written for this build, all run by `make test_top2` in CI (2,584 s of run time together on c38534c) | every test passes | `make test_top2` |
-| RTL line and branch coverage over the 38 runs of `make test_top2` | 97.7% of lines (3,481 of 3,564), 96.1% of branches (1,321 of 1,374), on the RTL of the row above (98.1% and 98.2% over 37 runs on c38534c) | 90% | `make coverage` |
-| RTL line and branch coverage over the 26 runs of `make test_top2_ci`, which CI keeps | 97.5% of lines (3,478 of 3,568), 96.1% of branches (1,321 of 1,374), with every cover point of the build hit, on the RTL of 709e57e | 90% | `make coverage` |
+| RTL line and branch coverage over the 38 runs of `make test_top2` | 97.7% of lines (3,481 of 3,564), 96.1% of branches (1,321 of 1,374), on the RTL of the row above (98.1% and 98.2% over 37 runs on c38534c) | 90% | `make coverage` of that RTL, now `make coverage_top2` |
 | job table | 8 jobs (`CONFIG.JOBS`), at least PIPES + 3 | | `make test_host` (8-16-6-4-96-2) |
 | host proof with two cores finishing in any order | `order2`, `progress2` and `progress2slow` pass (unbounded, k-induction at depth 3, 32 and 47), with a job table of 4 | | `make formal` |
 | layout of `nbl_out` at PIPES = 2 and at PIPES = 1 | 2,163 and 2,142 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and +1,202.4 / +1,360.7 ps, hold +33.0 / +17.7 ps and +43.5 / +17.8 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2`, `make pnr PNR_TOP=nbl_out` (on c079144 and 7d645f5) |
@@ -460,18 +461,25 @@ or a weakness found by a probe.
   SYN_GF_PMAX=8 SYN_NM=24` outgrew 9 GB beside other work and was stopped.
   Every other unit of the LANES 2 run is below 1.4 ns (`nbl_code` 1.373 ns).
 - CI leaves out these tests, which pass under the named targets, to keep its
-  2-core time within its limit: the core test of the GF(256) build at 8-24-8
-  and 4-24-8 (`make test_core_long`), because the GF(256) top-level tests of
-  CI run that core on every field and the core build 2-24-8 of CI replays
-  `nm24_g256_z8_r1`; the staging test at 8-24-8 and 4-24-8 (`make
-  test_stage_long`), because `fields256`, `punct256`, `short256` and
-  `harq256` stage through the same units in CI; 12 suite tests on the
-  two-pipeline build (`make test_top2_long`), because CI runs each on the
-  default build and the 26 tests left hit every cover point of that build;
-  and the six long GF(256) top-level tests (`make test_top256_long`), about
-  30 minutes of CPU. The GF(256) replays of `make sim` and the accuracy runs
-  are outside CI too. The coverage step and its cover-point checks pass on
-  the runs that remain in CI.
+  2-core time within its limit: the core test at 8-16-6, 8-24-8 and 4-24-8
+  (`make test_core_long`), because the top-level tests of CI run those cores
+  at the default and GF(256) builds and the core builds 4-16-5, 2-8-6, 8-12-5
+  and 2-24-8 of CI keep the checks of every iteration; the staging test at
+  8-16-6, 8-24-8 and 4-24-8 (`make test_stage_long`), because every
+  top-level test stages through the same units and the builds 4-8-6 and
+  2-12-5 of CI keep the staging checks; `make test_app` and `make test_vnu`
+  at 4-24-8 (`make test_units_long`), a build that no shipped figure uses; 20
+  suite tests on the two-pipeline build (`make test_top2_long`), because CI
+  runs each on the default build and the 18 tests left hit every cover point
+  of that build; the line coverage of the two-pipeline build (`make
+  coverage_top2`), which more than doubled the run time of each of its
+  tests; and the six long GF(256) top-level tests (`make
+  test_top256_long`), about 30 minutes of CPU. The GF(256) replays of `make
+  sim` and the accuracy runs are outside CI too. The coverage step and its
+  cover-point checks pass on the runs that remain in CI. The decode-only
+  cycles, depths and staging cycles of the default build are therefore
+  measured outside CI, and the throughput test of the default build stays in
+  it.
 - `nbl_core` copies the read latency of `nbl_perm` into its own
   `PERM_RD_LAT`, because neither Verilator nor slang takes a parameter of a
   submodule by hierarchical name, and an assertion in `nbl_core` checks that
