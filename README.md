@@ -273,8 +273,8 @@ done (see Known issues).
 |---|---|---|---|
 | cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,383 (steady state, jobs 1 to 2 of 3), model 31,236, on 0c4947e with P1 21 and P2 24 (31,381 and model 31,076 at P1 19 and P2 22) | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
 | the same on the default code `g64_r56` | 30,752, model 30,569, on 0c4947e (30,626 and model 30,445 at P1 19 and P2 22) | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
-| decode only, last init row to done | 31,354 on `g256_r56`, 30,598 on `g64_r56` | | `make test_core` (8-24-8) |
-| decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56`, measured before the limit stage of `nbl_rsel`, which adds about 120 | none | `make test_core` (4-24-8) |
+| decode only, last init row to done | 31,354 on `g256_r56`, 30,598 on `g64_r56` | | `make test_core_long` (8-24-8) |
+| decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56`, measured before the limit stage of `nbl_rsel`, which adds about 120 | none | `make test_core_long` (4-24-8) |
 | phase-1 depth P1, phase-2 depth P2 | 21 and 24 cycles (16 and 19 in the default build), with the front minimum of `nbl_vnu` over two cycles (19 and 22 before) | | `make test_core` (2-24-8) |
 | basis latency, last vector to check state | 60 cycles at GF(256), 49 at GF(128), 42 at GF(64), 37 at GF(32), 33 at GF(16), and up to 85 on rows of low degree (`g256_z21`) | | `make test_cnu`, `make test_core` |
 | channel vectors (APP init) | 2 symbols per cycle, 1,512 symbols in 773 to 775 cycles (1,529 to 1,531 at LANES = 4) | at least LANES/4 per cycle | `make test_stage` |
