@@ -2538,7 +2538,6 @@ routing ran beside that of ``nbl_symllr`` and was stopped at the start of its
 first pass to keep both within 11 GB, and the run of the table resumed from
 its globally routed design, so its runtime leaves out the 4 minutes of that
 attempt.
-``nbl_host`` has not been laid out at this build.
 
 ``nbl_app`` at the GF(256) build holds 112 register-file macros in 8 tiers,
 with every odd tier flipped (``syn/config.mk``). Its run passed clock tree
@@ -2552,6 +2551,23 @@ so it was stopped to keep the run within 11 GB. At GF_PMAX 6 the same step
 had peaked at 14.15 GB with two threads. The layout of ``nbl_app`` at this
 build therefore needs more memory than was available for it, and gives no
 result.
+
+A second run on d4f859d, with two threads and a limit of 17 GB, repeated
+the first up to global routing, with the same 2,516 and 688 hold buffers and
++669.3 ps of estimated setup slack, in 30 minutes. Its first pass of detailed
+routing took 46 minutes, peaked at 15.7 GB in the router's own count, and
+ended with 4,075 violations. The second pass had done 30 % of its work
+with 2,711 violations after 18 minutes, and the run had peaked at 16.2 GB,
+sampled every 30 seconds over its processes. The run had not finished when
+these figures were taken, 106 minutes after its start, so the layout of
+``nbl_app`` at this build still gives no result. The fallback of a layout at LANES 2 has not been
+tried, because this run has not failed.
+
+``nbl_host`` has not been laid out at this build either, because the
+machine had memory for one such layout at a time. Its reduced build for
+layout would be two slots of 48 entries, but ``make test_host`` runs that
+slot count only at GF_PMAX 6 and runs GF_PMAX 8 only with four slots of 96
+entries, so no test runs that build.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the

@@ -289,7 +289,7 @@ done (see Known issues).
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
-| layout of the changed units at GF_PMAX 8, WC and BC | passed by `nbl_out`, `nbl_enc` and `nbl_code` (709e57e), `nbl_symllr` (placement density 0.45, RTL unchanged since 709e57e, 29,763 cells, 10.10 GB) and `nbl_ctrl` (density 0.45, on 9a34574, 29,685 cells, 8.75 GB): 0 DRC, 0 unrouted nets, worst setup +519.0 ps (`nbl_enc` at WC), worst hold +15.5 ps (`nbl_out` at BC). Not finished: `nbl_app`, stopped in its first pass of detailed routing at 10.73 GB. Not run: `nbl_host` | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` (design chapter, section Layout) |
+| layout of the changed units at GF_PMAX 8, WC and BC | passed by `nbl_out`, `nbl_enc` and `nbl_code` (709e57e), `nbl_symllr` (placement density 0.45, RTL unchanged since 709e57e, 29,763 cells, 10.10 GB) and `nbl_ctrl` (density 0.45, on 9a34574, 29,685 cells, 8.75 GB): 0 DRC, 0 unrouted nets, worst setup +519.0 ps (`nbl_enc` at WC), worst hold +15.5 ps (`nbl_out` at BC). Not finished: `nbl_app`, stopped in its first pass of detailed routing at 10.73 GB, and run again on d4f859d with two threads, where the first pass of detailed routing ended with 4,075 violations at 15.7 GB and the run had no result after 106 minutes. Not run: `nbl_host` | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` (design chapter, section Layout) |
 | mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more are rows proved equivalent, whose proofs `make mutants` reruns (M57 and M60 only with `MUTANT_PROOFS=all`), and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
@@ -376,13 +376,18 @@ or a weakness found by a probe.
   array flipped, passed clock-tree synthesis and global routing (+669.3 ps of
   setup and +13.2 ps of hold slack as the flow estimates them there). Its
   detailed routing was stopped 3.5 minutes into its first pass, when it
-  passed 10.73 GB, the memory limit set for it beside other runs, so it gives
-  no result. At GF_PMAX 6 the same step peaked at 14.15 GB, and a run alone
-  on the machine, or the fallback of a layout at LANES 2, has not been tried.
-  `nbl_host` has not been laid out at GF_PMAX 8 since its field check
-  changed. `nbl_vnu`, `nbl_cnu` and `nbl_perm` at GF_PMAX 8 are past what
-  a 24 GB machine routes, and their layouts of the default build stand as
-  their reduced builds. Its line and branch coverage is measured over the 7
+  passed 10.73 GB, the memory limit set for it beside other runs. A second
+  run on d4f859d, with two threads and a limit of 17 GB, gave the same
+  figures up to global routing. Its first pass of detailed routing took
+  46 minutes and 15.7 GB and ended with 4,075 violations, and the run had
+  not finished 106 minutes after its start, so the layout gives no result
+  yet.
+  The fallback of a layout at LANES 2 has not been tried. `nbl_host` has not
+  been laid out at GF_PMAX 8 since its field check changed, and its reduced
+  build of two slots of 48 entries is run by no configuration of `make
+  test_host` at GF_PMAX 8. `nbl_vnu`, `nbl_cnu` and `nbl_perm` at GF_PMAX 8
+  are past what a 24 GB machine routes, and their layouts of the default
+  build stand as their reduced builds. Its line and branch coverage is measured over the 7
   runs of `make test_top256_ci` only, and the 6 long runs of `make
   test_top256` are not merged into it.
 - With one punctured block column of `g256_r56` the fixed point as specified
