@@ -247,7 +247,7 @@ figures, on 0711ccb.
 | whole block `nbl_top` at 400 MHz, slow corner | 1,671,556 cells, 208,808 um2, 164,732 flop bits and 23 RAM macros, worst setup slack +0.637 ns, longest stage 1.660 ns of logic (`nbl_perm`), against 896,738 cells, 112,839 um2, 91,909 flop bits, 12 RAM macros and +0.662 ns for the one-pipeline build of the same RTL | slack 0 or more | `make synth SYN_PIPES=2`, `make synth` |
 | SRAM | 694,752 bits in 23 RAM wrappers (the one-pipeline build plus one core's 320,160) | the 380,000 bits of the requirements apply to the one-pipeline build (see Known issues) | `make synth SYN_PIPES=2` (its `ram_lib` line) |
 | top-level tests | 37 of 37 pass: the 27 of the suite and the 10 written for this build, all run by `make test_top2` in CI (2,584 s of run time together on c38534c) | every test passes | `make test_top2` |
-| RTL line and branch coverage over the 38 runs of `make test_top2` | 97.7% of lines (3,481 of 3,564), 96.1% of branches (1,321 of 1,374), on the RTL of the row above (98.1% and 98.2% over 37 runs on c38534c) | 90% | `make coverage` of that RTL, now `make coverage_top2` |
+| RTL line and branch coverage over the 38 runs of `make test_top2` | 97.7% of lines (3,487 of 3,570), 96.1% of branches (1,323 of 1,376), all 38 passing, on the RTL of d4f859d (97.7% and 96.1% over the same runs on the RTL of the row above, 98.1% and 98.2% over 37 runs on c38534c) | 90% | `make coverage_top2` |
 | job table | 8 jobs (`CONFIG.JOBS`), at least PIPES + 3 | | `make test_host` (8-16-6-4-96-2) |
 | host proof with two cores finishing in any order | `order2`, `progress2` and `progress2slow` pass (unbounded, k-induction at depth 3, 32 and 47), with a job table of 4 | | `make formal` |
 | layout of `nbl_out` at PIPES = 2 and at PIPES = 1 | 2,163 and 2,142 cells, 0 DRC, 0 unrouted nets, setup +1,272.0 / +1,356.6 ps and +1,202.4 / +1,360.7 ps, hold +33.0 / +17.7 ps and +43.5 / +17.8 ps at WC / BC | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=nbl_out PNR_PIPES=2`, `make pnr PNR_TOP=nbl_out` (on c079144 and 7d645f5) |
