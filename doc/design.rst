@@ -430,6 +430,13 @@ is 96 bits. The changes are these:
   but the lowest straight from the clipped sum, because SAT is odd and
   SAT - 1 differs from it in the lowest bit only, so the digit counters of
   the select do not wait for the minimum.
+- ``nbl_vnu`` registers the symbols of the field beside its field register
+  at P > 6 and hands them to ``nbl_rsel`` (port ``field_set``), so neither
+  the search over the sums nor the digit counters of the select decode the
+  field in the cycle that uses it. The field register and the symbol register
+  load from the same input in the same cycle, so the two always agree. At
+  P <= 6 the lane decodes its field register as before and hands the result
+  to the select.
 - ``nbl_cnu_extract`` takes three entries from each end of the mask to feed
   NM/4 = 6 deviations per cycle, and a slot beyond the list of a small field
   sends no deviation. ``nbl_basis`` splits its minimum search 256 to 16 to 1

@@ -11,6 +11,7 @@ module nbl_rsel #(
     rst_n,
     in_valid,
     field_p,
+    field_set,
     in_rotate,
     in_value,
     in_floor,
@@ -47,6 +48,7 @@ module nbl_rsel #(
   input logic rst_n;
   input logic in_valid;
   input logic [nbl_pkg::FIELD_W-1:0] field_p;
+  input logic [Q-1:0] field_set;
   input logic [P-1:0] in_rotate;
   input full_t in_value;
   input logic [LLR_W-1:0] in_floor;
@@ -150,7 +152,9 @@ module nbl_rsel #(
     return result;
   endfunction
 
-  assign in_field = field_mask(field_p);
+  // Take the symbols of field_p from the lane, which registers them at fields above GF(64), so that
+  // no decode stands ahead of the counters
+  assign in_field = field_set;
   assign s1_in_field = field_mask(s1_field);
 
   // Stages 1 and 2: one digit of the threshold each, from the same counters, so a vector holds

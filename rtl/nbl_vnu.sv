@@ -361,6 +361,7 @@ module nbl_vnu #(
       .rst_n          (rst_n),
       .in_valid       (m_valid),
       .field_p        (lane_field),
+      .field_set      (in_field),
       .in_rotate      (w_exponent),
       .in_value       (key),
       .in_floor       (floor),

@@ -47,6 +47,7 @@ module tb_rsel;
   logic rst_n;
   logic in_valid;
   logic [FIELD_BITS-1:0] field_p;
+  logic [Q-1:0] field_set;
   logic [SYM_W-1:0] in_rotate;
   full_t in_value;
   logic [SIDE_W-1:0] in_side;
@@ -73,6 +74,12 @@ module tb_rsel;
   int unsigned passed;
   int unsigned failed;
 
+  // Mark the symbols of the field for the select
+  always_comb begin
+    for (int unsigned x = 0; x < Q; x++)
+    field_set[x] = nbl_pkg::in_field(x, nbl_pkg::FIELD_W'(field_p));
+  end
+
   nbl_rsel #(
       .CFG   (CFG),
       .SIDE_W(SIDE_W + FIELD_BITS)
@@ -81,6 +88,7 @@ module tb_rsel;
       .rst_n          (rst_n),
       .in_valid       (in_valid),
       .field_p        (field_p),
+      .field_set      (field_set),
       .in_rotate      (in_rotate),
       .in_value       (in_value),
       .in_floor       ('0),
