@@ -412,24 +412,42 @@ is 96 bits. The changes are these:
   These three stages and the two of the front end below make ``VNU_LAT`` 17
   and ``INIT_LAT`` 12 at P = 8 (12 and 9 at P <= 6), and P1 and P2 21 and 24
   cycles (16 and 19).
-- ``nbl_vnu_front`` takes the minimum of u_raw over two cycles at P > 6. Two
-  levels of groups of four reduce the 128 keys of a half to 8 winners, which
-  are registered, and the next cycle finds the smallest of them and of the
-  lower half's winner. The decision of u is then known in a cycle of the
-  parity of the entries, when the shared recovery takes the old state of the
-  next vector. The front end therefore registers the decision and the
-  recovery takes it one cycle later, five cycles after the entry, and
-  ``nbl_vnu`` keeps the new state one cycle longer for it. The front end
-  holds the collected vector two cycles more and hands it on 6 cycles after
-  the entry instead of 4. Channel vectors still pass the front end in one
-  cycle, so ``INIT_LAT`` does not change.
+- ``nbl_vnu_front`` spends one more cycle on each half of the minimum of
+  u_raw at P > 6, so the minimum takes cycles 2 to 4 after the entry instead
+  of 2 and 3. Two levels of groups of four reduce the 128 keys of a half to
+  8 winners, which are registered, and the next cycle finds the smallest of
+  them and of the lower half's winner. The decision of u is then known at
+  the end of cycle 4, an even cycle, in which the recovery loads the old
+  state of the vector that entered two cycles later. The front end therefore
+  registers the decision, and the recovery loads it with the new state in
+  cycle 5 and gives the new message in cycle 6. A phase-2 vector loads its
+  new state into ``nbl_vnu`` in its entry cycle, and the next phase-2 vector,
+  four cycles later, loads over it in cycle 4. ``nbl_vnu`` therefore copies
+  the new state and its edge position into a second register one cycle
+  later, which holds them through cycle 5. The front end adds one register
+  stage to the collected vector and hands it on 6 cycles after the entry
+  instead of 4. Channel vectors pass the front end in one cycle as before,
+  so the two front-end stages add nothing to ``INIT_LAT`` (12 = 9 + 3, from
+  the three stages above).
+- At ``VNU_LAT`` 17 the lane gives phase-1 outputs in slot cycle 1 and
+  phase-2 outputs in slot cycle 3, where the default build gives cycles 0
+  and 2, and the APP runs of a phase-2 vector are written 23 and 24 cycles
+  after its issue, in slot cycles 1 and 2. The new y_n of a phase-2 vector
+  is written to the one-port edge RAM in an even cycle, because the port
+  reads in odd cycles only, and an assertion in ``nbl_ctrl_issue`` checks in
+  every run that a read and a write never meet on that port. The slot, the
+  schedule rules and the interlocks are otherwise those of the default
+  build, and a code of any field on the GF(256) build has these depths.
 - The search for the minimum of w in ``nbl_vnu`` decides its lower five bits
   twice at P > 6, among the sums below 32 and among all sums, and the top
-  bit chooses between the two. The search thus takes one step of 256 bits
-  less and no cycle more. The key that the select receives takes every bit
-  but the lowest straight from the clipped sum, because SAT is odd and
-  SAT - 1 differs from it in the lowest bit only, so the digit counters of
-  the select do not wait for the minimum.
+  bit chooses between the two. Symbols outside the field take part in
+  neither search, and the split needs SAT of at least 32 (SAT is 63). The
+  search thus takes one step of 256 bits less and no cycle more. The key
+  that the select receives takes bits 5 to 1 straight from the clipped sum.
+  Bit 0 is cleared only when the minimum is SAT and the unclipped sum w is
+  exactly SAT, which makes that key SAT - 1, and SAT - 1 differs from SAT in
+  bit 0 only because SAT is odd. The high-digit counters of the select
+  therefore do not wait for the minimum.
 - ``nbl_vnu`` registers the symbols of the field beside its field register
   at P > 6 and hands them to ``nbl_rsel`` (port ``field_set``), so neither
   the search over the sums nor the digit counters of the select decode the
@@ -552,9 +570,12 @@ split added 2,166 flop bits and took the front end to 1.589 ns. The minimum
 over the sums measured 1.864 ns in that run, of which 0.63 ns are the decode
 of the field register and its fanout to the 256 sums ahead of the search,
 and the high-digit counters 1.738 ns, of which 0.46 ns are the same decode
-inside ``nbl_rsel``. ``nbl_vnu`` therefore registers the field symbols of
-the search beside the field register at P > 6. The counters of ``nbl_rsel``
-still decode the field, which the README lists as a known issue.
+inside ``nbl_rsel``. ``nbl_vnu`` therefore registers the field symbols
+beside the field register at P > 6 and hands them to the search and to the
+counters of ``nbl_rsel``. On eb79009, before the counters took the
+registered symbols, the lane measured 258,138 cells, 31,706 um2, 18,309
+flop bits and +0.526 ns, with the counters as its worst stage (1.752 ns).
+The lane as described has not yet been synthesized.
 
 ``make synth SYN_GF_PMAX=8 SYN_NM=24`` synthesized the whole block on the
 RTL of 82bd7fc, with the count stage of ``nbl_ctrl_out``, to 3,188,000
@@ -2586,10 +2607,11 @@ the first up to global routing, with the same 2,516 and 688 hold buffers and
 routing took 46 minutes, peaked at 15.7 GB in the router's own count, and
 ended with 4,075 violations. The second pass had done 30 % of its work
 with 2,711 violations after 18 minutes, and the run had peaked at 16.2 GB,
-sampled every 30 seconds over its processes. The run had not finished when
-these figures were taken, 106 minutes after its start, so the layout of
-``nbl_app`` at this build still gives no result. The fallback of a layout at LANES 2 has not been
-tried, because this run has not failed.
+sampled every 30 seconds over its processes. The run was stopped 140
+minutes after its start, still in detailed routing, to free the memory of
+the machine for a timed CI run, so the layout of ``nbl_app`` at this build
+still gives no result. The fallback of a layout at LANES 2 has not been
+tried, because neither run failed.
 
 ``nbl_host`` has not been laid out at this build either, because the
 machine had memory for one such layout at a time. Its reduced build for

@@ -36,8 +36,13 @@ review of the same kind of section "GF(256) build" of the design chapter,
 made on the chapter and the requirements alone while the units were being
 widened. Rows 86 to 92 come from a review of the same kind of the count stage
 of the output reads. Rows 93 and 94 come from a read of the GF(256) RTL, its
-tests and its mutant table as they landed. The README lists which tests fail
-today.
+tests and its mutant table as they landed. Rows 95 to 104 come from a
+review of the same kind of the two front-end stages, the split search over
+the sums and the field symbols of the GF(256) lane, made on the design
+chapter and the requirements alone after the RTL was written. The reviewer
+also checked the split search and the key rule against a direct minimum on
+random vectors of every field, with no mismatch. The fix column says what
+the RTL does where that was read. The README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -706,7 +711,7 @@ today.
      - The default build's figures were measured on 63bd40c, before the count stage, so they are not tied to the changed RTL.
      - low
      - The stage is generated only when GF_PMAX exceeds 6. ``make synth`` of the default build on cf8fda0, with the stage, gave 890,912 cells, 112,302 um2, 91,909 flop bits, 374,592 SRAM bits and +0.661 ns, so the default netlist did not grow (README, section Measured results).
-     - ``make synth`` of the default build, ``make test_core`` at 8-16-6 (output reads answer after 3 cycles, asserted in ``nbl_ctrl_out``).
+     - ``make synth`` of the default build, ``make test_core_long`` at 8-16-6 (output reads answer after 3 cycles, asserted in ``nbl_ctrl_out``).
    * - 93
      - A default build ignored bit 3 of ``CODE_GEOM.P``, so a table written with p = 12, 13 or 14 committed as GF(16), GF(32) or GF(64) and its jobs decoded with OK. An exponent with bit 14 or 15 set was likewise taken modulo 64.
      - medium
@@ -717,3 +722,53 @@ today.
      - medium
      - The rows are back with the status ``equivalent`` and the ``dv/mutants/equiv.sh`` command that proves each. ``make mutants`` reruns eleven of the proofs and fails unless each proves. M57 and M60 take 4 to 9 minutes each, so CI reports them as proved outside CI with their last time, and ``MUTANT_PROOFS=all`` runs them.
      - ``make mutants`` (48 killed, 11 proved, M17 waived) and ``make mutants MUTANT_UNITS="vnu app" MUTANT_PROOFS=all``.
+   * - 95
+     - The chapter said that ``nbl_vnu`` keeps the new state one cycle longer, which read as a register loaded at each phase-2 entry would give the last phase-2 vector of a group the next group's check state in cycle 5, when phase-2 vectors enter four cycles apart across a group boundary.
+     - high if built as read
+     - The RTL copies the new state and its edge position into a second register one cycle after the entry, which holds them through cycle 5, and the chapter now says so.
+     - ``throughput256`` and ``throughput256_g64`` (every group boundary of ``g256_r56`` and ``g64_r56`` over 10 iterations, bit-exact with the model), ``make test_top256_ci`` and the core build 2-24-8 of ``make test_core``.
+   * - 96
+     - At ``VNU_LAT`` 17 the chapter did not give the cycle of the y_n write to the one-port edge RAM, and its rule of the default build (with the first APP run) would put it on a read cycle.
+     - high if built as read
+     - The chapter now says the write falls in an even cycle and the port reads in odd cycles only. An assertion in ``nbl_ctrl_issue`` fails any cycle with both a read and a write.
+     - The assertion in every GF(256) run of ``make test`` (core build 2-24-8, ``make test_top256_ci``).
+   * - 97
+     - The depth limits of the chapter (P1 16, P2 20, basis 44) do not hold at P = 8, and the chapter gives no GF(256) limit, no GF(256) cycles per codeword and no depth of the window queues of ``nbl_ctrl`` against the longer P1 and P2.
+     - medium
+     - The default build keeps those limits. The GF(256) build is bound by the target of 32,000 cycles per codeword, which the README gives with the model's prediction. A queue too short for the longer depths would stall and cost cycles only. The chapter was not extended with queue depths.
+     - ``throughput256`` and ``throughput256_g64`` in ``make test_top256`` (31,383 and 30,752 cycles per codeword, within 0.5% and 0.6% of the model at P1 21 and P2 24).
+   * - 98
+     - The GF(256) section said the slot and schedule are those of the default build, while ``VNU_LAT`` 17 moves the output cycles of both phases and the cycles of the APP writes.
+     - medium
+     - The chapter now gives the output cycles (1 and 3) and the APP write cycles (1 and 2) at ``VNU_LAT`` 17.
+     - The assertions of ``nbl_ctrl`` and ``nbl_vnu`` in the GF(256) runs of ``make test``.
+   * - 99
+     - One paragraph said that ``nbl_rsel`` takes the field symbols from the lane, another that its counters still decode the field.
+     - medium
+     - ``nbl_rsel`` takes the symbols on its port ``field_set``, and the synthesis paragraph now says so.
+     - ``make test_vnu`` (``tb_rsel`` drives ``field_set`` from its field, and the lane builds at 8-24-8 and 8-16-6) and ``make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24``.
+   * - 100
+     - "INIT_LAT does not change" contradicted ``INIT_LAT`` 12 at P = 8.
+     - low
+     - The chapter now says the two front-end stages add nothing to ``INIT_LAT``, which is 12 from the three stages of the select and the compaction.
+     - ``make test_vnu`` at 8-24-8 (``nbl_vnu`` asserts ``INIT_LAT`` and ``VNU_LAT``).
+   * - 101
+     - The key rule left open whether a sum of exactly SAT is the clipped or the unclipped sum, which give different keys when the minimum is SAT.
+     - medium
+     - The RTL compares the unclipped sum w with SAT, and the chapter now says so.
+     - ``make test_vnu`` at 8-24-8 (select outputs compared with the model, and assertions that compare the split search and the keys with the whole ones).
+   * - 102
+     - The chapter said the minimum of u_raw takes two cycles at P > 6 (it takes three, cycles 2 to 4), that the collected vector is held two cycles more (it passes one more register stage), and that the recovery takes the old state of the next vector (the vector two cycles later).
+     - low
+     - The chapter now states each as built.
+     - ``make test_vnu`` at 8-24-8.
+   * - 103
+     - The chapter did not say that a code of a smaller field on the GF(256) build has the same depths.
+     - low
+     - The chapter now says so.
+     - ``fields256`` in ``make test_top256_ci`` (every field on the GF(256) build).
+   * - 104
+     - The unit row of ``nbl_vnu`` came from RTL older than the lane it describes, and the whole-block path of 1.967 ns predates the registered decision. The reviewer also asked whether the 30,681 cycles of the busy-cycle paragraph and the 30,475 of the latency paragraph are different quantities.
+     - low
+     - The unit row now gives the lane as described. The whole-block paragraph names its RTL (82bd7fc). The two cycle figures were not reconciled in the chapter.
+     - ``make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24``.

@@ -2372,8 +2372,14 @@ runs and that have no committed folder.
 Tests outside CI
 ~~~~~~~~~~~~~~~~
 
-CI must end within 120 minutes on 2 cores, and it aims at 70 to leave room
-for the tests that later changes add. The tests below therefore run outside
+CI must end within 120 minutes on 2 cores and aims at 90, with room for
+the tests that later changes add. A run of ``make test`` with every recipe
+timed gave about 10,270 s of CPU before the last cuts: the three top-level
+builds 778, 1,111 and 1,118 s, the runs of the release build 1,107 s, of the
+two-pipeline build 2,344 s and of the GF(256) build 930 s, and the unit
+tests the rest. ``make formal`` took 883 s of CPU, ``make lint`` 450 s and
+``make elab`` 420 s. On 2 cores the wall time is about half the CPU time of
+all steps, so the cuts below aim at CPU time. The tests below therefore run outside
 CI. Each still passes, and ``make test_long`` runs them all, each in a build
 folder of its own. ``make test_full`` runs ``make test`` and then ``make
 test_long``. The CPU seconds are those of one run of ``make ci`` at seed 3

@@ -77,13 +77,15 @@ the primitive polynomials x^7+x+1 and x^8+x^4+x^3+x^2+1 at p = 7 and 8. It
 keeps the slot, the lanes, the schedule and the job pipeline of the default
 build and widens every unit of the decode core to 256-entry vectors, with
 NM_eff = min(NM, q) entries for fields below NM. It decodes the GF(256)
-reference code `g256_r56` in 31,381 cycles per codeword and the default code
-in 30,626, both against the target of 32,000, bit-exact with the model on
+reference code `g256_r56` in 31,383 cycles per codeword and the default code
+in 30,752, both against the target of 32,000, bit-exact with the model on
 every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
 PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
 with BAD_CODE, as is a table whose p lies outside 4 to GF_PMAX in any
-build. Its whole block meets 400 MHz at the slow corner with +0.327 ns of
-worst slack, short of the +0.6 ns that the default build has (see Known
+build. Its last whole-block synthesis met 400 MHz at the slow corner with
++0.327 ns of worst slack, short of the +0.6 ns that the default build has,
+and the stages since added to `nbl_vnu` for that margin (P1 and P2 of 21 and
+24 cycles) have not yet been synthesized in the whole block (see Known
 issues). Its fixed point reaches FER 1e-2 within 0.060 dB
 of floating point on `g256_r56` and within 0.053 dB on `g128_r56`, with
 5,000 frames per point, so the fixed point at p = 7 and 8 is frozen, but it
@@ -271,8 +273,8 @@ done (see Known issues).
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
-| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,383 (steady state, jobs 1 to 2 of 3), model 31,236, on 0c4947e with P1 21 and P2 24 (31,381 and model 31,076 at P1 19 and P2 22) | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
-| the same on the default code `g64_r56` | 30,752, model 30,569, on 0c4947e (30,626 and model 30,445 at P1 19 and P2 22) | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
+| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,383 (steady state, jobs 1 to 2 of 3), model 31,236, with P1 21 and P2 24, on 0c4947e and again on eb79009 (31,381 and model 31,076 at P1 19 and P2 22) | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
+| the same on the default code `g64_r56` | 30,752, model 30,569, on 0c4947e and again on eb79009 (30,626 and model 30,445 at P1 19 and P2 22) | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
 | decode only, last init row to done | 31,354 on `g256_r56`, 30,598 on `g64_r56` | | `make test_core_long` (8-24-8) |
 | decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56`, measured before the limit stage of `nbl_rsel`, which adds about 120 | none | `make test_core_long` (4-24-8) |
 | phase-1 depth P1, phase-2 depth P2 | 21 and 24 cycles (16 and 19 in the default build), with the front minimum of `nbl_vnu` over two cycles (19 and 22 before) | | `make test_core` (2-24-8) |
@@ -290,11 +292,11 @@ done (see Known issues).
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
-| layout of the changed units at GF_PMAX 8, WC and BC | passed by `nbl_out`, `nbl_enc` and `nbl_code` (709e57e), `nbl_symllr` (placement density 0.45, RTL unchanged since 709e57e, 29,763 cells, 10.10 GB) and `nbl_ctrl` (density 0.45, on 9a34574, 29,685 cells, 8.75 GB): 0 DRC, 0 unrouted nets, worst setup +519.0 ps (`nbl_enc` at WC), worst hold +15.5 ps (`nbl_out` at BC). Not finished: `nbl_app`, stopped in its first pass of detailed routing at 10.73 GB, and run again on d4f859d with two threads, where the first pass of detailed routing ended with 4,075 violations at 15.7 GB and the run had no result after 106 minutes. Not run: `nbl_host` | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` (design chapter, section Layout) |
+| layout of the changed units at GF_PMAX 8, WC and BC | passed by `nbl_out`, `nbl_enc` and `nbl_code` (709e57e), `nbl_symllr` (placement density 0.45, RTL unchanged since 709e57e, 29,763 cells, 10.10 GB) and `nbl_ctrl` (density 0.45, on 9a34574, 29,685 cells, 8.75 GB): 0 DRC, 0 unrouted nets, worst setup +519.0 ps (`nbl_enc` at WC), worst hold +15.5 ps (`nbl_out` at BC). Not finished: `nbl_app`, stopped in its first pass of detailed routing at 10.73 GB, and run again on d4f859d with two threads, where the first pass of detailed routing ended with 4,075 violations at 15.7 GB and the run was stopped in its second pass after 140 minutes to free memory for a timed CI run. Not run: `nbl_host` | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` (design chapter, section Layout) |
 | mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more are rows proved equivalent, whose proofs `make mutants` reruns (M57 and M60 only with `MUTANT_PROOFS=all`), and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
-| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`), with the CI cuts | 108 minutes (6,508 s) on 8265cc5 with nothing else running: the test step 5,824 s, coverage 3 s and the mutant step 677 s, with formal, lint and elab alongside until 6,504 s; every step passed, a miss of the 90-minute aim (see Known issues) | under 90 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`), with the CI cuts | 77 minutes (4,649 s) on 97f21df with an empty HOME and no other job running (see Known issues for the memory): the test step 3,969 s (builds of the three top-level suites 1,371 s, 1,621 s and 999 s side by side), coverage 1 s and the mutant step 675 s (59 rows, 48 killed and 11 proved), with formal, lint and elab alongside until 4,645 s; every step passed. 108 minutes (6,508 s) on 8265cc5 before the last cuts | under 90 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | 141 minutes (8,489 s), of which the test step 7,954 s and the mutant step 533 s, on 2adac9a, with the whole-block synthesis, the accuracy runs, a replay and gate-level builds sharing cores 0 and 1 for its first 100 minutes, so the time is not that of a 2-core machine. Every step passed except formal, whose task `progress2slow` had not finished when its 1,500 s time-out ended it (see Known issues) | under 100 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 26 minutes (1,585 s) on 9a34574 with nothing else running: the test step 1,371 s, coverage 2 s and the mutant step 208 s, with formal, lint and elab alongside until 1,581 s (formal is the last to end) | at most 30 minutes on 8 cores | `.ci/run` |
 | whole block `nbl_top`, slow corner | 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
@@ -380,9 +382,10 @@ or a weakness found by a probe.
   passed 10.73 GB, the memory limit set for it beside other runs. A second
   run on d4f859d, with two threads and a limit of 17 GB, gave the same
   figures up to global routing. Its first pass of detailed routing took
-  46 minutes and 15.7 GB and ended with 4,075 violations, and the run had
-  not finished 106 minutes after its start, so the layout gives no result
-  yet.
+  46 minutes and 15.7 GB and ended with 4,075 violations. The run was
+  stopped 140 minutes after its start, in its second pass of detailed
+  routing, to free the memory of the machine for a timed CI run, so the
+  layout gives no result.
   The fallback of a layout at LANES 2 has not been tried. `nbl_host` has not
   been laid out at GF_PMAX 8 since its field check changed, and its reduced
   build of two slots of 48 entries is run by no configuration of `make
@@ -416,55 +419,49 @@ or a weakness found by a probe.
   make until it stopped (verification chapter, section Layout and
   gate-level checks). The default build's `make gate_test` has not been run with
   those steps, because no default netlist was made again.
-- The 2-core CI time misses its aim of 90 minutes. A `.ci/run` of 8265cc5
-  pinned to 2 cores on an otherwise idle machine passed every step in 108
-  minutes (6,508 s, the test step 5,824 s and the mutant step 677 s, with
-  formal, lint and elab sharing the two cores), 12 minutes from the 120
-  minutes at which CI fails. The cuts of the test step (see below) took the
-  run of ca86ccd from 112 minutes to that figure, while the proofs of the
-  equivalent mutant rows and the field-code tests were added. An earlier
-  run of the cuts on eba0f44 took 86 minutes with other work on the other
-  cores, so that figure was not that of a quiet machine. On 8 cores
-  9a34574, which differs only in documents and in the gate-level recipe
-  that CI does not run, passed in 26 minutes (1,585 s). Further cuts of unit-test
-  configurations that the top-level runs repeat have not been made.
+- The 2-core CI time of 77 minutes (section GF(256) build) was measured with about 22 GB
+  of stopped synthesis and layout processes held in memory, which sent
+  about 9 GB to swap during the first 16 minutes of the run, until the
+  layout was ended. A machine with free memory would be no slower. The
+  8-core time was not measured again after the cuts (26 minutes on
+  9a34574 before them).
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
-- The GF(256) block does not yet have the +0.6 ns of setup slack that the
+- The GF(256) block does not yet show the +0.6 ns of setup slack that the
   default build has, which it must carry because `nbl_vnu`, `nbl_cnu` and
-  `nbl_perm` at GF_PMAX 8 are not laid out. In `make synth SYN_LANES=2
-  SYN_NM=24 SYN_GF_PMAX=8` on the RTL of 709e57e the worst path is in
-  `nbl_vnu`, 1.909 ns of logic from the front minimum tree into the decision
-  register of the shared recovery (+0.385 ns). The 8-lane run of 82bd7fc had
-  1.967 ns there (+0.327 ns). The lane synthesized alone (`make synth
-  SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`) had stages of 1.742 ns (minimum
-  over the 256 sums, from the field register), 1.708 ns (front minimum) and
-  1.694 ns (high-digit counters of `nbl_rsel`, from the field register) on
-  d4f859d. The GF(256) build now takes the front minimum over two cycles,
-  registers the decision of u for the shared recovery, and splits the sum
-  search by its top bit, which adds two cycles to P1 and P2 (21 and 24).
-  Synthesized alone on 0c4947e, the lane has its front end at 1.589 ns
-  (+0.702 ns), but the sum search measured 1.864 ns (+0.409 ns), 0.63 ns of
-  it the decode of the field register and its fanout to the 256 sums, and
-  the high-digit counters 1.738 ns (+0.529 ns), 0.46 ns of it the same
-  decode inside `nbl_rsel`. The next commit registers the field symbols of
-  the sum search beside the field register, which removes that decode from
-  the search. On eb79009 the lane measures 258,138 cells, 31,706 um2 and
-  18,309 flop bits, the search and update 1.652 ns (+0.626 ns) and the
-  front end 1.612 ns (+0.674 ns), and its worst stage is still the
-  high-digit counters, 1.752 ns (+0.526 ns). The counters of
-  `nbl_rsel` still decode the field ahead of them, and need the same kind of
-  register or the field symbols as an input. The restructured lane with no
-  added cycle described in earlier releases of this list (it reached +0.477
-  ns, and a parameter it added to `nbl_recover` changed the default netlist)
-  is not merged. The
-  path of `nbl_perm` in that run (1.705 ns, from a read pointer of
-  `nbl_ctrl_verdict` to a write-side multiplier, +0.589 ns) is now cut by a
-  register of the head exponent of the phase-2 window FIFO at GF_PMAX 8,
-  which took it to 1.118 ns in a wrapper of the two units at LANES 2. No
-  whole-block synthesis has run on that RTL, and `make synth SYN_TOP=nbl_perm
-  SYN_GF_PMAX=8 SYN_NM=24` outgrew 9 GB beside other work and was stopped.
-  Every other unit of the LANES 2 run is below 1.4 ns (`nbl_code` 1.373 ns).
+  `nbl_perm` at GF_PMAX 8 are not laid out. The last whole-block runs had
+  their worst path in `nbl_vnu`, from the front minimum tree into the
+  decision register of the shared recovery: 1.967 ns of logic (+0.327 ns) in
+  the 8-lane run of 82bd7fc and 1.909 ns (+0.385 ns) in `make synth
+  SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` on 709e57e. The GF(256) build now
+  takes the front minimum over two cycles and registers the decision of u
+  for the recovery, which adds two cycles to P1 and P2 (21 and 24, with
+  `throughput256` at 31,383 and `throughput256_g64` at 30,752 cycles per
+  codeword, within 0.5% and 0.6% of the model). It also splits the search
+  over the 256 sums by its top bit, registers the field symbols beside the
+  field register and hands them to the digit counters of `nbl_rsel`, so that
+  no stage decodes the field ahead of its logic. Synthesized alone (`make
+  synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`) the lane went from
+  +0.519 ns (1.742 ns, the search over the sums) on d4f859d to +0.526 ns
+  on eb79009, where the digit counters of `nbl_rsel` were the worst stage
+  at 1.752 ns, 0.46 ns of it the decode of the field. The synthesis of the lane with the
+  counters fed from the registered symbols (9e38ade) had not finished when
+  this list was written. No
+  whole-block synthesis has run on the present RTL, so the block's slack is
+  not known. The path of `nbl_perm` of the LANES 2 run (1.705 ns, +0.589 ns)
+  is cut by a register of the head exponent of the phase-2 window FIFO at
+  GF_PMAX 8, which took it to 1.118 ns in a wrapper of the two units at
+  LANES 2, and every other unit of that run is below 1.4 ns.
+- The netlist of `nbl_vnu` in the default build changed with the GF(256)
+  stages although its function did not: `make synth SYN_TOP=nbl_vnu` gives
+  52,204 cells, 6,401.5 um2, 3,360 flop bits and +0.849 ns, against 52,909
+  cells, 6,450.4 um2, 3,360 flop bits and +0.848 ns on d4f859d. The lane
+  now decodes its field once for the sum search and the select, and the new
+  generate branches rename nets, which moves the mapping of ABC (52,753
+  cells before the select took the lane's decode, with `nbl_vec_pack`
+  untouched but mapped to 58 fewer cells). Flop bits and depths are
+  unchanged, and no equivalence check with the netlist of release 1.1 was
+  run. The whole default block was not synthesized again.
 - CI leaves out these tests, which pass under the named targets, to keep its
   2-core time within its limit: the core test at 8-16-6, 8-24-8 and 4-24-8
   (`make test_core_long`), because the top-level tests of CI run those cores
