@@ -575,7 +575,10 @@ beside the field register at P > 6 and hands them to the search and to the
 counters of ``nbl_rsel``. On eb79009, before the counters took the
 registered symbols, the lane measured 258,138 cells, 31,706 um2, 18,309
 flop bits and +0.526 ns, with the counters as its worst stage (1.752 ns).
-The lane as described has not yet been synthesized.
+The lane as described (9e38ade) measures 247,919 cells, 30,722 um2, 18,309
+flop bits and +0.551 ns. Its worst stage is still in the counters of
+``nbl_rsel``, 1.737 ns from the field register of the second digit cycle,
+which is decoded again there, and every other stage is at 1.602 ns or less.
 
 ``make synth SYN_GF_PMAX=8 SYN_NM=24`` synthesized the whole block on the
 RTL of 82bd7fc, with the count stage of ``nbl_ctrl_out``, to 3,188,000

@@ -770,5 +770,5 @@ the RTL does where that was read. The README lists which tests fail today.
    * - 104
      - The unit row of ``nbl_vnu`` came from RTL older than the lane it describes, and the whole-block path of 1.967 ns predates the registered decision. The reviewer also asked whether the 30,681 cycles of the busy-cycle paragraph and the 30,475 of the latency paragraph are different quantities.
      - low
-     - The paragraph below the unit table now gives the RTL of each figure and says that the lane as described has not been synthesized yet. The whole-block paragraph names its RTL (82bd7fc). The two cycle figures were not reconciled in the chapter.
+     - The paragraph below the unit table now gives the RTL of each figure and the lane as described (9e38ade, +0.551 ns). The whole-block paragraph names its RTL (82bd7fc). The two cycle figures were not reconciled in the chapter.
      - ``make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24``.

@@ -288,7 +288,7 @@ done (see Known issues).
 | Eb/N0 at FER 1e-2, floating-point Min-max and fixed point as specified | 3.874 dB and 3.934 dB, gap 0.060 dB (5,000 frames per point, float at 3.8125 and 3.9375 dB, fixed at 3.875 and 4.0 dB, 1,022 s and 1,205 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4` |
 | the same on `g128_r56` | 3.805 dB and 3.858 dB, gap 0.053 dB (5,000 frames per point, float at 3.75, 3.8125 and 3.875 dB, fixed at 3.8125, 3.875 and 3.9375 dB, 520 s and 802 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g128_r56 ACC_MODELS=float ACC_EBN0="3.75 3.8125 3.875" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g128_r56 ACC_MODELS=fixed ACC_EBN0="3.8125 3.875 3.9375" ACC_PROCESSES=4` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.496 dB and 4.834 dB, gap 0.338 dB (5,000 frames per point, float at 4.4375 and 4.5625 dB, fixed at 4.8125 and 4.9375 dB, 926 s and 1,056 s on 4 processes), a miss (see Known issues) | within 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="4.4375 4.5625" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="4.8125 4.9375" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"` |
-| one `nbl_vnu` lane | 258,138 cells, 31,706 um2, 18,309 flop bits, +0.526 ns, longest stage 1.752 ns of logic (the high-digit counters of `nbl_rsel`) on eb79009; 244,726 cells, 30,363 um2, 18,053 flop bits, +0.409 ns, longest stage 1.864 ns of logic (the sum search) on 0c4947e, with the front minimum over two cycles; 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns and 1.742 ns on d4f859d | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
+| one `nbl_vnu` lane | 247,919 cells, 30,722 um2, 18,309 flop bits, +0.551 ns, longest stage 1.737 ns of logic (the digit counters of `nbl_rsel` in their second cycle) on 9e38ade; 258,138 cells, 31,706 um2, 18,309 flop bits, +0.526 ns, longest stage 1.752 ns of logic (the high-digit counters of `nbl_rsel`) on eb79009; 244,726 cells, 30,363 um2, 18,053 flop bits, +0.409 ns, longest stage 1.864 ns of logic (the sum search) on 0c4947e, with the front minimum over two cycles; 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns and 1.742 ns on d4f859d | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
@@ -444,9 +444,13 @@ or a weakness found by a probe.
   synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`) the lane went from
   +0.519 ns (1.742 ns, the search over the sums) on d4f859d to +0.526 ns
   on eb79009, where the digit counters of `nbl_rsel` were the worst stage
-  at 1.752 ns, 0.46 ns of it the decode of the field. The synthesis of the lane with the
-  counters fed from the registered symbols (9e38ade) had not finished when
-  this list was written. No
+  at 1.752 ns, 0.46 ns of it the decode of the field. With the registered symbols fed to
+  the counters (9e38ade) the lane measures 247,919 cells, 30,722 um2,
+  18,309 flop bits and +0.551 ns: the front end 1.565 ns (+0.725 ns), the
+  update 1.582 ns (+0.696 ns), the compaction 1.602 ns (+0.687 ns), and
+  still the counters of `nbl_rsel` at 1.737 ns, now from the field register
+  of its second digit cycle (`s1_field` to `s1_need`), which decodes the
+  field again. Registering the symbols there as well has not been built. No
   whole-block synthesis has run on the present RTL, so the block's slack is
   not known. The path of `nbl_perm` of the LANES 2 run (1.705 ns, +0.589 ns)
   is cut by a register of the head exponent of the phase-2 window FIFO at
