@@ -452,9 +452,13 @@ is 96 bits. The changes are these:
   at P > 6 and hands them to ``nbl_rsel`` (port ``field_set``), so neither
   the search over the sums nor the digit counters of the select decode the
   field in the cycle that uses it. The field register and the symbol register
-  load from the same input in the same cycle, so the two always agree. At
-  P <= 6 the lane decodes its field register as before and hands the result
-  to the select.
+  load from the same input in the same cycle, so the two always agree.
+  ``nbl_rsel`` registers those symbols once more for its second digit
+  cycle, beside its own field register ``s1_field``, which loads from the
+  same field in the same cycle (Q = 256 flop bits at P > 6). At P <= 6 the
+  lane decodes its field register as before and hands the result to the
+  select, and the select decodes ``s1_field`` for its second digit cycle,
+  which costs less than Q flops.
 - ``nbl_cnu_extract`` takes three entries from each end of the mask to feed
   NM/4 = 6 deviations per cycle, and a slot beyond the list of a small field
   sends no deviation. ``nbl_basis`` splits its minimum search 256 to 16 to 1

@@ -153,9 +153,14 @@ module nbl_rsel #(
   endfunction
 
   // Take the symbols of field_p from the lane, which registers them at fields above GF(64), so that
-  // no decode stands ahead of the counters
+  // no decode stands ahead of the counters. Such a build registers them for the second digit cycle
+  // as well; a smaller field decodes s1_field there, which is cheaper than Q flops.
   assign in_field = field_set;
-  assign s1_in_field = field_mask(s1_field);
+  if (P > 6) begin : gen_field_held
+    always_ff @(posedge clk) s1_in_field <= in_field;
+  end else begin : gen_field_decoded
+    assign s1_in_field = field_mask(s1_field);
+  end
 
   // Stages 1 and 2: one digit of the threshold each, from the same counters, so a vector holds
   // them for two cycles and the next vector comes no earlier than the cycle after. Stage 1 counts
