@@ -12,7 +12,7 @@ HOST_PLUSARGS := +verilator+seed+$(HOST_SEED) $(if $(filter 1,$(STOP_FIRST)),+st
 
 # Builds as LANES-NM-GF_PMAX, LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES for a build with fewer code slots, or
 # LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES-PIPES for a build with two decode cores
-HOST_CONFIGS := 8-16-6 2-8-5 8-16-6-2-48 8-16-6-4-96-2 8-16-6-2-32-2 8-24-8
+HOST_CONFIGS := 8-16-6 2-8-5 8-16-6-2-48 8-16-6-4-96-2 8-16-6-2-32-2 8-24-8 8-24-8-2-48
 HOST_RUNS := $(HOST_CONFIGS:%=test_host_%)
 
 .PHONY: test_host $(HOST_RUNS)

@@ -1467,6 +1467,7 @@ module tb_host #(
     logic [7:0] written[$];
     geom_t port_before;
     int unsigned field_slots;
+    logic [1:0] wide_slot;
     $display("tb_host: p above GF_PMAX %0d and exponent bits 15:14", PMAX);
     small_code(entries);
     wait_idle();
@@ -1538,14 +1539,22 @@ module tb_host #(
       $display("tb_host: commit at p = 7 of exponent 0x85, held as written");
       load_code(1, 7, 8, 1, 4, altered, LOAD_BAD, 9, 1);
       write_ok(INT_STATUS, 32'h4);
+      // The last slot of a build with fewer than three slots is slot 1
+      wide_slot = (field_slots > 2) ? 2'd2 : 2'd1;
       altered[1] = entry(0, 2, 8'hC5, 5);
-      $display("tb_host: commit at p = 8 of exponent 0xc5 into slot 2");
-      load_code(2, 8, 8, 1, 4, altered, LOAD_OK);
+      $display("tb_host: commit at p = 8 of exponent 0xc5 into slot %0d", wide_slot);
+      load_code(wide_slot, 8, 8, 1, 4, altered, LOAD_OK);
       write_ok(INT_STATUS, 32'h4);
-      submit(8'd0, 2, 16'h0383);
+      submit(8'd0, wide_slot, 16'h0383);
       drain();
-      check(staged_z.exists(16'h0383) && staged_z[16'h0383] == 6'd8,
-            "a job on slot 2 used the GF(256) code with exponent 0xc5");
+      check(staged_z.exists(16'h0383) && staged_z[16'h0383] == 6'd8, $sformatf(
+            "a job on slot %0d used the GF(256) code with exponent 0xc5", wide_slot));
+      // Give slot 1 its layered code back for the commit rules that follow
+      if (wide_slot == 2'd1) begin
+        layered_code(altered);
+        load_code(1, 5, 16, 2, 5, altered, LOAD_OK);
+        write_ok(INT_STATUS, 32'h4);
+      end
     end
     wait_idle();
   endtask
