@@ -9,8 +9,9 @@ APP_RTL := rtl/nbl_pkg.sv rtl/nbl_ram_2p.sv rtl/nbl_perm_count.sv rtl/nbl_perm_r
 	rtl/nbl_perm_mul.sv rtl/nbl_perm.sv rtl/nbl_app.sv
 APP_TB := dv/tb/app/tb_app.sv
 
-# Builds as LANES-NM-GF_PMAX, a GF_PMAX above 6 compiled with its field envelope
-APP_CONFIGS := 8-16-6 8-12-5 4-8-6 4-16-5 2-12-6 2-8-5 8-24-8
+# Builds as LANES-NM-GF_PMAX, a GF_PMAX above 6 compiled with its field envelope. 2-24-8 is the build of the
+# layout of nbl_app at GF_PMAX 8 (design chapter, section Layout), which CI runs for that reason.
+APP_CONFIGS := 8-16-6 8-12-5 4-8-6 4-16-5 2-12-6 2-8-5 8-24-8 2-24-8
 
 # The GF(256) build at half the lanes runs outside CI (make test_units_long), because no shipped figure uses it
 APP_LONG_CONFIGS := 4-24-8
