@@ -80,6 +80,7 @@ module nbl_rsel #(
   // Digit counts, shared by the high digit in stage 1 and the low digit in stage 2
   logic [Q-1:0] in_field;
   logic [Q-1:0] s1_in_field;
+  logic [Q/4-1:0] second_digit;
   logic [Q-1:0][DIGIT_W-1:0] digit;
   logic [Q-1:0] counted;
   logic [DIGITS-1:1][COUNT_W-1:0] count;
@@ -162,13 +163,26 @@ module nbl_rsel #(
     assign s1_in_field = field_mask(s1_field);
   end
 
+  // Tell the counters their digit cycle. At fields above GF(64) the choice fans out to 256
+  // symbols ahead of the counters, so each group of four symbols takes it from a copy of s1_valid
+  // of its own, kept apart from the other copies, and without the slower reset flop. The copies
+  // load in every cycle, so they equal s1_valid from the first cycle after reset.
+  if (P > 6) begin : gen_cycle_copies
+    for (genvar c = 0; c < Q / 4; c++) begin : gen_copy
+      (* keep *)
+      always_ff @(posedge clk) second_digit[c] <= in_valid;
+    end
+  end else begin : gen_cycle_shared
+    assign second_digit = {(Q / 4) {s1_valid}};
+  end
+
   // Stages 1 and 2: one digit of the threshold each, from the same counters, so a vector holds
   // them for two cycles and the next vector comes no earlier than the cycle after. Stage 1 counts
   // the field symbols whose high digit is below d. Stage 2 counts the symbols below the high digit
   // found, plus those at it whose low digit is below d, so that both stages compare with NM.
   always_comb begin
     for (int unsigned x = 0; x < Q; x++) begin
-      if (s1_valid) begin
+      if (second_digit[x/4]) begin
         digit[x] = held_value[x][DIGIT_W-1:0];
         counted[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] == s1_digit);
         counted_below[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] < s1_digit);
@@ -498,6 +512,9 @@ module nbl_rsel #(
       out_field
   )) == '0)
   else $error("nbl_rsel: mask bit above the field");
+  // The copies of the digit cycle agree with s1_valid
+  assert property (@(posedge clk) disable iff (!rst_n) second_digit == {(Q / 4) {s1_valid}})
+  else $error("nbl_rsel: copy of the digit cycle differs from s1_valid");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mask[P'(out_dec)])
   else $error("nbl_rsel: decision not in the mask");
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> floor_found)
