@@ -459,6 +459,13 @@ is 96 bits. The changes are these:
   lane decodes its field register as before and hands the result to the
   select, and the select decodes ``s1_field`` for its second digit cycle,
   which costs less than Q flops.
+- The counters of ``nbl_rsel`` serve both digit cycles, and ``s1_valid``
+  chooses their inputs. At P > 6 that choice fans out to 256 symbols, so
+  each group of four symbols takes it from a copy of ``s1_valid`` of its own
+  (64 flop bits, kept apart in synthesis, without reset). The copies load
+  ``in_valid`` in every cycle, so they equal ``s1_valid`` from the first
+  cycle after reset, which an assertion checks. At P <= 6 the counters take
+  ``s1_valid`` itself.
 - ``nbl_cnu_extract`` takes three entries from each end of the mask to feed
   NM/4 = 6 deviations per cycle, and a slot beyond the list of a small field
   sends no deviation. ``nbl_basis`` splits its minimum search 256 to 16 to 1

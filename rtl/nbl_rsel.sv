@@ -81,6 +81,7 @@ module nbl_rsel #(
   logic [Q-1:0] in_field;
   logic [Q-1:0] s1_in_field;
   logic [Q/4-1:0] second_digit;
+  logic [Q/4-1:0][DIGIT_W-1:0] high_digit;
   logic [Q-1:0][DIGIT_W-1:0] digit;
   logic [Q-1:0] counted;
   logic [DIGITS-1:1][COUNT_W-1:0] count;
@@ -163,17 +164,22 @@ module nbl_rsel #(
     assign s1_in_field = field_mask(s1_field);
   end
 
-  // Tell the counters their digit cycle. At fields above GF(64) the choice fans out to 256
-  // symbols ahead of the counters, so each group of four symbols takes it from a copy of s1_valid
-  // of its own, kept apart from the other copies, and without the slower reset flop. The copies
-  // load in every cycle, so they equal s1_valid from the first cycle after reset.
+  // Tell the counters their digit cycle and the high digit found. At fields above GF(64) both fan
+  // out to 256 symbols ahead of the counters, so each group of four symbols takes them from copies
+  // of s1_valid and s1_digit of its own, kept apart from the other copies, the copy of s1_valid
+  // without the slower reset flop. The copies load in every cycle, so they equal s1_valid and
+  // s1_digit from the first cycle after reset.
   if (P > 6) begin : gen_cycle_copies
     for (genvar c = 0; c < Q / 4; c++) begin : gen_copy
       (* keep *)
-      always_ff @(posedge clk) second_digit[c] <= in_valid;
+      always_ff @(posedge clk) begin
+        second_digit[c] <= in_valid;
+        high_digit[c]   <= chosen_digit;
+      end
     end
   end else begin : gen_cycle_shared
     assign second_digit = {(Q / 4) {s1_valid}};
+    assign high_digit   = {(Q / 4) {s1_digit}};
   end
 
   // Stages 1 and 2: one digit of the threshold each, from the same counters, so a vector holds
@@ -184,8 +190,8 @@ module nbl_rsel #(
     for (int unsigned x = 0; x < Q; x++) begin
       if (second_digit[x/4]) begin
         digit[x] = held_value[x][DIGIT_W-1:0];
-        counted[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] == s1_digit);
-        counted_below[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] < s1_digit);
+        counted[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] == high_digit[x/4]);
+        counted_below[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] < high_digit[x/4]);
       end else begin
         digit[x] = in_value[x][LLR_W-1:DIGIT_W];
         counted[x] = in_field[x];
@@ -515,6 +521,8 @@ module nbl_rsel #(
   // The copies of the digit cycle agree with s1_valid
   assert property (@(posedge clk) disable iff (!rst_n) second_digit == {(Q / 4) {s1_valid}})
   else $error("nbl_rsel: copy of the digit cycle differs from s1_valid");
+  assert property (@(posedge clk) disable iff (!rst_n) high_digit == {(Q / 4) {s1_digit}})
+  else $error("nbl_rsel: copy of the high digit differs from s1_digit");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mask[P'(out_dec)])
   else $error("nbl_rsel: decision not in the mask");
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> floor_found)
