@@ -81,7 +81,7 @@ module nbl_rsel #(
   logic [Q-1:0] in_field;
   logic [Q-1:0] s1_in_field;
   logic [Q/4-1:0] second_digit;
-  logic [Q/4-1:0][DIGIT_W-1:0] high_digit;
+  logic [Q/16-1:0][DIGIT_W-1:0] high_digit;
   logic [Q-1:0][DIGIT_W-1:0] digit;
   logic [Q-1:0] counted;
   logic [DIGITS-1:1][COUNT_W-1:0] count;
@@ -165,21 +165,23 @@ module nbl_rsel #(
   end
 
   // Tell the counters their digit cycle and the high digit found. At fields above GF(64) both fan
-  // out to 256 symbols ahead of the counters, so each group of four symbols takes them from copies
-  // of s1_valid and s1_digit of its own, kept apart from the other copies, the copy of s1_valid
-  // without the slower reset flop. The copies load in every cycle, so they equal s1_valid and
-  // s1_digit from the first cycle after reset.
+  // out to 256 symbols ahead of the counters, so each group of four symbols takes the digit cycle
+  // from a copy of s1_valid of its own, without the slower reset flop, and each group of sixteen
+  // the high digit from a copy of s1_digit, fewer copies because chosen_digit drives them at the
+  // end of its own count. The copies are kept apart in synthesis and load in every cycle, so they
+  // equal s1_valid and s1_digit from the first cycle after reset.
   if (P > 6) begin : gen_cycle_copies
-    for (genvar c = 0; c < Q / 4; c++) begin : gen_copy
+    for (genvar c = 0; c < Q / 4; c++) begin : gen_cycle_copy
       (* keep *)
-      always_ff @(posedge clk) begin
-        second_digit[c] <= in_valid;
-        high_digit[c]   <= chosen_digit;
-      end
+      always_ff @(posedge clk) second_digit[c] <= in_valid;
+    end
+    for (genvar c = 0; c < Q / 16; c++) begin : gen_digit_copy
+      (* keep *)
+      always_ff @(posedge clk) high_digit[c] <= chosen_digit;
     end
   end else begin : gen_cycle_shared
     assign second_digit = {(Q / 4) {s1_valid}};
-    assign high_digit   = {(Q / 4) {s1_digit}};
+    assign high_digit   = {(Q / 16) {s1_digit}};
   end
 
   // Stages 1 and 2: one digit of the threshold each, from the same counters, so a vector holds
@@ -190,8 +192,8 @@ module nbl_rsel #(
     for (int unsigned x = 0; x < Q; x++) begin
       if (second_digit[x/4]) begin
         digit[x] = held_value[x][DIGIT_W-1:0];
-        counted[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] == high_digit[x/4]);
-        counted_below[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] < high_digit[x/4]);
+        counted[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] == high_digit[x/16]);
+        counted_below[x] = s1_in_field[x] && (held_value[x][LLR_W-1:DIGIT_W] < high_digit[x/16]);
       end else begin
         digit[x] = in_value[x][LLR_W-1:DIGIT_W];
         counted[x] = in_field[x];
@@ -521,7 +523,7 @@ module nbl_rsel #(
   // The copies of the digit cycle agree with s1_valid
   assert property (@(posedge clk) disable iff (!rst_n) second_digit == {(Q / 4) {s1_valid}})
   else $error("nbl_rsel: copy of the digit cycle differs from s1_valid");
-  assert property (@(posedge clk) disable iff (!rst_n) high_digit == {(Q / 4) {s1_digit}})
+  assert property (@(posedge clk) disable iff (!rst_n) high_digit == {(Q / 16) {s1_digit}})
   else $error("nbl_rsel: copy of the high digit differs from s1_digit");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mask[P'(out_dec)])
   else $error("nbl_rsel: decision not in the mask");
