@@ -1058,7 +1058,9 @@ decode cores, once with four slots of 96 entries and once with two slots of
 32 entries, the build that is laid out (``HOST_CONFIGS`` gives a build as
 LANES-NM-GF_PMAX, LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES or
 LANES-NM-GF_PMAX-SLOTS-SLOT_ENTRIES-PIPES, here 8-16-6-4-96-2 and
-8-16-6-2-32-2). A code of more than 32 entries is refused with ``ENTRIES``
+8-16-6-2-32-2). It builds the GF(256) build (8-24-8) with four slots of
+96 entries and with two slots of 48 entries (8-24-8-2-48), the build of its
+layout at GF_PMAX 8. A code of more than 32 entries is refused with ``ENTRIES``
 in the second, and the test expects that. The
 parameter ``PIPES`` of ``tb_host`` sets the cores of the build and with them
 the depth of the job table, 8 at PIPES = 2, which the test expects in
@@ -1125,7 +1127,11 @@ to ``CODE_DATA`` must read back as 63 and 0x3E as written, and an entry
 written with bit 14 or 15 set must be refused with RANGE at every p from 4
 to GF_PMAX. The GF(256) build (8-24-8) must read every exponent back as
 written, refuse 0x85 at p = 7 with RANGE and take 0xC5 at p = 8, after which
-a job on that slot stages with the new code.
+a job on that slot stages with the new code. The slot is slot 2, or slot 1
+in a build of two slots, which then takes its earlier code back for the
+commit rules that follow. The first run at 8-24-8-2-48 failed on that
+commit into slot 2, which a build of two slots refuses with SLOT: the
+testbench, not the design, had assumed four slots.
 
 The build with two slots also checks what a smaller build refuses: a commit
 into slot 2 or 3 (reason SLOT), a table of 49 entries (reason ENTRIES, also
