@@ -459,13 +459,19 @@ is 96 bits. The changes are these:
   lane decodes its field register as before and hands the result to the
   select, and the select decodes ``s1_field`` for its second digit cycle,
   which costs less than Q flops.
-- The counters of ``nbl_rsel`` serve both digit cycles, and ``s1_valid``
-  chooses their inputs. At P > 6 that choice fans out to 256 symbols, so
-  each group of four symbols takes it from a copy of ``s1_valid`` of its own
-  (64 flop bits, kept apart in synthesis, without reset). The copies load
-  ``in_valid`` in every cycle, so they equal ``s1_valid`` from the first
-  cycle after reset, which an assertion checks. At P <= 6 the counters take
-  ``s1_valid`` itself.
+- The counters of ``nbl_rsel`` serve both digit cycles: ``s1_valid``
+  chooses their inputs, and in the second cycle every symbol compares its
+  high digit with ``s1_digit``. At P > 6 both fan out to 256 symbols ahead
+  of the counters, so each group of four symbols takes the digit cycle from
+  a copy of ``s1_valid`` of its own (64 flop bits, without reset), and each
+  group of sixteen symbols takes the high digit from a copy of ``s1_digit``
+  (16 copies of 3 bits). The digit copies are fewer because
+  ``chosen_digit`` loads them at the end of its own count: one copy per four
+  symbols moved the fanout there and made that path the longer one. The
+  copies are kept apart in synthesis (``keep``), load in every cycle, and so
+  equal ``s1_valid`` and ``s1_digit`` from the first cycle after reset,
+  which two assertions check. At P <= 6 the counters take ``s1_valid`` and
+  ``s1_digit`` themselves.
 - ``nbl_cnu_extract`` takes three entries from each end of the mask to feed
   NM/4 = 6 deviations per cycle, and a slot beyond the list of a small field
   sends no deviation. ``nbl_basis`` splits its minimum search 256 to 16 to 1

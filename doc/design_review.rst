@@ -772,3 +772,23 @@ the RTL does where that was read. The README lists which tests fail today.
      - low
      - The paragraph below the unit table now gives the RTL of each figure and the lane as described (9e38ade, +0.551 ns). The whole-block paragraph names its RTL (82bd7fc). The two cycle figures were not reconciled in the chapter.
      - ``make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24``.
+   * - 105
+     - The reduced layout build of ``nbl_host`` at GF_PMAX 8, two slots of 48 entries, was run by no configuration of ``make test_host``, so its layout would have had no test behind it.
+     - medium
+     - ``HOST_CONFIGS`` gains 8-24-8-2-48. Its first run failed on a testbench assumption of four slots (the GF(256) commit went to slot 2, which a build of two slots refuses); the testbench now commits into the last slot of the build and restores it.
+     - ``make test_host`` (8-24-8-2-48).
+   * - 106
+     - The fallback layout of ``nbl_app`` at LANES 2 with GF_PMAX 8 had no unit test at that build.
+     - medium
+     - ``APP_CONFIGS`` of CI gains 2-24-8 (32 s).
+     - ``make test_app`` (2-24-8).
+   * - 107
+     - The digit counters of ``nbl_rsel`` decoded the field register again in their second cycle (1.737 ns of logic at GF_PMAX 8). A register of the symbols must always agree with ``s1_field``, which the keep rule and the stage-3 decode still read.
+     - medium
+     - At P > 6 ``nbl_rsel`` registers ``field_set`` in the same cycle as ``s1_field`` loads ``field_p``, from the lane's symbol register that loads beside its field register.
+     - ``make test_vnu`` (``tb_rsel`` and the lane at 8-24-8, bit-exact with the model), ``make test_top256``, ``make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24``.
+   * - 108
+     - Copies of ``s1_valid`` and ``s1_digit`` that feed the counters could differ from the originals (the copies have no reset), and synthesis could merge them back into one flop, which would leave the fanout in place.
+     - medium
+     - The copies load in every cycle, two assertions compare them with ``s1_valid`` and ``s1_digit`` in every cycle after reset, and each copy's process carries ``keep``, which Yosys honours (a four-copy module kept four flops where ``keep`` on the net alone did not). The flop bits of the lane in ``make synth`` count the copies.
+     - ``make test_vnu``, ``make test_top256`` (assertions on), ``make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`` (flop bits).

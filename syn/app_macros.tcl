@@ -57,6 +57,13 @@ proc array_size {banks banks_across rows columns width height pair_w back_gap ti
 set banks_across [expr {($banks + 1) / 2}]
 lassign [array_size $banks $banks_across $rows $columns $width $height $pair_w $back_gap $tier_gap] \
   array_columns array_tiers array_w array_h
+# A build whose banks hold many macro rows, as LANES 2 at GF_PMAX 8 with 14 banks of 6 macros, stacks
+# its banks higher than the core, so put more of them side by side
+while {$array_h > $core_h && $banks_across < $banks} {
+  incr banks_across
+  lassign [array_size $banks $banks_across $rows $columns $width $height $pair_w $back_gap $tier_gap] \
+    array_columns array_tiers array_w array_h
+}
 while {$array_w > $core_w && $banks_across > 1} {
   set banks_across [expr {($banks_across + 1) / 2}]
   lassign [array_size $banks $banks_across $rows $columns $width $height $pair_w $back_gap $tier_gap] \
