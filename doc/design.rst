@@ -596,6 +596,18 @@ The lane as described (9e38ade) measures 247,919 cells, 30,722 um2, 18,309
 flop bits and +0.551 ns. Its worst stage is still in the counters of
 ``nbl_rsel``, 1.737 ns from the field register of the second digit cycle,
 which is decoded again there, and every other stage is at 1.602 ns or less.
+With those symbols registered for the second digit cycle as well (9275340)
+the lane measured 258,821 cells, 31,886 um2, 18,565 flop bits and
++0.586 ns, the worst stage now 1.684 ns from ``s1_valid``, whose choice of
+the counters' inputs fanned out through five buffer levels (270 ps) to the
+256 symbols. With a copy of ``s1_valid`` per four symbols (5fa7c06) the
+lane measured 252,749 cells, 31,370 um2, 18,629 flop bits and +0.574 ns,
+the worst stage 1.709 ns from ``s1_digit`` through the same kind of fanout
+into the high-digit compares. A copy of ``s1_digit`` per four symbols as
+well (a4696c7) moved that fanout to the end of the count, where
+``chosen_digit`` loads 192 copies: 257,162 cells, 31,785 um2, 18,818 flop
+bits and +0.430 ns (1.802 ns into a copy). The lane as built therefore has
+one copy of ``s1_digit`` per sixteen symbols (09ab99b). UNIT_FINAL
 
 ``make synth SYN_GF_PMAX=8 SYN_NM=24`` synthesized the whole block on the
 RTL of 82bd7fc, with the count stage of ``nbl_ctrl_out``, to 3,188,000
@@ -614,6 +626,24 @@ chunk counts and their chain into the first prefix register of the output
 reads, with 2.350 ns of logic. Synthesized alone with 0.5 ns of input delay,
 the unit had shown +0.860 ns, because that delay is shorter than the output
 delay of the RAM macro.
+``make synth SYN_GF_PMAX=8 SYN_NM=24`` on 09ab99b, the RTL as described,
+gives 3,253,569 cells, 406,155 um2 of standard cells, 301,363 flop bits
+and the same 12 RAM macros and SRAM bits, in 55 minutes of Yosys at 6.4 GB
+and 86 minutes in all, with OpenSTA at about 11 GB. The worst setup slack
+is +0.567 ns in ``nbl_vnu``, 1.735 ns of logic from a copy of the high
+digit through the second digit count of ``nbl_rsel`` into ``s2_take``, and
+the take limits of ``nbl_rsel`` are the only other endpoints below +0.6 ns.
+``nbl_perm`` has +0.915 ns (1.402 ns), ``nbl_code`` +0.947 ns and the glue
++0.984 ns. The eight lanes of ``nbl_vnu`` take 219,076 um2, 27,385 um2 a
+lane, and those of ``nbl_cnu`` 115,928 um2. The reduced block at LANES 2 on
+the same RTL (``make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8``) gives
+957,064 cells, 120,160 um2, 95,704 flop bits and +0.557 ns, with three
+stages of the lane at 1.71 to 1.73 ns of logic: the search over the 256
+sums into ``minimum``, the second digit count into ``s2_take`` and the
+compaction into ``source_gap``. The block therefore falls 33 ps short of
+the +0.6 ns that it must carry while ``nbl_vnu``, ``nbl_cnu`` and
+``nbl_perm`` at GF_PMAX 8 are not laid out, and a register in each of those
+three stages of the lane has not been built.
 ``make synth`` of the default build on cf8fda0, with the count stage, gave
 890,912 cells, 112,302 um2, 91,909 flop bits and 374,592 bits of SRAM with
 +0.661 ns of slack, against 893,668 cells and 112,595 um2 on 63bd40c and
@@ -2633,11 +2663,14 @@ the machine for a timed CI run, so the layout of ``nbl_app`` at this build
 still gives no result. The fallback of a layout at LANES 2 has not been
 tried, because neither run failed.
 
-``nbl_host`` has not been laid out at this build either, because the
-machine had memory for one such layout at a time. Its reduced build for
-layout would be two slots of 48 entries, but ``make test_host`` runs that
-slot count only at GF_PMAX 6 and runs GF_PMAX 8 only with four slots of 96
-entries, so no test runs that build.
+``nbl_host`` at this build is laid out at two slots of 48 entries
+(``make pnr PNR_TOP=nbl_host PNR_GF_PMAX=8 PNR_NM=24 PNR_SLOTS=2
+PNR_SLOT_ENTRIES=48``), the build that ``make test_host`` runs as
+8-24-8-2-48. It has 36,839 cells in synthesis and 40,155 after layout,
+4,905.7 um2, and passes with setup +994.8 / +1,306.2 ps and hold
++38.8 / +18.2 ps at WC / BC, no DRC violation and no unrouted net. Its run
+took 107.6 minutes with two threads and 11.11 GB, on 984255e, whose
+``nbl_host`` is that of the present RTL.
 
 Unit layouts leave two things untimed. The reset of a unit is a false path at
 its port, so the recovery and removal of the synchronized reset across the

@@ -292,40 +292,48 @@ done (see Known issues).
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
-| layout of the changed units at GF_PMAX 8, WC and BC | passed by `nbl_out`, `nbl_enc` and `nbl_code` (709e57e), `nbl_symllr` (placement density 0.45, RTL unchanged since 709e57e, 29,763 cells, 10.10 GB) and `nbl_ctrl` (density 0.45, on 9a34574, 29,685 cells, 8.75 GB): 0 DRC, 0 unrouted nets, worst setup +519.0 ps (`nbl_enc` at WC), worst hold +15.5 ps (`nbl_out` at BC). Not finished: `nbl_app`, stopped in its first pass of detailed routing at 10.73 GB, and run again on d4f859d with two threads, where the first pass of detailed routing ended with 4,075 violations at 15.7 GB and the run was stopped in its second pass after 140 minutes to free memory for a timed CI run. Not run: `nbl_host` | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` (design chapter, section Layout) |
+| layout of the changed units at GF_PMAX 8, WC and BC | passed by `nbl_out`, `nbl_enc` and `nbl_code` (709e57e), `nbl_symllr` (placement density 0.45, RTL unchanged since 709e57e, 29,763 cells, 10.10 GB) and `nbl_ctrl` (density 0.45, on 9a34574, 29,685 cells, 8.75 GB): 0 DRC, 0 unrouted nets, worst setup +519.0 ps (`nbl_enc` at WC), worst hold +15.5 ps (`nbl_out` at BC). `nbl_host` at two slots of 48 entries (984255e, whose `nbl_host` is that of the present RTL, `make test_host` 8-24-8-2-48): 36,839 cells in synthesis, 40,155 after layout, 4,905.7 um2, setup +994.8 / +1,306.2 ps and hold +38.8 / +18.2 ps at WC / BC, 0 DRC, 0 unrouted nets, 107.6 minutes and 11.11 GB with two threads. Not finished at full size: `nbl_app`, stopped in its first pass of detailed routing at 10.73 GB, and run again on d4f859d with two threads, where the first pass of detailed routing ended with 4,075 violations at 15.7 GB and the run was stopped in its second pass after 140 minutes to free memory for a timed CI run. NBL_APP_L2 | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` (design chapter, section Layout) |
 | mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more are rows proved equivalent, whose proofs `make mutants` reruns (M57 and M60 only with `MUTANT_PROOFS=all`), and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`), with the CI cuts | 77 minutes (4,649 s) on 97f21df with an empty HOME and no other job running (see Known issues for the memory): the test step 3,969 s (builds of the three top-level suites 1,371 s, 1,621 s and 999 s side by side), coverage 1 s and the mutant step 675 s (59 rows, 48 killed and 11 proved), with formal, lint and elab alongside until 4,645 s; every step passed. 108 minutes (6,508 s) on 8265cc5 before the last cuts | under 90 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | 141 minutes (8,489 s), of which the test step 7,954 s and the mutant step 533 s, on 2adac9a, with the whole-block synthesis, the accuracy runs, a replay and gate-level builds sharing cores 0 and 1 for its first 100 minutes, so the time is not that of a 2-core machine. Every step passed except formal, whose task `progress2slow` had not finished when its 1,500 s time-out ended it (see Known issues) | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores, with the CI cuts | 21 minutes (1,289 s) on 984255e (the tests of 97f21df), the project's CI run of that commit on an 8-core machine of the project, which records the total only | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 26 minutes (1,585 s) on 9a34574 with nothing else running: the test step 1,371 s, coverage 2 s and the mutant step 208 s, with formal, lint and elab alongside until 1,581 s (formal is the last to end) | at most 30 minutes on 8 cores | `.ci/run` |
-| whole block `nbl_top`, slow corner | 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
+| whole block `nbl_top`, slow corner | 3,253,569 cells, 406,155 um2 of standard cells, 301,363 flop bits, 12 RAM macros and 788,312 bits of SRAM on 09ab99b, in 55 minutes of Yosys (6.4 GB) and 86 minutes in all, with OpenSTA at about 11 GB. Worst setup slack +0.567 ns at 400 MHz, in `nbl_vnu` (1.735 ns of logic, from the copy of the high digit into `s2_take`, the second digit count of `nbl_rsel`), every endpoint below +0.6 ns in that count or in the take limits of `nbl_rsel`; +0.915 ns in `nbl_perm` (1.402 ns), +0.947 ns in `nbl_code` and +0.984 ns in the glue (the prefix tree of the output reads). Before: 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | test `gate` on the RTL with `NBL_GATE`, the reference for the netlist | the first decode and the first encode of `nm24_g256_z8_r1` (code `g256_z8_r1`, jobs 0 and 6) both match the model (12 checks), done at cycles 3,347 and 3,380, 3,727 cycles in all, 43 lines of events, bus cover counts and cycle count to compare, on 2adac9a (with the count stage of the output reads) | | `make gate_rtl GATE_GF_PMAX=8 GATE_NM=24` |
 | whole-block netlist at gate level | not run: the Icarus build of the reset check was killed at 24.1 GB and the Verilator build of the test outgrew the machine (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
-| whole block at LANES 2, NM 24, GF_PMAX 8, the reduced build of the gate-level checks, slow corner | 933,780 cells, 117,007 um2 of standard cells, 90,136 flop bits, 6 RAM macros and 788,312 bits of SRAM on the RTL of 709e57e, in 42.5 minutes at 5.6 GB. Worst setup slack +0.385 ns in `nbl_vnu` (1.909 ns of logic), +0.589 ns in `nbl_perm` (1.705 ns), every other unit at +0.9 ns or more | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
-| reduced whole-block netlist at gate level, reset from X in Icarus | every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles, in 3 minutes at 9.3 GB peak | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| whole block at LANES 2, NM 24, GF_PMAX 8, the reduced build of the gate-level checks, slow corner | 957,064 cells, 120,160 um2 of standard cells, 95,704 flop bits, 6 RAM macros and 788,312 bits of SRAM on 09ab99b, in 37 minutes of Yosys at 5.5 GB. Worst setup slack +0.557 ns in `nbl_vnu`, where three stages have 1.71 to 1.73 ns of logic (the search over the 256 sums into `minimum`, the second digit count of `nbl_rsel` into `s2_take`, and the compaction into `source_gap`); +0.916 ns in `nbl_code`, +0.956 ns in `nbl_perm` (1.353 ns), every other unit at +1.1 ns or more. Before, 933,780 cells, 117,007 um2 of standard cells, 90,136 flop bits, 6 RAM macros and 788,312 bits of SRAM on the RTL of 709e57e, in 42.5 minutes at 5.6 GB. Worst setup slack +0.385 ns in `nbl_vnu` (1.909 ns of logic), +0.589 ns in `nbl_perm` (1.705 ns), every other unit at +0.9 ns or more | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
+| reduced whole-block netlist at gate level, reset from X in Icarus | every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles, on the netlist of 09ab99b in 3.5 minutes at 9.56 GB peak (the same on 709e57e in 3 minutes at 9.3 GB) | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | test `gate` on the RTL at LANES 2, NM 24, GF_PMAX 8 | the decode and encode of `g256_z8_r1` match the model (12 checks), 4,730 cycles in all, 3.8 GB peak for the build and run | | `make gate_rtl GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | reduced whole-block netlist at gate level, decode and encode | the decode and encode of `g256_z8_r1` match the model (12 checks), done at cycles 4,358 and 4,382, 4,730 cycles in all, and the 43 compared lines equal those of `make gate_rtl` at the same build; netlist of 709e57e, 34 minutes on 2 cores with one block verilation at a time, 6.7 GB peak | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8 GATE_JOBS=2 GATE_VERILATE_JOBS=1` |
 
-Area by unit in the whole GF(256) block of that run, in um2 of standard
-cells, beside the default build's on cf8fda0 (section Measured results):
+Area by unit in the whole GF(256) block of the run on 09ab99b, in um2 of
+standard cells, beside the run on 82bd7fc and the default build's on
+cf8fda0 (section Measured results):
 
-| unit | GF(256) build | default build |
-|---|---|---|
-| `nbl_vnu`, 8 lanes | 207,321 | 44,679 |
-| `nbl_cnu`, 8 lanes | 117,096 | 29,341 |
-| `nbl_perm` | 28,661 | 9,384 |
-| `nbl_host` | 11,424 | 10,498 |
-| `nbl_dma` | 6,196 | 6,250 |
-| `nbl_ctrl` | 3,403 | 2,760 |
-| `nbl_ctrl_out` (the output reads of `nbl_core`) | 6,699 | inside the glue of 4,209 |
-| `nbl_symllr` | 3,985 | 1,265 |
-| `nbl_code` | 2,426 | 2,382 |
-| `nbl_enc` | 1,173 | 816 |
-| `nbl_ratemat` | 481 | 447 |
-| `nbl_out` | 238 | 230 |
-| `nbl_app` | 44 | 45 |
-| whole block | 395,626 | 112,302 |
+| unit | GF(256) build, 09ab99b | GF(256) build, 82bd7fc | default build |
+|---|---|---|---|
+| `nbl_vnu`, 8 lanes | 219,076 (27,385 a lane) | 207,321 | 44,679 |
+| `nbl_cnu`, 8 lanes | 115,928 | 117,096 | 29,341 |
+| `nbl_perm` | 28,575 | 28,661 | 9,384 |
+| `nbl_host` | 11,428 | 11,424 | 10,498 |
+| `nbl_dma` | 6,196 | 6,196 | 6,250 |
+| `nbl_ctrl` | 3,408 | 3,403 | 2,760 |
+| `nbl_ctrl_out` (the output reads of `nbl_core`) | in the glue of 13,195 | 6,699 | inside the glue of 4,209 |
+| `nbl_symllr` | 3,985 | 3,985 | 1,265 |
+| `nbl_code` | 2,426 | 2,426 | 2,382 |
+| `nbl_enc` | 1,173 | 1,173 | 816 |
+| `nbl_ratemat` | 481 | 481 | 447 |
+| `nbl_out` | 238 | 238 | 230 |
+| `nbl_app` | 45 | 44 | 45 |
+| whole block | 406,155 | 395,626 | 112,302 |
+
+The report of the run on 09ab99b lists `nbl_ctrl_out` with the logic
+outside the units (13,195 um2 with the glue of `nbl_core` and `nbl_top`),
+so its own area is not split out there. The lanes of `nbl_vnu` grew by
+11,755 um2 with the two front-end stages, the field symbols and the copies
+of `nbl_rsel`, and stay below the goal of 32,000 um2 a lane.
 
 The fixed point at p = 7 and 8 uses the channel rule of GF(64), a sum that
 saturates at SAT without scaling, because a halved sum gave a higher FER in
@@ -427,45 +435,41 @@ or a weakness found by a probe.
   9a34574 before them).
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
-- The GF(256) block does not yet show the +0.6 ns of setup slack that the
-  default build has, which it must carry because `nbl_vnu`, `nbl_cnu` and
-  `nbl_perm` at GF_PMAX 8 are not laid out. The last whole-block runs had
-  their worst path in `nbl_vnu`, from the front minimum tree into the
-  decision register of the shared recovery: 1.967 ns of logic (+0.327 ns) in
-  the 8-lane run of 82bd7fc and 1.909 ns (+0.385 ns) in `make synth
-  SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` on 709e57e. The GF(256) build now
-  takes the front minimum over two cycles and registers the decision of u
-  for the recovery, which adds two cycles to P1 and P2 (21 and 24, with
-  `throughput256` at 31,383 and `throughput256_g64` at 30,752 cycles per
-  codeword, within 0.5% and 0.6% of the model). It also splits the search
-  over the 256 sums by its top bit, registers the field symbols beside the
-  field register and hands them to the digit counters of `nbl_rsel`, so that
-  no stage decodes the field ahead of its logic. Synthesized alone (`make
-  synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`) the lane went from
-  +0.519 ns (1.742 ns, the search over the sums) on d4f859d to +0.526 ns
-  on eb79009, where the digit counters of `nbl_rsel` were the worst stage
-  at 1.752 ns, 0.46 ns of it the decode of the field. With the registered symbols fed to
-  the counters (9e38ade) the lane measures 247,919 cells, 30,722 um2,
-  18,309 flop bits and +0.551 ns: the front end 1.565 ns (+0.725 ns), the
-  update 1.582 ns (+0.696 ns), the compaction 1.602 ns (+0.687 ns), and
-  still the counters of `nbl_rsel` at 1.737 ns, now from the field register
-  of its second digit cycle (`s1_field` to `s1_need`), which decodes the
-  field again. Registering the symbols there as well has not been built. No
-  whole-block synthesis has run on the present RTL, so the block's slack is
-  not known. The path of `nbl_perm` of the LANES 2 run (1.705 ns, +0.589 ns)
-  is cut by a register of the head exponent of the phase-2 window FIFO at
-  GF_PMAX 8, which took it to 1.118 ns in a wrapper of the two units at
-  LANES 2, and every other unit of that run is below 1.4 ns.
-- The netlist of `nbl_vnu` in the default build changed with the GF(256)
-  stages although its function did not: `make synth SYN_TOP=nbl_vnu` gives
-  52,204 cells, 6,401.5 um2, 3,360 flop bits and +0.849 ns, against 52,909
-  cells, 6,450.4 um2, 3,360 flop bits and +0.848 ns on d4f859d. The lane
-  now decodes its field once for the sum search and the select, and the new
-  generate branches rename nets, which moves the mapping of ABC (52,753
-  cells before the select took the lane's decode, with `nbl_vec_pack`
-  untouched but mapped to 58 fewer cells). Flop bits and depths are
-  unchanged, and no equivalence check with the netlist of release 1.1 was
-  run. The whole default block was not synthesized again.
+- The GF(256) block misses the +0.6 ns of setup slack that it must carry,
+  because `nbl_vnu`, `nbl_cnu` and `nbl_perm` at GF_PMAX 8 are not laid
+  out: `make synth SYN_GF_PMAX=8 SYN_NM=24` on 09ab99b gives +0.567 ns, in
+  the second digit count of `nbl_rsel` inside `nbl_vnu` (1.735 ns of logic,
+  from the copy of the high digit into `s2_take`), and the reduced block at
+  LANES 2 (`make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8`) gives +0.557 ns,
+  where three stages of the lane have 1.71 to 1.73 ns of logic: the search
+  over the 256 sums into `minimum`, the same count into `s2_take`, and the
+  compaction into `source_gap`. Every other unit has +0.9 ns or more in both
+  runs (`nbl_perm` +0.915 ns and +0.956 ns). The attempts since the run of
+  82bd7fc (+0.327 ns, 1.967 ns from the front minimum into the shared
+  recovery): the front minimum over two cycles with the decision registered
+  for the recovery (P1 and P2 of 21 and 24), the search over the sums split
+  by its top bit, the field symbols registered in the lane and handed to
+  `nbl_rsel`, then registered again for its second digit cycle, and copies
+  of `s1_valid` (one per four symbols) and of `s1_digit` (one per sixteen)
+  ahead of its counters. One copy of `s1_digit` per four symbols moved the
+  fanout to the end of the count and gave +0.430 ns in the lane alone, so
+  the copies are fewer. The three stages left would need a further register
+  each (the sum search, the digit counters and the compaction), which has
+  not been built.
+- The netlist of `nbl_vnu` in the default build changes with the GF(256)
+  stages although its function does not: `make synth SYN_TOP=nbl_vnu` gives
+  51,436 cells, 6,298.3 um2, 3,360 flop bits and +0.822 ns (longest stage
+  1.470 ns of logic, in `nbl_rsel`) on 09ab99b, 52,670 cells, 6,403.0 um2
+  and +0.875 ns on 5fa7c06, and 52,204 cells, 6,401.5 um2 and +0.849 ns on
+  9e38ade, against 52,909 cells, 6,450.4 um2, 3,360 flop bits and
+  +0.848 ns on d4f859d. The generate branches of the GF(256) build rename
+  nets at P <= 6, which moves the mapping of ABC (`nbl_vec_pack`, untouched,
+  mapped to 58 fewer cells in one of these runs). Flop bits and depths are
+  unchanged, the area is below that of release 1.1, and the longest stage
+  stays below the 1.474 ns of the release's units alone, but the slack of
+  the lane alone moved by -26 ps to +27 ps between runs. No equivalence
+  check with the netlist of release 1.1 was run, and the whole default block
+  was not synthesized again.
 - CI leaves out these tests, which pass under the named targets, to keep its
   2-core time within its limit: the core test at 8-16-6, 8-24-8 and 4-24-8
   (`make test_core_long`), because the top-level tests of CI run those cores
