@@ -607,7 +607,11 @@ into the high-digit compares. A copy of ``s1_digit`` per four symbols as
 well (a4696c7) moved that fanout to the end of the count, where
 ``chosen_digit`` loads 192 copies: 257,162 cells, 31,785 um2, 18,818 flop
 bits and +0.430 ns (1.802 ns into a copy). The lane as built therefore has
-one copy of ``s1_digit`` per sixteen symbols (09ab99b). UNIT_FINAL
+one copy of ``s1_digit`` per sixteen symbols (09ab99b), where the lane alone
+measures 259,034 cells, 31,914 um2, 18,674 flop bits and +0.619 ns: the
+counters 1.672 ns (from a copy of ``s1_valid`` into ``s1_need``), the
+update 1.655 ns, the compaction 1.602 ns and the front end 1.597 ns. Inside
+the whole block the same stages come out slower (below).
 
 ``make synth SYN_GF_PMAX=8 SYN_NM=24`` synthesized the whole block on the
 RTL of 82bd7fc, with the count stage of ``nbl_ctrl_out``, to 3,188,000

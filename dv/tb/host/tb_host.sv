@@ -1540,7 +1540,7 @@ module tb_host #(
       load_code(1, 7, 8, 1, 4, altered, LOAD_BAD, 9, 1);
       write_ok(INT_STATUS, 32'h4);
       // The last slot of a build with fewer than three slots is slot 1
-      wide_slot = (field_slots > 2) ? 2'd2 : 2'd1;
+      wide_slot  = (field_slots > 2) ? 2'd2 : 2'd1;
       altered[1] = entry(0, 2, 8'hC5, 5);
       $display("tb_host: commit at p = 8 of exponent 0xc5 into slot %0d", wide_slot);
       load_code(wide_slot, 8, 8, 1, 4, altered, LOAD_OK);

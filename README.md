@@ -82,18 +82,17 @@ in 30,752, both against the target of 32,000, bit-exact with the model on
 every test frame. A new `BUILD` register (0x074) gives LANES, NM, GF_PMAX and
 PIPES in one word, and a GF(256) code submitted to a GF(64) build is refused
 with BAD_CODE, as is a table whose p lies outside 4 to GF_PMAX in any
-build. Its last whole-block synthesis met 400 MHz at the slow corner with
-+0.327 ns of worst slack, short of the +0.6 ns that the default build has,
-and the stages since added to `nbl_vnu` for that margin (P1 and P2 of 21 and
-24 cycles) have not yet been synthesized in the whole block (see Known
-issues). Its fixed point reaches FER 1e-2 within 0.060 dB
+build. Its whole-block synthesis on the present RTL meets 400 MHz at the
+slow corner with +0.567 ns of worst slack, in `nbl_vnu`, 33 ps short of the
++0.6 ns that it must carry because its largest units are not laid out at
+GF_PMAX 8 (see Known issues); the stages added to `nbl_vnu` for that margin
+make P1 and P2 21 and 24 cycles. Its fixed point reaches FER 1e-2 within 0.060 dB
 of floating point on `g256_r56` and within 0.053 dB on `g128_r56`, with
 5,000 frames per point, so the fixed point at p = 7 and 8 is frozen, but it
 is 0.338 dB away with one punctured block column. Its mutant rows and the
 coverage of its runs are done. Its gate-level checks run on a reduced whole
-block at LANES 2, whose reset from X passes and whose decode and encode on
-the netlist have not run. The layouts of its changed units are not all
-done, so release 1.2 is not named, and the section "GF(256) build" below
+block at LANES 2, whose reset from X and whose decode and encode on the
+netlist of the present RTL pass. APP_LAYOUT_INTRO Release 1.2 is not named, and the section "GF(256) build" below
 gives what was measured.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
@@ -268,13 +267,13 @@ Build `CFG_GF256` (LANES = 8, NM = 24, GF_PMAX = 8, PIPES = 1), compiled with
 `NBL_GF_PMAX=8`, on the GF(256) reference code `g256_r56` (the default
 code's shape over GF(256): Z = 63, 4 x 24 base, 90 circulants, 1,512
 symbols, rate 5/6) unless a row names another code. The build is not yet a
-release: its gate-level runs and most layouts of its changed units are not
-done (see Known issues).
+release: its whole block misses the +0.6 ns of slack by 33 ps (see Known
+issues).
 
 | figure | result | requirement | measured by |
 |---|---|---|---|
-| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,383 (steady state, jobs 1 to 2 of 3), model 31,236, with P1 21 and P2 24, on 0c4947e and again on eb79009 (31,381 and model 31,076 at P1 19 and P2 22) | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
-| the same on the default code `g64_r56` | 30,752, model 30,569, on 0c4947e and again on eb79009 (30,626 and model 30,445 at P1 19 and P2 22) | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
+| cycles per codeword, 10 iterations, no early termination, no AXI stalls, staging overlapped | 31,383 (steady state, jobs 1 to 2 of 3), model 31,236, with P1 21 and P2 24, on 0c4947e and again on eb79009, 9275340 and a4696c7 (31,381 and model 31,076 at P1 19 and P2 22) | at most 32,000, within 2% of the model | top-level test `throughput256` (`make test_top256`) |
+| the same on the default code `g64_r56` | 30,752, model 30,569, on 0c4947e and again on eb79009, 9275340 and a4696c7 (30,626 and model 30,445 at P1 19 and P2 22) | at most 32,000 | top-level test `throughput256_g64` (`make test_top256`) |
 | decode only, last init row to done | 31,354 on `g256_r56`, 30,598 on `g64_r56` | | `make test_core_long` (8-24-8) |
 | decode only at LANES = 4, GF_PMAX 8 | 60,125 on `g256_r56`, measured before the limit stage of `nbl_rsel`, which adds about 120 | none | `make test_core_long` (4-24-8) |
 | phase-1 depth P1, phase-2 depth P2 | 21 and 24 cycles (16 and 19 in the default build), with the front minimum of `nbl_vnu` over two cycles (19 and 22 before) | | `make test_core` (2-24-8) |
@@ -288,7 +287,7 @@ done (see Known issues).
 | Eb/N0 at FER 1e-2, floating-point Min-max and fixed point as specified | 3.874 dB and 3.934 dB, gap 0.060 dB (5,000 frames per point, float at 3.8125 and 3.9375 dB, fixed at 3.875 and 4.0 dB, 1,022 s and 1,205 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="3.8125 3.9375" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="3.875 4.0" ACC_PROCESSES=4` |
 | the same on `g128_r56` | 3.805 dB and 3.858 dB, gap 0.053 dB (5,000 frames per point, float at 3.75, 3.8125 and 3.875 dB, fixed at 3.8125, 3.875 and 3.9375 dB, 520 s and 802 s on 4 processes) | within 0.3 dB of floating point | `make accuracy ACC_CODE=g128_r56 ACC_MODELS=float ACC_EBN0="3.75 3.8125 3.875" ACC_PROCESSES=4`, `make accuracy ACC_CODE=g128_r56 ACC_MODELS=fixed ACC_EBN0="3.8125 3.875 3.9375" ACC_PROCESSES=4` |
 | Eb/N0 at FER 1e-2, one punctured block column, floating point and fixed point | 4.496 dB and 4.834 dB, gap 0.338 dB (5,000 frames per point, float at 4.4375 and 4.5625 dB, fixed at 4.8125 and 4.9375 dB, 926 s and 1,056 s on 4 processes), a miss (see Known issues) | within 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_MODELS=float ACC_EBN0="4.4375 4.5625" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"`, `make accuracy ACC_CODE=g256_r56 ACC_MODELS=fixed ACC_EBN0="4.8125 4.9375" ACC_PROCESSES=4 ACC_OPTIONS="--punct 1"` |
-| one `nbl_vnu` lane | 247,919 cells, 30,722 um2, 18,309 flop bits, +0.551 ns, longest stage 1.737 ns of logic (the digit counters of `nbl_rsel` in their second cycle) on 9e38ade; 258,138 cells, 31,706 um2, 18,309 flop bits, +0.526 ns, longest stage 1.752 ns of logic (the high-digit counters of `nbl_rsel`) on eb79009; 244,726 cells, 30,363 um2, 18,053 flop bits, +0.409 ns, longest stage 1.864 ns of logic (the sum search) on 0c4947e, with the front minimum over two cycles; 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns and 1.742 ns on d4f859d | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
+| one `nbl_vnu` lane | 259,034 cells, 31,914 um2, 18,674 flop bits, +0.619 ns, longest stage 1.672 ns of logic (the digit counters of `nbl_rsel`, from a copy of `s1_valid`) on 09ab99b, with the field symbols registered for the second digit cycle and copies of `s1_valid` and `s1_digit` ahead of the counters (27,385 um2 a lane inside the whole block); 247,919 cells, 30,722 um2, 18,309 flop bits, +0.551 ns, longest stage 1.737 ns of logic (the digit counters of `nbl_rsel` in their second cycle) on 9e38ade; 258,138 cells, 31,706 um2, 18,309 flop bits, +0.526 ns, longest stage 1.752 ns of logic (the high-digit counters of `nbl_rsel`) on eb79009; 244,726 cells, 30,363 um2, 18,053 flop bits, +0.409 ns, longest stage 1.864 ns of logic (the sum search) on 0c4947e, with the front minimum over two cycles; 242,456 cells, 29,686 um2, 15,887 flop bits, +0.519 ns and 1.742 ns on d4f859d | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
@@ -305,8 +304,8 @@ done (see Known issues).
 | whole-block netlist at gate level | not run: the Icarus build of the reset check was killed at 24.1 GB and the Verilator build of the test outgrew the machine (see Known issues) | control outputs known, jobs as in RTL | `make gate_reset GATE_GF_PMAX=8 GATE_NM=24`, `make gate_test GATE_GF_PMAX=8 GATE_NM=24` (which runs `make gate_rtl` and compares) after `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | whole block at LANES 2, NM 24, GF_PMAX 8, the reduced build of the gate-level checks, slow corner | 957,064 cells, 120,160 um2 of standard cells, 95,704 flop bits, 6 RAM macros and 788,312 bits of SRAM on 09ab99b, in 37 minutes of Yosys at 5.5 GB. Worst setup slack +0.557 ns in `nbl_vnu`, where three stages have 1.71 to 1.73 ns of logic (the search over the 256 sums into `minimum`, the second digit count of `nbl_rsel` into `s2_take`, and the compaction into `source_gap`); +0.916 ns in `nbl_code`, +0.956 ns in `nbl_perm` (1.353 ns), every other unit at +1.1 ns or more. Before, 933,780 cells, 117,007 um2 of standard cells, 90,136 flop bits, 6 RAM macros and 788,312 bits of SRAM on the RTL of 709e57e, in 42.5 minutes at 5.6 GB. Worst setup slack +0.385 ns in `nbl_vnu` (1.909 ns of logic), +0.589 ns in `nbl_perm` (1.705 ns), every other unit at +0.9 ns or more | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
 | reduced whole-block netlist at gate level, reset from X in Icarus | every valid, ready and `irq` output known, 225 data output bits unknown after 200 cycles, on the netlist of 09ab99b in 3.5 minutes at 9.56 GB peak (the same on 709e57e in 3 minutes at 9.3 GB) | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
-| test `gate` on the RTL at LANES 2, NM 24, GF_PMAX 8 | the decode and encode of `g256_z8_r1` match the model (12 checks), 4,730 cycles in all, 3.8 GB peak for the build and run | | `make gate_rtl GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
-| reduced whole-block netlist at gate level, decode and encode | the decode and encode of `g256_z8_r1` match the model (12 checks), done at cycles 4,358 and 4,382, 4,730 cycles in all, and the 43 compared lines equal those of `make gate_rtl` at the same build; netlist of 709e57e, 34 minutes on 2 cores with one block verilation at a time, 6.7 GB peak | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8 GATE_JOBS=2 GATE_VERILATE_JOBS=1` |
+| test `gate` on the RTL at LANES 2, NM 24, GF_PMAX 8 | the decode and encode of `g256_z8_r1` match the model (12 checks), done at cycles 4,347 and 4,373, 4,725 cycles in all, on 09ab99b (4,730 cycles on 709e57e, 3.8 GB peak for the build and run) | | `make gate_rtl GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| reduced whole-block netlist at gate level, decode and encode | on the netlist of 09ab99b: the decode and encode of `g256_z8_r1` match the model (12 checks), done at cycles 4,347 and 4,373, 4,725 cycles in all, and the 43 compared lines equal those of `make gate_rtl` on the same RTL, in 44 minutes on 2 cores with one block verilation at a time, 6.8 GB peak in one process. Before, on the netlist of 709e57e: done at cycles 4,358 and 4,382, 4,730 cycles in all, and the 43 compared lines equal those of `make gate_rtl` at the same build; netlist of 709e57e, 34 minutes on 2 cores with one block verilation at a time, 6.7 GB peak | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8 GATE_JOBS=2 GATE_VERILATE_JOBS=1` |
 
 Area by unit in the whole GF(256) block of the run on 09ab99b, in um2 of
 standard cells, beside the run on 82bd7fc and the default build's on
@@ -409,19 +408,17 @@ or a weakness found by a probe.
   where the specification had 28 in 400 frames at 4.75 dB. The punctured
   options of the default code were not run at GF(256) (model chapter,
   section Accuracy).
-- The full GF(256) netlist (3,188,000 cells on 82bd7fc) is past what a
-  24 GB machine simulates at gate level: the Icarus build of `make gate_reset
+- The full GF(256) netlist (3,188,000 cells on 82bd7fc, 3,253,569 on
+  09ab99b) is past what a 24 GB machine simulates at gate level: the Icarus
+  build of `make gate_reset
   GATE_GF_PMAX=8 GATE_NM=24` was killed at 24.1 GB, and `make gate_test`
   held 14.2 GB in its parent Verilator process before the lane blocks had
   started. The gate-level checks of the GF(256) build therefore run on a
   reduced whole block at LANES 2, NM 24 and GF_PMAX 8, which `make test`
   runs as the core build 2-24-8 on `nm24_g256_z8_r1`. Its reset check
-  and its decode and encode pass on the netlist of 709e57e (section GF(256)
-  build). That netlist predates the register of the write exponent in
-  `nbl_ctrl_verdict`, the mask of `nbl_perm` and the field check of
-  `nbl_host_slots`, none of which adds a cycle, and the comparison with
-  `make gate_rtl` on the RTL of 9a34574 agrees on all 43 lines. The netlist
-  is not yet made again from the present RTL. `make gate_test` now builds
+  (9.56 GB) and its decode and encode (6.8 GB) pass on the netlist of the
+  present RTL (09ab99b), and the comparison with `make gate_rtl` agrees on
+  all 43 lines (section GF(256) build). `make gate_test` builds
   its blocks in three steps of its own, because the hierarchical build of
   Verilator verilated each block twice under a parallel make and re-entered
   make until it stopped (verification chapter, section Layout and
@@ -430,9 +427,11 @@ or a weakness found by a probe.
 - The 2-core CI time of 77 minutes (section GF(256) build) was measured with about 22 GB
   of stopped synthesis and layout processes held in memory, which sent
   about 9 GB to swap during the first 16 minutes of the run, until the
-  layout was ended. A machine with free memory would be no slower. The
-  8-core time was not measured again after the cuts (26 minutes on
-  9a34574 before them).
+  layout was ended. A machine with free memory would be no slower. It
+  was not measured again after `make test_host` gained 8-24-8-2-48 (30 s of
+  CPU with its build) and `make test_app` gained 2-24-8 (32 s). The
+  8-core time after the cuts, 21 minutes (1,289 s) on 984255e, is the total
+  that the project's CI recorded for that commit, without step times.
 - The GF(256) build holds 788,312 bits of SRAM, twice the 380,000 bits of the
   requirements, which the plan applies to the default build.
 - The GF(256) block misses the +0.6 ns of setup slack that it must carry,
