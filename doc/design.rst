@@ -2664,8 +2664,23 @@ with 2,711 violations after 18 minutes, and the run had peaked at 16.2 GB,
 sampled every 30 seconds over its processes. The run was stopped 140
 minutes after its start, still in detailed routing, to free the memory of
 the machine for a timed CI run, so the layout of ``nbl_app`` at this build
-still gives no result. The fallback of a layout at LANES 2 has not been
-tried, because neither run failed.
+still gives no result.
+
+``nbl_app`` is therefore laid out at LANES 2 with GF_PMAX 8 (``make pnr
+PNR_TOP=nbl_app PNR_LANES=2 PNR_GF_PMAX=8 PNR_NM=24``), the build that
+``make test_app`` runs as 2-24-8. It holds 84 macros in 14 banks of 6, and
+the macro array first stacked 7 banks across in 12 tiers, 106.5 x 447.2 um
+in a core of 311 x 311 um, so ``syn/app_macros.tcl`` now puts more banks
+side by side while the array is taller than the core: 14 across in 6 tiers,
+225.0 x 221.6 um. The builds that passed before are not taller than their
+cores, so their arrays do not change. The run on 984255e, whose ``nbl_app``
+is that of the present RTL, passes with 6,510 cells in synthesis and 37,334
+after layout (the rest hold buffers and the cells of the flow), 25,630.9 um2
+with the macros, setup +677.8 / +1,273.4 ps and hold +46.1 / +11.2 ps at
+WC / BC, no DRC violation and no unrouted net. The passes of its detailed
+router ended with 4,959, 745, 614, 89, 11, 1 and 0 violations. It took 118.7
+minutes with two threads, of which 11 minutes stopped by hand while a
+whole-block timing run needed the memory, and 13.44 GB.
 
 ``nbl_host`` at this build is laid out at two slots of 48 entries
 (``make pnr PNR_TOP=nbl_host PNR_GF_PMAX=8 PNR_NM=24 PNR_SLOTS=2

@@ -92,7 +92,10 @@ of floating point on `g256_r56` and within 0.053 dB on `g128_r56`, with
 is 0.338 dB away with one punctured block column. Its mutant rows and the
 coverage of its runs are done. Its gate-level checks run on a reduced whole
 block at LANES 2, whose reset from X and whose decode and encode on the
-netlist of the present RTL pass. APP_LAYOUT_INTRO Release 1.2 is not named, and the section "GF(256) build" below
+netlist of the present RTL pass. Every changed unit that a 24 GB machine
+can route passes its layout at GF_PMAX 8, `nbl_app` at LANES 2 because its
+full array did not finish routing. Release 1.2 is not named, and the
+section "GF(256) build" below
 gives what was measured.
 
 The specification is in `doc/`: `design.rst` (the design), `algorithm.rst`
@@ -291,12 +294,13 @@ issues).
 | one `nbl_cnu` lane | 131,620 cells, 15,733 um2, 11,538 flop bits, +1.364 ns | | `make synth SYN_TOP=nbl_cnu SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_perm` | 273,187 cells, 30,334 um2, 13,432 flop bits, +0.819 ns, longest stage 1.424 ns | | `make synth SYN_TOP=nbl_perm SYN_GF_PMAX=8 SYN_NM=24` |
 | `nbl_symllr` | 26,639 cells, 3,977 um2, 3,791 flop bits, +1.452 ns | | `make synth SYN_TOP=nbl_symllr SYN_GF_PMAX=8 SYN_NM=24` |
-| layout of the changed units at GF_PMAX 8, WC and BC | passed by `nbl_out`, `nbl_enc` and `nbl_code` (709e57e), `nbl_symllr` (placement density 0.45, RTL unchanged since 709e57e, 29,763 cells, 10.10 GB) and `nbl_ctrl` (density 0.45, on 9a34574, 29,685 cells, 8.75 GB): 0 DRC, 0 unrouted nets, worst setup +519.0 ps (`nbl_enc` at WC), worst hold +15.5 ps (`nbl_out` at BC). `nbl_host` at two slots of 48 entries (984255e, whose `nbl_host` is that of the present RTL, `make test_host` 8-24-8-2-48): 36,839 cells in synthesis, 40,155 after layout, 4,905.7 um2, setup +994.8 / +1,306.2 ps and hold +38.8 / +18.2 ps at WC / BC, 0 DRC, 0 unrouted nets, 107.6 minutes and 11.11 GB with two threads. Not finished at full size: `nbl_app`, stopped in its first pass of detailed routing at 10.73 GB, and run again on d4f859d with two threads, where the first pass of detailed routing ended with 4,075 violations at 15.7 GB and the run was stopped in its second pass after 140 minutes to free memory for a timed CI run. NBL_APP_L2 | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` (design chapter, section Layout) |
+| layout of the changed units at GF_PMAX 8, WC and BC | passed by `nbl_out`, `nbl_enc` and `nbl_code` (709e57e), `nbl_symllr` (placement density 0.45, RTL unchanged since 709e57e, 29,763 cells, 10.10 GB) and `nbl_ctrl` (density 0.45, on 9a34574, 29,685 cells, 8.75 GB): 0 DRC, 0 unrouted nets, worst setup +519.0 ps (`nbl_enc` at WC), worst hold +15.5 ps (`nbl_out` at BC). `nbl_host` at two slots of 48 entries (984255e, whose `nbl_host` is that of the present RTL, `make test_host` 8-24-8-2-48): 36,839 cells in synthesis, 40,155 after layout, 4,905.7 um2, setup +994.8 / +1,306.2 ps and hold +38.8 / +18.2 ps at WC / BC, 0 DRC, 0 unrouted nets, 107.6 minutes and 11.11 GB with two threads. Not finished at full size: `nbl_app`, stopped in its first pass of detailed routing at 10.73 GB, and run again on d4f859d with two threads, where the first pass of detailed routing ended with 4,075 violations at 15.7 GB and the run was stopped in its second pass after 140 minutes to free memory for a timed CI run; laid out instead at LANES 2 (84 macros, `make test_app` 2-24-8), on 984255e with the macro array of 97d866a: 6,510 cells in synthesis and 37,334 after layout, 25,630.9 um2 with the macros, setup +677.8 / +1,273.4 ps and hold +46.1 / +11.2 ps at WC / BC, 0 DRC, 0 unrouted nets, 118.7 minutes with two threads (11 of them stopped while the machine lacked memory) and 13.44 GB | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` (design chapter, section Layout) |
 | mutant rows on the lines changed since release 1.1 | 10 kept and killed, 6 of them control rows, in `nbl_cnu_extract`, `nbl_basis`, `nbl_perm_mul`, `nbl_rsel`, `nbl_symllr` and `nbl_ctrl_out`; 12 more are rows proved equivalent, whose proofs `make mutants` reruns (M57 and M60 only with `MUTANT_PROOFS=all`), and 2 did not build; about 3 minutes more for `make mutants` with 2 at a time on a clean clone (352 s of row time when first run, 169 s in the run above with their objects cached) | at least 8 new rows, half of them control, each killed or proved equivalent, at most 2 waived in the whole table | `make mutants`, `dv/mutants/equiv.sh` |
 | SRAM | 788,312 bits in 12 RAM wrappers (section Memory) | the 380,000 bits of the requirements apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (its `ram_lib` line) |
 | `.ci/run` wall time on a clean clone, 6 cores (`taskset -c 2-7`) | 39 minutes (2,340 s), of which the test step 2,200 s, on 0ede867 while a 2-core `.ci/run` and a whole-block timing run shared the machine; every step passed except the mutants, where row M36 had lost its line (now retired and replaced, and `make mutants` passes 38 of 38) | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`), with the CI cuts | 77 minutes (4,649 s) on 97f21df with an empty HOME and no other job running (see Known issues for the memory): the test step 3,969 s (builds of the three top-level suites 1,371 s, 1,621 s and 999 s side by side), coverage 1 s and the mutant step 675 s (59 rows, 48 killed and 11 proved), with formal, lint and elab alongside until 4,645 s; every step passed. 108 minutes (6,508 s) on 8265cc5 before the last cuts | under 90 minutes | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 2 cores (`taskset -c 0,1`) | 141 minutes (8,489 s), of which the test step 7,954 s and the mutant step 533 s, on 2adac9a, with the whole-block synthesis, the accuracy runs, a replay and gate-level builds sharing cores 0 and 1 for its first 100 minutes, so the time is not that of a 2-core machine. Every step passed except formal, whose task `progress2slow` had not finished when its 1,500 s time-out ended it (see Known issues) | under 100 minutes | `.ci/run` |
+| `.ci/run` wall time on a clean clone, 8 cores, with the tests of 2c2bf36 | 39 minutes (2,356 s): the test step 2,032 s and the mutant step 317 s, every step passed but lint, where `dv/tb/host/tb_host.sv` differed from its Verible format by one space (formatted in the next commit; no other lint target had failed when make stopped). The machine was not quiet: a layout of `nbl_app` with two threads and for its first 14 minutes a synthesis of `nbl_vnu` shared it, and memory ran out into swap, so this is no 8-core figure | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores, with the CI cuts | 21 minutes (1,289 s) on 984255e (the tests of 97f21df), the project's CI run of that commit on an 8-core machine of the project, which records the total only | at most 30 minutes on 8 cores | `.ci/run` |
 | `.ci/run` wall time on a clean clone, 8 cores | 26 minutes (1,585 s) on 9a34574 with nothing else running: the test step 1,371 s, coverage 2 s and the mutant step 208 s, with formal, lint and elab alongside until 1,581 s (formal is the last to end) | at most 30 minutes on 8 cores | `.ci/run` |
 | whole block `nbl_top`, slow corner | 3,253,569 cells, 406,155 um2 of standard cells, 301,363 flop bits, 12 RAM macros and 788,312 bits of SRAM on 09ab99b, in 55 minutes of Yosys (6.4 GB) and 86 minutes in all, with OpenSTA at about 11 GB. Worst setup slack +0.567 ns at 400 MHz, in `nbl_vnu` (1.735 ns of logic, from the copy of the high digit into `s2_take`, the second digit count of `nbl_rsel`), every endpoint below +0.6 ns in that count or in the take limits of `nbl_rsel`; +0.915 ns in `nbl_perm` (1.402 ns), +0.947 ns in `nbl_code` and +0.984 ns in the glue (the prefix tree of the output reads). Before: 3,188,000 cells, 395,626 um2 of standard cells, 279,115 flop bits and 12 RAM macros on the RTL of 82bd7fc (with the count stage of the output reads), in 2 hours 6 minutes of Yosys on a loaded machine. Worst setup slack +0.327 ns at 400 MHz, in `nbl_vnu` (1.967 ns of logic); +0.490 ns in `nbl_perm` (1.820 ns) and +0.936 ns in the glue (1.336 ns, the prefix tree of the output reads). The run on 116491e, before the count stage, had failed by 0.188 ns on the path from the APP RAM into the output reads | slack 0 or more | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
@@ -377,30 +381,23 @@ and the slot storage grows to 8-bit exponents.
 Each line is a missed target, a feature not yet complete, a test that fails
 or a weakness found by a probe.
 
-- The GF(256) build is not closed. Of the layouts of its changed units,
-  `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr` and `nbl_ctrl` pass at
-  GF_PMAX 8 (`make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24`, design
-  chapter, section Layout), every net routed with no DRC and positive setup
-  and hold slack at WC and BC, `nbl_symllr` and `nbl_ctrl` at a placement
-  density of 0.45. The layout of `nbl_app`, with every odd tier of its macro
-  array flipped, passed clock-tree synthesis and global routing (+669.3 ps of
-  setup and +13.2 ps of hold slack as the flow estimates them there). Its
-  detailed routing was stopped 3.5 minutes into its first pass, when it
-  passed 10.73 GB, the memory limit set for it beside other runs. A second
-  run on d4f859d, with two threads and a limit of 17 GB, gave the same
-  figures up to global routing. Its first pass of detailed routing took
-  46 minutes and 15.7 GB and ended with 4,075 violations. The run was
-  stopped 140 minutes after its start, in its second pass of detailed
-  routing, to free the memory of the machine for a timed CI run, so the
-  layout gives no result.
-  The fallback of a layout at LANES 2 has not been tried. `nbl_host` has not
-  been laid out at GF_PMAX 8 since its field check changed, and its reduced
-  build of two slots of 48 entries is run by no configuration of `make
-  test_host` at GF_PMAX 8. `nbl_vnu`, `nbl_cnu` and `nbl_perm` at GF_PMAX 8
-  are past what a 24 GB machine routes, and their layouts of the default
-  build stand as their reduced builds. Its line and branch coverage is measured over the 7
-  runs of `make test_top256_ci` only, and the 6 long runs of `make
-  test_top256` are not merged into it.
+- The GF(256) build is not closed: its whole block misses +0.6 ns of slack
+  by 33 ps (below). Its changed units pass their layouts at GF_PMAX 8 (`make
+  pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24`, design chapter, section
+  Layout), every net routed with no DRC and positive setup and hold slack
+  at WC and BC: `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr` and
+  `nbl_ctrl` at full size (`nbl_symllr` and `nbl_ctrl` at a placement
+  density of 0.45), `nbl_host` at two slots of 48 entries, and `nbl_app` at
+  LANES 2. The full array of `nbl_app` (112 macros) has no layout result:
+  its first run was stopped in detailed routing at 10.73 GB, and its second,
+  on d4f859d, ended its first pass of detailed routing with 4,075
+  violations at 15.7 GB and was stopped after 140 minutes, in its second
+  pass, to free the memory of the machine for a timed CI run. `nbl_vnu`,
+  `nbl_cnu` and `nbl_perm` at GF_PMAX 8 are past what a 24 GB machine
+  routes, and their layouts of the default build stand as their reduced
+  builds. Its line and branch coverage is measured over the 7 runs of `make
+  test_top256_ci` only, and the 6 long runs of `make test_top256` are not
+  merged into it.
 - With one punctured block column of `g256_r56` the fixed point as specified
   is 0.338 dB from floating point at FER 1e-2 (4.834 dB against 4.496 dB,
   5,000 frames per point), and misses the 0.3 dB target by 0.038 dB. The
