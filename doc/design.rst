@@ -77,6 +77,12 @@ Units
      - check-node unit with trellis, minimum basis and check state, one per
        lane
 
+A scan of ``rtl/`` for repeated code (``duplicates``), run before release
+1.0, found 390 pairs, 339 of them alike by shape alone and 279 of those
+boilerplate. The largest pairs share port lists and assertion shapes, such
+as the handshakes of ``nbl_enc`` and ``nbl_ratemat`` and the window fields
+of ``nbl_ctrl`` and ``nbl_ctrl_issue``.
+
 Job pipeline
 ------------
 
@@ -652,7 +658,25 @@ three stages of the lane has not been built.
 890,912 cells, 112,302 um2, 91,909 flop bits and 374,592 bits of SRAM with
 +0.661 ns of slack, against 893,668 cells and 112,595 um2 on 63bd40c and
 896,829 cells and 112,850 um2 on the RTL of release 1.1, each with the same
-flop and SRAM bits and the same flow.
+flop and SRAM bits and the same flow. The run on cf8fda0 has 12 RAM macros,
+and its longest stage holds 1.628 ns of logic in ``nbl_perm``, as on 63bd40c.
+
+The netlist of ``nbl_vnu`` in the default build changes with the GF(256)
+stages although its function does not. ``make synth SYN_TOP=nbl_vnu`` gives
+51,436 cells, 6,298.3 um2, 3,360 flop bits and +0.822 ns (longest stage
+1.470 ns of logic, in ``nbl_rsel``) on 09ab99b, 52,670 cells, 6,403.0 um2
+and +0.875 ns on 5fa7c06, and 52,204 cells, 6,401.5 um2 and +0.849 ns on
+9e38ade, against 52,909 cells, 6,450.4 um2, 3,360 flop bits and +0.848 ns
+on d4f859d. The generate branches of the GF(256) build rename nets at
+P <= 6, which moves the mapping of ABC (``nbl_vec_pack``, which is
+unchanged, was mapped to 58 fewer cells in one of these runs). Flop bits and
+depths are unchanged, the area is below that of release 1.1, and the longest
+stage stays below the 1.474 ns of the release's units alone, but the slack
+of the lane alone moved by -26 ps to +27 ps between runs. The default
+netlist is compared with release 1.1 by cells, flop bits and SRAM bits only.
+No equivalence check of the lane or of the whole default block against the
+netlist of release 1.1 was run, and only ``nbl_perm_mul`` was proved
+equivalent with Yosys.
 
 Memories
 ~~~~~~~~
@@ -702,7 +726,8 @@ register file has one read port, so two ports would need two copies of every
 table. An entry is read only after the commit that wrote it, so nothing
 depends on its contents after reset. The shadow table stays a separate array
 of ``CFG.SLOT_ENTRIES`` entries with reset, because you can read it back and
-reset clears it.
+reset clears it. Dropping the block-row field of a stored entry would save
+part of the storage, and has not been built.
 The shadow geometry holds all four bits of ``CODE_GEOM.P`` in every build,
 because the commit must refuse p = 12 to 15 in builds below GF(256), while a
 slot keeps only the ``nbl_pkg::FIELD_W`` bits of a p that passed. In those
@@ -1336,6 +1361,15 @@ pass adds 9 cycles at GF_PMAX = 6, and the measured latency is 44 cycles
 (40 at GF_PMAX = 5). The basis constructor is then busy for 37 cycles per
 GF(64) row, within the 48 cycles that a row of degree 12 allows, so one check
 node per 4 x dc cycles is still sustained for every dc of 12 or more.
+Rows of degree 8 or less give the constructor fewer than its 37 busy cycles,
+so a row waits, which the specification allows. ``make test_core`` measures
+up to 57 cycles on such codes (``core_g32_z8_r2`` at LANES = 4 and the
+Z = 21 cases), and up to 85 at GF(256) (``g256_z21``).
+
+``nbl_core`` holds the read latency of ``nbl_perm`` in its own
+``PERM_RD_LAT`` and hands it to ``nbl_ctrl``, because neither Verilator nor
+slang takes a parameter of a submodule by hierarchical name. An assertion in
+``nbl_core`` checks that the two agree.
 
 With one variable-node datapath per lane the depths are P1 = 16 and P2 = 19
 (section "Variable-node datapath"), against 13 and 18 with the separate
@@ -1463,6 +1497,15 @@ bits (64 mask bits, a 4-bit decision position and 15 LLRs of 6 bits) and a
 check state 147 bits (6-bit syndrome, 3-bit rank, 36-bit coordinate matrix
 and six elements of min1, min2 and edge position). Code slots, trellis
 tables, the pending marks and FIFOs are flops.
+
+``make synth`` prints the SRAM total from the arrays of the RAM wrappers in
+the netlist (its ``ram_lib`` line). The largest flop arrays are the code-slot
+storage (7,680 bits, which has two read ports where an ASAP7 register file
+has one), the shadow table (1,920 bits), the pending marks (1,544), the
+trellis tables and their snapshots (about 3,300 per lane), the DMA client
+buffers (3,328) and the edge-order bits of ``nbl_code`` (768). Flops
+dominate the standard-cell area: the default block holds about 92,000 flop
+bits (section "Whole block").
 
 DMA buffers
 ^^^^^^^^^^^
@@ -1977,8 +2020,10 @@ OpenSTA on the netlist of ``make synth SYN_TOP=nbl_host``. Before the change
 the select of one code-slot entry a cycle for ``nbl_enc`` was placed in
 ``nbl_top``, so its area was part of the glue and not of the ``nbl_enc`` row.
 The row of ``nbl_ratemat`` was measured before its geometry and beat packing
-moved into shared modules. The
-sum adds the rows as listed, each measured alone.
+moved into shared modules and before the abort change, and the row of
+``nbl_ctrl`` before its split into ``nbl_ctrl``, ``nbl_ctrl_issue`` and
+``nbl_ctrl_verdict``. Their figures inside the block (section "Whole block")
+are current. The sum adds the rows as listed, each measured alone.
 
 Whole block
 ^^^^^^^^^^^
@@ -2623,7 +2668,10 @@ of ``nbl_host`` reads, and ``nbl_host`` was laid out on 13584d7.
 
 At the GF(256) build (``make pnr PNR_TOP=<unit> PNR_GF_PMAX=8
 PNR_NM=24``), ``nbl_out``, ``nbl_enc``, ``nbl_code``, ``nbl_symllr`` and
-``nbl_ctrl`` pass at full size. ``syn/config.mk`` gives ``nbl_symllr`` and ``nbl_ctrl`` a
+``nbl_ctrl`` pass at full size. ``nbl_vnu``, ``nbl_cnu`` and ``nbl_perm`` at
+GF_PMAX 8 are past what a 24 GB machine routes, so they are not laid out at
+this build, and their layouts of the default build stand as their reduced
+builds. ``syn/config.mk`` gives ``nbl_symllr`` and ``nbl_ctrl`` a
 placement density of 0.45 at this build, because at 0.5 the detailed router
 of ``nbl_symllr`` still had 2,140 violations in its third pass. At 0.45 the
 passes ended with 9,502, 2,188, 1,628, 238, 40, 2, 2 and 0 violations.
@@ -2840,7 +2888,16 @@ second pipeline as a build option:
      - +1,281.8 / +18.0
 
 Both have no DRC violation and no unrouted net. Detailed routing of the
-larger build peaks at 11.15 GB.
+larger build peaks at 11.15 GB. Both runs were made on 2097f67, whose RTL is
+that of 5fa41d6. The first run of the one-pipeline build ended in detailed
+routing when the machine ran out of memory beside a gate-level build, and the
+run of the table resumed from global routing (peak 10.61 GB).
+
+``nbl_out`` passes at both builds at full size. ``make pnr PNR_TOP=nbl_out
+PNR_PIPES=2`` on c079144 gave 2,163 cells, setup +1,272.0 / +1,356.6 ps and
+hold +33.0 / +17.7 ps at WC / BC, and ``make pnr PNR_TOP=nbl_out`` on
+7d645f5 gave 2,142 cells, setup +1,202.4 / +1,360.7 ps and hold
++43.5 / +17.8 ps, each with no DRC violation and no unrouted net.
 
 Gate-level simulation
 ---------------------

@@ -105,6 +105,12 @@ furthest downstream wait that has lasted at least half the bound.
    * - ``tb_host_fv``, ``tb_dma_fv``, ``tb_gate_reset``, RAM macro checks
      - fixed cycle counts that never wait on the design
 
+``tb_core`` reads internal signals of ``nbl_ctrl`` and ``nbl_code`` by
+hierarchical name for its stall and depth figures, and ``tb_host`` reads
+``exec_runs`` of ``nbl_host_jobs`` (section "Unit tests of the code slots").
+At GF_PMAX 5, ``tb_vnu`` and ``tb_rsel`` connect 6-bit signals to ports that
+are 5 bits wide. Their builds suppress the lint warnings, and they pass.
+
 Running the tests
 -----------------
 
@@ -163,6 +169,43 @@ prints the three result lines::
 
 A run that fails a check, stops without these lines or finds a frame folder
 without ``tx_info.hex`` fails ``make sim``.
+
+.. list-table:: Replay results
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - command
+     - result
+     - wall time
+   * - ``make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7``
+     - 200 frames bit-exact with the model, FER 0.68 for the RTL and the
+       model (136 of 200), no undetected error in either
+     - 619 s on a clean build folder, 8 cores shared at a load average of
+       10 to 13: 40 s for the frames, 176 s for the build and 403 s for
+       8 runs of 25 frames at once, 1,397 s of CPU
+   * - ``make sim FRAMES=20`` (the other variables at their defaults, as above)
+     -
+     - 290 s on the same machine: 18 s for the frames, 177 s for the build
+       and 95 s for 7 runs of up to 3 frames
+   * - ``make sim TEST=awgn_decode CODE=g256_r56 EBN0=3.75 FRAMES=200
+       SEED=7 SIM_JOBS=4 TOPTB_TIMEOUT=10800``
+     - 200 frames bit-exact with the model, FER 0.41 for the RTL and the
+       model (82 of 200), no undetected error in either, 256 checks passed
+     - 67 minutes on a loaded machine: 273 s for the build and runs of 59 to
+       62 minutes, past the default ``TOPTB_TIMEOUT`` of 3,600 s, so the
+       command raises it
+
+Splitting a replay shortens only its wall time, as far as free cores allow.
+Its runs use about as much CPU as one run, about 7 s per frame of the
+default code, because the evaluation of the design takes about 85% of it
+(``perf record`` of the replay build). A build with Verilator's
+``--threads 4`` ran more than ten times slower on the shared machine.
+Verilator's ``-O3``, alone or with an ``-O2`` runtime library and a finer
+``--output-split``, saved about 4% of CPU in runs side by side with the
+present build, which is within the noise of the machine, so neither is used.
+Functions that hold about 7% of the CPU (the evaluation loop and a few of the
+design's sequential blocks) share the files of the test coroutines, which
+``dv/tb/top/tb_compile.sh`` compiles at ``-O0``.
 
 The plusargs are ``TEST``, ``SEED``, ``FRAMES`` (limit on the frames per
 case), ``CASE`` (a case folder to replay), ``FIRST`` (the first frame of
@@ -502,7 +545,10 @@ fails on a build with PIPES = 1.
        HARQ beat 100, and two GF(64) decodes with Z = 21 follow. Both errors
        are taken before either core starts an output, the failed jobs end
        AXI_ERR without an output write, and job 4 stages before either core
-       finishes, so the failed jobs took no core
+       finishes, so the failed jobs took no core. That a failed job takes no
+       core is seen at the ports only through these signs (no output write,
+       the next job staged at once, records in order). No top-level test reads
+       ``PIPES`` in the one-pipeline build, which ``make test_host`` checks
      - 57
    * - ``reset_busy``
      - reset of the block and both bus models together while four
@@ -1631,13 +1677,22 @@ decode, in the normal order (the older decode first), the other order (the
 younger decode first) and in one cycle. These two runs fail unless both
 orders occur and the second marked job finishes while the first still runs.
 In the two-core run with fair channels and cores as fast as the rest the
-counts stay at zero, because ``fair_one_running`` holds.
+counts stay at zero, because ``fair_one_running`` holds. At seed 1, which CI
+runs, the free run 2-8-0 counts 9, 58 and 6 done reports in the normal
+order, the other order and one cycle, and the slow-core run 2-8-1-10-47
+counts 57, 30 and 19. The counts depend on the seed, and the free run fails
+at seed 2 for want of a marked overtake, as it did before these counts were
+added.
 
 The reset input of the host harness is free after the first cycle, so the
 proof includes resets during traffic, with the harness models reset together
 with the block. The host proof leaves out the code-slot unit, register reads,
 the interrupt, ring sizes above 7, ring bases above a few entries and the job
-table of 8 of the two-core build.
+table of 8 of the two-core build. Its helper invariants name internal signals
+of ``nbl_host_jobs``, ``nbl_host_fetch`` and ``nbl_host_regs``.
+No proof covers the abort bounds of a failed job (interface chapter,
+section Errors). Simulation assertions and the top-level test
+``axi_err_wstrb`` check them.
 ``SQ_TAIL`` may be written with any value that the register accepts, but
 ``CQ_HEAD`` only with a legal one, because a record overwritten by an illegal
 ``CQ_HEAD`` is the firmware's fault.
@@ -1673,7 +1728,8 @@ The status column tells how a row is met:
        column gives the argument for equivalence
 
 An equivalent row is not a waiver, because its proof is rerun. At most two
-rows may be waived. M17 is the one waived row.
+rows may be waived. M17 is the one waived row. Neither eqy nor
+``dv/mutants/equiv.sh`` decided it.
 
 Rows M43 to M52 were drawn later, on the lines that the second decode
 pipeline changed. With ``DRAW_SINCE=589dfcb`` (release 1.0),
@@ -1681,7 +1737,11 @@ pipeline changed. With ``DRAW_SINCE=589dfcb`` (release 1.0),
 commit lists as added or changed. Two of them (M47 and M51) did not build,
 because slang refuses the out-of-range index or select, and stay as
 comments. The changed lines of ``nbl_top`` carry no row, because no unit
-test reaches them and a top-level build takes about 12 minutes of CPU.
+test reaches them and a top-level build takes about 12 minutes of CPU. A
+probe that changed the core compare of the hold release in ``nbl_out`` was
+killed by the top-level test ``dispatch_beside_output`` at PIPES = 2.
+``nbl_out`` is unit-tested at PIPES = 1 only, so its hold for each core is
+checked by the top-level tests of the two-pipeline build alone.
 
 Rows M55 to M78 were drawn on the lines that the GF(256) build changed, with
 ``DRAW_SINCE=c0cf784`` (release 1.1) and one draw for each unit, seeds 15 to
@@ -1712,7 +1772,8 @@ was drawn on line 191, the loop that renormalizes the listed entries, which
 is now line 247. Its line number was set by hand, because the nearest line
 with the same text (240) is the loop that merges the lists, and the rule
 that follows a moved row to the nearest line with its text would have taken
-that one.
+that one. The text of M71, M73, M76, M77 and M78 also occurs more than once
+in its file, so these rows are followed to moved lines by hand as well.
 
 ``make mutants`` runs every row that is not waived, ``MUTANT_JOBS`` at a
 time, and you run single rows with::
@@ -2304,7 +2365,7 @@ the 1,800 seconds that ``dv/mutants/equiv.sh`` gives each step by default
 when it is run alone.
 
 With the equivalent rows in the table, ``taskset -c 2-7 make mutants
-MUTANT_JOBS=3`` killed all 48 rows with a test and proved the eleven
+MUTANT_JOBS=3`` on 709e57e killed all 48 rows with a test and proved the eleven
 equivalent rows of CI in 1,286 seconds (1,957 seconds of CPU) at a load
 average of about 15, and listed M57 and M60 as proved outside CI. ``taskset
 -c 2-7 make mutants MUTANT_UNITS="vnu app" MUTANT_PROOFS=all
@@ -2374,6 +2435,37 @@ without optimization (``UNIT_OPT``, ``OPT_FAST=-O0``), as their mutant rows
 are. The rows of the mutant step then take the objects that the test step
 left in ccache. The core test makes only the frames of the cases that it
 runs and that have no committed folder.
+
+CI times
+~~~~~~~~
+
+The CI times of the README were measured by ``.ci/run`` on a clean clone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - cores
+     - commit
+     - wall time and conditions
+   * - 2 (``taskset -c 0,1``)
+     - 97f21df
+     - 4,649 s with an empty HOME and no other job running. The test step
+       took 3,969 s (the builds of the three top-level suites 1,371 s,
+       1,621 s and 999 s side by side), coverage 1 s and the mutant step
+       675 s (48 rows killed and 11 proved), with formal, lint and elab
+       alongside until 4,645 s. Every step passed. About 22 GB of stopped
+       synthesis and layout processes were held in memory and sent about
+       9 GB to swap during the first 16 minutes, until the layout was ended,
+       so a machine with free memory would be no slower
+   * - 8
+     - 984255e (the tests of 97f21df)
+     - 1,289 s, the total that the project's CI recorded for that commit on
+       an 8-core machine, without step times
+
+The 2-core time was not measured again after ``make test_host`` gained the
+build 8-24-8-2-48 (30 s of CPU with its build) and ``make test_app`` the
+build 2-24-8 (32 s).
 
 Tests outside CI
 ~~~~~~~~~~~~~~~~
@@ -2581,3 +2673,16 @@ cache took 38 minutes and gave the same results. The block plan is the
 largest process. The blocks took from 34 seconds (``nbl_core``) to 371
 seconds (``nbl_vnu``) each, and Verilator reports from 3.8 GB to 5.5 GB
 (``nbl_vnu``) allocated for each.
+
+On the netlist of 09ab99b, the present RTL, ``make gate_reset GATE_LANES=2
+GATE_NM=24 GATE_GF_PMAX=8`` passes with 225 data output bits unknown after
+200 cycles, in 3.5 minutes at 9.56 GB. ``make gate_rtl`` at the same build
+passes with 12 checks and 4,725 cycles. ``make gate_test`` with the command
+of the table passes with 12 checks, the decode done at cycle 4,347 and the
+encode at cycle 4,373, 4,725 cycles in all, and the 43 compared lines the
+same as on the RTL, in 44 minutes on 2 cores with one block verilation at a
+time and 6.8 GB in its largest process.
+
+The default build's ``make gate_test`` has not been run with the three build
+steps above, because no netlist of the default build was made after the
+change.
