@@ -2037,20 +2037,19 @@ Each lane module is then mapped once. On a shared machine the run took
 32 minutes for Yosys at 2.1 GB and 52 minutes in all with OpenSTA, which
 reports the worst path that ends in each unit, all lanes together.
 
-The whole block meets 400 MHz at the slow corner. Every register-to-register
-path has at least 0.669 ns of slack. The longest stage carries 1.617 ns of
-logic, in ``nbl_perm``, on a path from a read pointer of ``nbl_ctrl_verdict``
-to a multiplier of the write side, which is 0.017 ns over the budget of about
-1.6 ns. The table gives each unit inside the block, every lane counted, with
-the worst path that ends in it. It was measured by ``make synth`` on the RTL
-with the code-slot storage of section "Code slots", the DMA buffers of
-section "DMA buffers" and the early error of section "Job pipeline". The run
-took 13 minutes for Yosys and 20 minutes in all. A run before the early
-error measured 899,327 cells, 113,066 um2 and 91,917 flop bits, with
-+0.672 ns of slack. The table is the run on the release RTL (13584d7), which
-took 14 minutes for Yosys and 20 minutes in all. The run before the
-revision of the ``ID`` register changed to 1.0 had the same cells, flop
-bits and slack, and 113,239 um2 (``nbl_host`` 10,536 um2).
+The whole block meets 400 MHz at the slow corner. The table gives each unit
+inside the block, every lane counted, with the worst path that ends in it,
+from ``make synth`` on the RTL of 08069df, which is that of release 1.2 but
+for the revision in the ``ID`` register. The run took 20 minutes
+for Yosys at 2.1 GB and 28 minutes in all with OpenSTA at 3.6 GB. Every
+register-to-register path has at least 0.673 ns of slack. The longest stage
+carries 1.629 ns of logic, in ``nbl_perm``, on a path from a read pointer of
+``nbl_ctrl_verdict`` to a multiplier of the write side, 0.029 ns over the
+budget of about 1.6 ns. The same run on the release 1.0 RTL (13584d7) gave
+901,616 cells, 113,219 um2, 91,909 flop bits and +0.669 ns, with 1.617 ns of
+logic on the same path. Between the two runs the GF(256) work changed RTL
+that the default build compiles (section "Units at GF(256)"). The eight
+lanes of ``nbl_vnu`` lost 961 um2 and ``nbl_perm`` gained 63 um2.
 
 .. list-table::
    :header-rows: 1
@@ -2062,89 +2061,89 @@ bits and slack, and 113,239 um2 (``nbl_host`` 10,536 um2).
      - logic (ns)
      - slack (ns)
    * - ``nbl_vnu``, 8 lanes
-     - 370,912
-     - 45,707
+     - 361,344
+     - 44,746
      - 27,720
-     - 1.587
-     - 0.704
+     - 1.561
+     - 0.726
    * - ``nbl_cnu``, 8 lanes
-     - 225,776
-     - 29,253
+     - 226,512
+     - 29,394
      - 28,200
-     - 0.955
-     - 1.351
+     - 1.058
+     - 1.249
    * - ``nbl_perm``
-     - 83,184
-     - 9,405
+     - 83,840
+     - 9,468
      - 5,363
-     - 1.617
-     - 0.669
+     - 1.629
+     - 0.673
    * - ``nbl_host``
-     - 83,086
-     - 10,517
-     - 11,377
-     - 1.026
-     - 1.263
+     - 83,022
+     - 10,519
+     - 11,376
+     - 1.086
+     - 1.209
    * - ``nbl_dma``
-     - 47,110
-     - 6,209
+     - 47,333
+     - 6,250
      - 6,632
-     - 0.892
-     - 1.395
+     - 0.898
+     - 1.357
    * - ``nbl_ctrl``
-     - 21,550
-     - 2,756
+     - 21,675
+     - 2,760
      - 2,579
-     - 0.949
-     - 1.345
+     - 1.058
+     - 1.236
    * - ``nbl_code``
-     - 18,834
-     - 2,426
+     - 18,320
+     - 2,382
      - 2,439
-     - 1.409
-     - 0.909
+     - 1.418
+     - 0.870
    * - ``nbl_symllr``
-     - 8,502
-     - 1,253
+     - 8,585
+     - 1,265
      - 1,238
-     - 1.025
-     - 1.292
+     - 1.125
+     - 1.191
    * - ``nbl_enc``
-     - 6,104
-     - 805
+     - 6,170
+     - 816
      - 793
-     - 0.846
-     - 1.316
+     - 0.789
+     - 1.374
    * - ``nbl_ratemat``
      - 3,421
      - 447
      - 428
-     - 0.999
-     - 1.237
+     - 0.858
+     - 1.408
    * - ``nbl_out``
-     - 1,564
-     - 224
-     - 266
-     - 0.866
-     - 1.411
+     - 1,625
+     - 230
+     - 267
+     - 0.791
+     - 1.471
    * - ``nbl_app``
      - 373
      - 45
      - 8
-     - 0.684
-     - 1.583
+     - 0.651
+     - 1.592
    * - glue of ``nbl_core`` and ``nbl_top``
-     - 31,200
-     - 4,174
-     - 4,866
-     - 1.073
-     - 1.099
+     - 31,814
+     - 4,242
+     - 4,867
+     - 0.895
+     - 1.268
    * - ``nbl_top``
-     - 901,616
-     - 113,219
-     - 91,909
-     - 1.617
-     - 0.669
+     - 894,034
+     - 112,561
+     - 91,910
+     - 1.629
+     - 0.673
 
 The code-slot storage and the DMA buffers changed the block as follows. The
 first column is the run of ``make synth`` before both changes, with the same
@@ -2453,18 +2452,18 @@ load average stayed between 8 and 24, so runtimes are long.
      - passed
    * - ``nbl_host``
      - LANES 8, NM 16, GF_PMAX 6, SLOTS 2, SLOT_ENTRIES 48
-     - 13584d7
+     - 08069df
      - 6
-     - 37,150 + 0
-     - 4,548.7
+     - 37,299 + 0
+     - 4,565.3
      - 42.2 %
-     - +1,038.6 / +1,325.5
+     - +1,038.4 / +1,304.3
      - 0 / 0
-     - +24.4 / +18.0
+     - +32.9 / +17.9
      - 0
      - 0
-     - 30.8 min
-     - 11.27 GB
+     - 72.9 min
+     - 11.35 GB
      - passed
    * - ``nbl_out``
      - LANES 8, NM 24, GF_PMAX 8
@@ -2556,6 +2555,15 @@ load average stayed between 8 and 24, so runtimes are long.
      - 47.0 min
      - 8.75 GB
      - passed
+
+``nbl_host`` of the default build was laid out again on 08069df, whose
+``nbl_host`` is that of release 1.2 but for the revision in the ``ID``
+register, because its 4-bit field code changed its netlist (section "Units
+unchanged since release 1.1"). The passes of its detailed router ended with
+8,849, 819, 405, 6, 1 and 0 violations, and the run shared the machine with
+a gate-level build and equivalence checks, which lengthened it. On the
+release 1.0 RTL (13584d7) the same build had 37,150 cells, 4,548.7 um2,
+setup +1,038.6 / +1,325.5 ps and hold +24.4 / +18.0 ps at WC / BC.
 
 ``nbl_enc``, ``nbl_ratemat``, ``nbl_out`` and ``nbl_symllr`` were laid out
 again on the release RTL, with the same set-up, and pass. ``nbl_enc`` has
@@ -2899,6 +2907,93 @@ hold +33.0 / +17.7 ps at WC / BC, and ``make pnr PNR_TOP=nbl_out`` on
 7d645f5 gave 2,142 cells, setup +1,202.4 / +1,360.7 ps and hold
 +43.5 / +17.8 ps, each with no DRC violation and no unrouted net.
 
+
+Units unchanged since release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit whose RTL changed after its last layout is laid out again, unless
+an equivalence check shows that its netlist in the default build is the
+same as in release 1.1 (c0cf784). You run that check with ``make
+eqy_release EQY_TOP=<unit>``. It extracts the RTL of the commit
+``EQY_GOLD`` (c0cf784 by default) into the build folder, reads both trees
+with ``read_slang`` and ``SYNTHESIS`` defined, keeps the RAM wrappers as
+black boxes, and runs eqy with an induction strategy (``sat``, depth 5) and
+then PDR on every partition that induction leaves open. ``EQY_PARAMS`` gives
+the unit's integer parameters as name and value pairs, as ``PNR_PARAMS``
+does. The check also compares the ports and the connections of every RAM
+wrapper, which eqy does not. It fails unless every partition is proved,
+and on a missing tool, commit or report and on the time-out of
+``EQY_TIMEOUT`` seconds.
+
+Every unit with a layout was checked in the default build, on the RTL of
+08069df, with ``nbl_vnu`` and ``nbl_perm`` given the ``SIDE_W`` that
+``nbl_core`` gives them (12 and 32). The units ``nbl_host`` and ``nbl_vnu``
+differ and were laid out again (section Layout). ``nbl_host``
+differs in its 4-bit field code and the ``BUILD`` register, and
+``nbl_vnu`` in partitions of its select and pack stages (``u_select`` and
+``u_pack``), which the GF(256) work rebuilt. The other ten units are equal
+to release 1.1 in the default build, so the layouts that stood for them in
+release 1.1 stand in release 1.2. Each
+run used four eqy jobs beside a synthesis or layout, and ``nbl_perm`` took
+56 minutes, which is why ``EQY_TIMEOUT`` is 5,400 s by default. The reduced
+builds of the layouts were not checked, only the default build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - partitions
+     - result
+     - run time
+   * - ``nbl_app``
+     - 33
+     - equal
+     - 1 s
+   * - ``nbl_cnu`` (one lane)
+     - 5,534
+     - equal
+     - 278 s
+   * - ``nbl_code``
+     - 1,691
+     - equal
+     - 50 s
+   * - ``nbl_ctrl``
+     - 1,850
+     - equal
+     - 136 s
+   * - ``nbl_dma``
+     - 13,739
+     - equal
+     - 602 s
+   * - ``nbl_enc``
+     - 1,179
+     - equal
+     - 30 s
+   * - ``nbl_host``
+     - 5,993
+     - 103 not proved, laid out again
+     - 420 s
+   * - ``nbl_out``
+     - 238
+     - equal
+     - 9 s
+   * - ``nbl_perm``
+     - 40,804
+     - equal
+     - 3,345 s
+   * - ``nbl_ratemat``
+     - 748
+     - equal
+     - 18 s
+   * - ``nbl_symllr``
+     - 1,425
+     - equal
+     - 88 s
+   * - ``nbl_vnu`` (one lane)
+     - 28,862
+     - 394 not proved, laid out again
+     - 2,551 s
+
 Gate-level simulation
 ---------------------
 
@@ -2961,6 +3056,15 @@ netlist and the RTL agree on every event, its time, the bus cover counts and
 the cycle count of the test. The Icarus build and run took 3 minutes, and
 ``make gate_test`` took 12 minutes in all with four build jobs, beside a
 layout of ``nbl_enc``.
+
+On the netlist of the RTL of 08069df (section "Whole block"), which the
+GF(256) work had changed, both checks pass again. ``make gate_reset`` gives
+0 failed control checks and 225 data bits unknown after 200 cycles, in
+4 minutes at 8.7 GB. ``make gate_test`` completes the decode at cycle 1,570
+and the encode at cycle 1,605 (12 checks), and ``make gate_rtl`` prints the
+same 32 lines. It took 31 minutes in all with three build jobs
+(``GATE_JOBS=3``) and 5.0 GB for its largest process, beside a layout of
+``nbl_host``.
 
 On the netlist of the build with two pipelines (``make synth SYN_PIPES=2``
 on 0711ccb, whose RTL is that of 5fa41d6), ``make gate_reset GATE_PIPES=2``

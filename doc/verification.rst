@@ -2567,6 +2567,11 @@ Gate-level simulation) describes the set-up and gives the results.
      - every signal net is routed, the detailed router reports no DRC
        violation, and the worst setup and hold slack are zero or more at both
        WC and BC
+   * - unit netlist unchanged since release 1.1, instead of a new layout
+     - ``make eqy_release EQY_TOP=<unit>``
+     - eqy proves every partition of the default build equal to that of
+       ``EQY_GOLD`` within ``EQY_TIMEOUT`` seconds, and the ports and the
+       connections of every RAM wrapper are the same
    * - RAM wrappers on macros
      - ``make pnr_rams``
      - the macro-mapped wrappers read back exactly what plain arrays of the

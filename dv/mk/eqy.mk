@@ -5,7 +5,7 @@ EQY_GOLD ?= c0cf784
 EQY_PARAMS ?=
 EQY_JOBS ?= 3
 EQY_DEPTH ?= 5
-EQY_TIMEOUT ?= 1500
+EQY_TIMEOUT ?= 5400
 
 # Give a reduced build a folder of its own, named after its values
 EQY_BUILD_NAME := $(shell printf '%s' "$(EQY_PARAMS)" | sed 's/[A-Z_]*://g' | tr -c 'A-Za-z0-9' '_' | sed 's/__*/_/g; s/_$$//')

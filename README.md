@@ -112,6 +112,7 @@ targets run outside CI. Builds are written as LANES-NM-GF_PMAX.
 | `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, which prints the cells of a layout build |
 | `make pnr_report` | reads the reports of a layout again |
 | `make pnr_rams` | the RAM wrappers tiled from ASAP7 macros against plain arrays |
+| `make eqy_release EQY_TOP=<unit>` | proves a unit's netlist equal to that of release 1.1 (`EQY_GOLD`), or names the partitions that differ |
 | `make gatesim` | `make gate_reset`, then `make gate_test`, on the netlist of `make synth` |
 | `make gate_reset` | the netlist from X in Icarus, with every control output known after reset |
 | `make gate_test` | one decode and one encode on the netlist in Verilator, compared with `make gate_rtl` |
@@ -137,12 +138,12 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6):
 | APP init, and encode of the default code | 2 symbols per cycle (1,512 in 773 cycles), and 8,616 cycles | at least LANES/4 per cycle | `make test_stage_long` |
 | DMA on a bus without stalls | 0.95 beats per cycle or more each way for all clients, 0.45 or more for one write client with a one-burst buffer | | `make test_dma` |
 | reads outstanding at the AXI port | 8, reached in a combining decode | at most 8, and 8 reachable | `read_limit` in `make test_top` |
-| whole block at 400 MHz, slow corner | 890,912 cells, 112,302 um2, 91,909 flop bits, 12 RAM macros, slack +0.661 ns, longest stage 1.628 ns of logic (`nbl_perm`), on earlier RTL | slack 0 or more | `make synth` |
+| whole block at 400 MHz, slow corner | 894,034 cells, 112,561 um2, 91,910 flop bits, 12 RAM macros, slack +0.673 ns, longest stage 1.629 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
 | one `nbl_vnu` lane | 51,436 cells, 6,298 um2, 3,360 flop bits, slack +0.822 ns | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
-| other units alone, on release 1.0 or earlier RTL | `nbl_cnu` lane 3,921 um2, `nbl_host` 10,539, `nbl_perm` 9,898, `nbl_dma` 6,342, `nbl_ctrl` 2,748, `nbl_code` 2,436, `nbl_symllr` 1,252, `nbl_enc` 857, `nbl_ratemat` 437, `nbl_out` 237, `nbl_app` 45, slack +1.024 ns or more | least area | `make synth SYN_TOP=<unit>` |
+| area by unit inside the block | `nbl_vnu` 44,746 um2 (8 lanes), `nbl_cnu` 29,394 (8 lanes), `nbl_host` 10,519, `nbl_perm` 9,468, `nbl_dma` 6,250, glue 4,242, `nbl_ctrl` 2,760, `nbl_code` 2,382, `nbl_symllr` 1,265, `nbl_enc` 816, `nbl_ratemat` 447, `nbl_out` 230, `nbl_app` 45 | least area | `make synth` |
 | layout of every unit, WC and BC | all pass with 0 DRC and 0 unrouted nets, worst setup +341.0 ps, worst hold +10.0 ps, on release 1.0 RTL (`nbl_cnu` on earlier RTL) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
-| netlist from X | every valid, ready and `irq` output known after reset, on release 1.0 RTL | control outputs known | `make gate_reset` |
-| netlist decode and encode of `g16_z8_r1` | both match the model, 1,941 cycles, the same 32 lines as the RTL, on release 1.0 RTL | jobs as in RTL | `make gate_test` |
+| netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset` |
+| netlist decode and encode of `g16_z8_r1` | both match the model, 1,941 cycles, the same 32 lines as the RTL | jobs as in RTL | `make gate_test` |
 | SRAM | 374,592 bits in 12 RAM wrappers | at most 380,000 bits | `make synth` (`ram_lib` line) |
 | Eb/N0 gap to floating point at FER 1e-2 | 0.043 dB, 0.260 dB with one punctured block column, 0.056 dB with 40 shortened symbols | at most 0.3 dB | `make accuracy`, with `ACC_OPTIONS="--punct 1"` or `"--short 40"` |
 | replay of 200 frames at 3.5 dB | all bit-exact with the model, FER 0.68 for both, no undetected error | bit-exact on every frame | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` |
@@ -218,12 +219,11 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - `nbl_vnu`, `nbl_cnu` and `nbl_perm` are not laid out at GF_PMAX 8, because they are past what a 24 GB machine routes.
 - With one punctured block column of `g256_r56` the fixed point is 0.338 dB from floating point, a miss of 0.038 dB.
 - The gate-level checks of the GF(256) build run at LANES 2, because the full netlist outgrows a 24 GB machine in Icarus and Verilator.
-- The default build's `make gate_test` has not run with the three-step netlist build, because no default netlist was made since.
 - The two-pipeline and GF(256) builds hold 694,752 and 788,312 bits of SRAM, above the 380,000 bits of the requirements, which apply to the default build.
 - Coverage counts the top-level runs only, at GF(256) the 7 runs of `make test_top256_ci`. Unit tests and the long GF(256) runs are not merged.
 - CI leaves out the tests of `make test_long` to keep its 2-core time. Each passes under its own target.
 - The 2-core CI time was measured with 9 GB in swap, and not again after two unit builds joined `make test`.
-- No equivalence check compares the default netlist with release 1.1. The GF(256) stages change its mapping, and lane slack moved up to 27 ps.
+- The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
 - The longest stages of the default and two-pipeline blocks (`nbl_perm`, and `nbl_vnu` at PIPES = 2) exceed the budget of about 1.6 ns, with positive slack.
 - The host proof at PIPES = 2 uses a job table of 4, not 8, because a proof at 8 did not close in 20 minutes.
@@ -240,7 +240,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - `nbl_perm` keeps separate read and write paths, because sharing them (5,653 against 9,898 um2) needs an odd lane latency.
 - `nbl_host` stores the block-row field of every slot entry. Dropping it would save storage, and has not been built.
 - Flops dominate the area, with about 92,000 flop bits in the default block.
-- `nbl_ratemat` and `nbl_ctrl` synthesized alone were measured before their later refactoring. Their figures inside the block are current.
+- The design chapter's figures of units synthesized alone predate later RTL changes, because only the whole block was synthesized again. The figures inside the block are current.
 - The `nbl_cnu` layout ran at an unrecorded commit before the code-slot, DMA and width changes, and not on release 1.0 RTL.
 - Only one decode and one encode of the smallest code run at gate level.
 - With one punctured block column the default code is 0.260 dB from floating point, 0.04 dB inside the target. A model option reaching 0.12 dB needs RTL changes.
