@@ -278,18 +278,113 @@ Synthesis of the two-pipeline build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth SYN_PIPES=2`` synthesizes the whole block with two pipelines.
-On the RTL of 5fa41d6 it gave 1,671,556 cells, 208,808 um2 of standard
-cells, 164,732 flop bits and 23 RAM macros holding 694,752 bits, and a worst
-setup slack of +0.637 ns at 400 MHz at the slow corner. The longest stages
-hold 1.660 ns of logic in ``nbl_perm`` and 1.619 ns in ``nbl_vnu``. ``make
-synth`` of the one-pipeline build of the same RTL gave 896,738 cells,
-112,839 um2, 91,909 flop bits, 12 RAM macros holding 374,592 bits and
-+0.662 ns, with 1.618 ns of logic in ``nbl_vnu`` and 1.616 ns in
-``nbl_perm``, against 901,616 cells and 113,219 um2 on the release RTL. The run
-merges the lanes of both cores into one module before mapping
-(``syn/dedup.tcl``) and took 49 minutes for Yosys. The register stages of
-the channel vectors and the output rows are in the glue of ``nbl_top``,
-which holds 8,854 um2 with the glue of both cores.
+On the RTL of 08069df it gives 1,665,746 cells, 208,688 um2 of standard
+cells, 164,733 flop bits and 23 RAM macros holding 694,752 bits, and a worst
+setup slack of +0.730 ns at 400 MHz at the slow corner, in ``nbl_vnu``. The
+longest stages hold 1.560 ns of logic in ``nbl_vnu`` and 1.530 ns in
+``nbl_perm``. The run took 31 minutes for Yosys at 2.9 GB and 46 minutes in
+all. The table gives each unit inside the block, both cores and every lane
+counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit in ``nbl_top``
+     - cells
+     - area (um2)
+     - flop bits
+     - logic (ns)
+     - slack (ns)
+   * - ``nbl_vnu``, 16 lanes
+     - 730,096
+     - 90,097
+     - 55,440
+     - 1.560
+     - 0.730
+   * - ``nbl_cnu``, 16 lanes
+     - 449,456
+     - 58,519
+     - 56,400
+     - 0.982
+     - 1.302
+   * - ``nbl_perm``, 2
+     - 168,192
+     - 19,093
+     - 10,726
+     - 1.530
+     - 0.749
+   * - ``nbl_host``
+     - 103,351
+     - 12,639
+     - 12,187
+     - 1.092
+     - 1.198
+   * - ``nbl_dma``
+     - 47,333
+     - 6,250
+     - 6,632
+     - 0.901
+     - 1.354
+   * - ``nbl_ctrl``, 2
+     - 43,195
+     - 5,522
+     - 5,158
+     - 0.982
+     - 1.288
+   * - ``nbl_code``, 2
+     - 37,913
+     - 4,847
+     - 4,878
+     - 1.344
+     - 0.946
+   * - ``nbl_symllr``
+     - 8,630
+     - 1,269
+     - 1,238
+     - 1.024
+     - 1.288
+   * - ``nbl_enc``
+     - 6,115
+     - 807
+     - 793
+     - 0.892
+     - 1.282
+   * - ``nbl_ratemat``
+     - 3,421
+     - 447
+     - 428
+     - 0.989
+     - 1.277
+   * - ``nbl_out``
+     - 1,724
+     - 240
+     - 268
+     - 0.910
+     - 1.374
+   * - ``nbl_app``, 2
+     - 770
+     - 91
+     - 16
+     - 0.715
+     - 1.524
+   * - glue of both ``nbl_core`` and ``nbl_top``
+     - 65,550
+     - 8,869
+     - 10,569
+     - 0.943
+     - 1.220
+   * - ``nbl_top``
+     - 1,665,746
+     - 208,688
+     - 164,733
+     - 1.560
+     - 0.730
+
+On the RTL of 5fa41d6, before the GF(256) work, the same run gave 1,671,556
+cells, 208,808 um2, 164,732 flop bits and +0.637 ns, with 1.660 ns of logic
+in ``nbl_perm``. The run merges the lanes of both cores into one module
+before mapping (``syn/dedup.tcl``). The register stages of the channel
+vectors and the output rows are in the glue of ``nbl_top``.
 
 Changes in the one-pipeline build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -154,7 +154,8 @@ Build with two decode pipelines (`CFG.PIPES = 2`), default code:
 | figure | result | target | measured by |
 |---|---|---|---|
 | cycles per codeword | 15,251.5 in steady state, model 15,185 | at most 16,000, within 2% of the model | `throughput2` in `make test_top2` |
-| whole block at 400 MHz, slow corner | 1,671,556 cells, 208,808 um2, 164,732 flop bits, 23 RAM macros, slack +0.637 ns, longest stage 1.660 ns of logic (`nbl_perm`), on earlier RTL | slack 0 or more | `make synth SYN_PIPES=2` |
+| whole block at 400 MHz, slow corner | 1,665,746 cells, 208,688 um2, 164,733 flop bits, 23 RAM macros, slack +0.730 ns, longest stage 1.560 ns of logic (`nbl_vnu`) | slack 0 or more | `make synth SYN_PIPES=2` |
+| area by unit inside the block | `nbl_vnu` 90,097 um2 (16 lanes), `nbl_cnu` 58,519 (16 lanes), `nbl_perm` 19,093 (2), `nbl_host` 12,639, glue 8,869, `nbl_dma` 6,250, `nbl_ctrl` 5,522 (2), `nbl_code` 4,847 (2), `nbl_symllr` 1,269, `nbl_enc` 807, `nbl_ratemat` 447, `nbl_out` 240, `nbl_app` 91 (2) | least area | `make synth SYN_PIPES=2` |
 | SRAM | 694,752 bits in 23 RAM wrappers | the 380,000 bits apply to the one-pipeline build | `make synth SYN_PIPES=2` (`ram_lib` line) |
 | top-level tests | 38 of 38 pass | every test passes | `make test_top2` |
 | line and branch coverage of the 38 runs | 97.7% and 96.1% | 90% | `make coverage_top2` |
@@ -225,7 +226,8 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The 2-core CI time was measured with 9 GB in swap, and not again after two unit builds joined `make test`.
 - The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
-- The longest stages of the default and two-pipeline blocks (`nbl_perm`, and `nbl_vnu` at PIPES = 2) exceed the budget of about 1.6 ns, with positive slack.
+- The longest stage of the default block (`nbl_perm`, 1.629 ns of logic) exceeds the budget of about 1.6 ns, with positive slack.
+- The two-pipeline layouts and gate-level checks ran on RTL before the GF(256) work, and its `nbl_host` netlist has changed since, because only the default build was measured again.
 - The host proof at PIPES = 2 uses a job table of 4, not 8, because a proof at 8 did not close in 20 minutes.
 - `progress2slow` proves its bound of 47 cycles for one hold time of 10 cycles only, and its counterexample at 46 was not replayed from reset.
 - The free run 2-8-0 of `make test_host_fv` fails at seed 2 for want of a marked overtake. CI runs seed 1.
