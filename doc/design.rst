@@ -2487,18 +2487,18 @@ load average stayed between 8 and 24, so runtimes are long.
      - passed
    * - ``nbl_vnu`` (one lane)
      - LANES 8, NM 16, GF_PMAX 5, ``SIDE_W`` 12
-     - 0921bdb
+     - 08069df
      - 6
-     - 27,847 + 0
-     - 3,464.0
-     - 40.8 %
-     - +341.0 / +1,324.0
+     - 28,997 + 0
+     - 3,556.2
+     - 40.9 %
+     - +348.6 / +1,306.0
      - 0 / 0
-     - +22.3 / +21.9
+     - +28.2 / +20.5
      - 0
      - 0
-     - 23.9 min
-     - 9.21 GB
+     - 54.6 min
+     - 9.57 GB
      - passed
    * - ``nbl_perm``
      - LANES 4, NM 16, GF_PMAX 5, ``SIDE_W`` 30
@@ -2650,6 +2650,14 @@ load average stayed between 8 and 24, so runtimes are long.
      - 47.0 min
      - 8.75 GB
      - passed
+
+``nbl_vnu`` (one lane) was laid out again on 08069df at the same reduced
+build, because its netlist differs from release 1.1 (section "Units
+unchanged since release 1.1"). It passes with 28,997 cells against 27,847
+on 0921bdb, whose run gave setup +341.0 / +1,324.0 ps and hold
++22.3 / +21.9 ps at WC / BC. The passes of its detailed router ended with
+7,735, 963, 679, 48 and 0 violations, and its run of 54.6 minutes shared
+the machine with a CI run on two cores and a unit build.
 
 ``nbl_host`` of the default build was laid out again on 08069df, whose
 ``nbl_host`` is that of release 1.2 but for the revision in the ``ID``

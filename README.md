@@ -141,7 +141,8 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6):
 | whole block at 400 MHz, slow corner | 894,034 cells, 112,561 um2, 91,910 flop bits, 12 RAM macros, slack +0.673 ns, longest stage 1.629 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
 | one `nbl_vnu` lane | 51,436 cells, 6,298 um2, 3,360 flop bits, slack +0.822 ns | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
 | area by unit inside the block | `nbl_vnu` 44,746 um2 (8 lanes), `nbl_cnu` 29,394 (8 lanes), `nbl_host` 10,519, `nbl_perm` 9,468, `nbl_dma` 6,250, glue 4,242, `nbl_ctrl` 2,760, `nbl_code` 2,382, `nbl_symllr` 1,265, `nbl_enc` 816, `nbl_ratemat` 447, `nbl_out` 230, `nbl_app` 45 | least area | `make synth` |
-| layout of every unit, WC and BC | all pass with 0 DRC and 0 unrouted nets, worst setup +341.0 ps, worst hold +10.0 ps, on release 1.0 RTL (`nbl_cnu` on earlier RTL) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| layout of every unit, WC and BC | all pass with 0 DRC and 0 unrouted nets, worst setup +348.6 ps (`nbl_vnu`), worst hold +10.0 ps; `nbl_host` and `nbl_vnu` on the present RTL, the others on release 1.0 RTL (`nbl_cnu` on earlier RTL) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| default-build netlists of the other ten laid-out units | equal to release 1.1, every partition proved | equal, or laid out again | `make eqy_release EQY_TOP=<unit>` |
 | netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset` |
 | netlist decode and encode of `g16_z8_r1` | both match the model, 1,941 cycles, the same 32 lines as the RTL | jobs as in RTL | `make gate_test` |
 | SRAM | 374,592 bits in 12 RAM wrappers | at most 380,000 bits | `make synth` (`ram_lib` line) |
