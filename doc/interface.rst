@@ -143,7 +143,7 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4E424C11
+     - 0x4E424C12
      - block identifier and revision
    * - 0x004
      - ``CONFIG``
@@ -276,9 +276,10 @@ Register fields
 ~~~~~~~~~~~~~~~
 
 ``ID`` gives the block and its revision. The block described here is
-release 1.1, so ``ID`` reads 0x4E424C11 (``MAJOR`` 1, ``MINOR`` 1) in
-every build, and the ``PIPES`` register tells the builds apart. Release 1.0
-reads 0x4E424C10, and the pre-releases read 0x4E424C01, revision 0.1. Software should check ``BLOCK``
+release 1.2, so ``ID`` reads 0x4E424C12 (``MAJOR`` 1, ``MINOR`` 2) in
+every build, and the ``PIPES`` and ``BUILD`` registers tell the builds apart.
+Release 1.1 reads 0x4E424C11, release 1.0 reads 0x4E424C10, and the
+pre-releases read 0x4E424C01, revision 0.1. Software should check ``BLOCK``
 and ``MAJOR`` and accept any ``MINOR``.
 
 .. list-table::

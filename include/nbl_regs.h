@@ -33,7 +33,7 @@
 #define NBL_PIPES 0x070u
 #define NBL_BUILD 0x074u
 
-#define NBL_ID_VALUE 0x4E424C11u
+#define NBL_ID_VALUE 0x4E424C12u
 
 /* ID */
 #define NBL_ID_BLOCK(v) (((v) >> 8) & 0xFFFFFFu)

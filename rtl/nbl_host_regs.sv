@@ -106,7 +106,7 @@ module nbl_host_regs #(
   localparam logic [WORD_W-1:0] REG_PIPES = WORD_W'('h01C);
   localparam logic [WORD_W-1:0] REG_BUILD = WORD_W'('h01D);
 
-  localparam logic [REG_W-1:0] ID_VALUE = REG_W'('h4E42_4C11);
+  localparam logic [REG_W-1:0] ID_VALUE = REG_W'('h4E42_4C12);
   localparam logic [RING_W-1:0] RING_SIZE_MIN = RING_W'(2);
 
   // Interrupt and error bits

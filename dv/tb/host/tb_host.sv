@@ -1164,11 +1164,11 @@ module tb_host #(
     do @(posedge clk); while (!(ar_valid && lite_rsp.ar_ready));
     ar_valid <= 1'b0;
     do @(posedge clk); while (!lite_rsp.r_valid);
-    check(lite_rsp.r.data == 32'h4E42_4C11 && lite_rsp.r.resp == AXI_RESP_OKAY,
+    check(lite_rsp.r.data == 32'h4E42_4C12 && lite_rsp.r.resp == AXI_RESP_OKAY,
           "first read after reset");
     r_ready <= 1'b0;
 
-    expect_reg(ID, 32'h4E42_4C11);
+    expect_reg(ID, 32'h4E42_4C12);
     expect_reg(CONFIG, {8'(JOBS), 4'(BUILT_SLOTS), 4'(PMAX), 8'(NM), 8'(LANES)});
     expect_reg(SLOT_ENTRIES_REG, SLOT_ENTRIES);
     expect_reg(PIPES_REG, PIPES);

@@ -12,7 +12,7 @@ package tb_top_pkg;
   localparam int unsigned GUARD = 16;
 
   // Field values
-  localparam logic [31:0] ID_VALUE = 32'h4E42_4C11;
+  localparam logic [31:0] ID_VALUE = 32'h4E42_4C12;
   localparam int unsigned DECODE = 0;
   localparam int unsigned ENCODE = 1;
   localparam int unsigned OK = 0;

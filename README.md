@@ -27,9 +27,9 @@ flow. Two builds extend it, one with a second decode pipeline
 
 ## Status
 
-This is release 1.1, and the `ID` register reads 0x4E424C11. The release
-holds the default build and the build with two decode pipelines. The GF(256)
-build is the feature of release 1.2, which is not yet named.
+This is release 1.2, and the `ID` register reads 0x4E424C12. The release
+holds the default build, the build with two decode pipelines and the GF(256)
+build.
 
 ## Features
 
