@@ -250,6 +250,11 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - RO
      - 0
      - state and result of the last commit
+   * - 0x058
+     - ``CODE_STEP``
+     - RW
+     - 0
+     - step exponent of a cyclic shadow table (builds with MLGD = 1 only)
    * - 0x05C
      - ``SLOT_ENTRIES``
      - RO
@@ -405,6 +410,11 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 29:24
      - ``COLS``
      - number of block columns
+   * -
+     - 30
+     - ``CYCLIC``
+     - the table holds a cyclic code, and bits 23:8 hold n and k (section
+       Cyclic codes). Every build holds this bit
    * - ``SLOT_GEOM[s]``
      - 31
      - ``VALID``
@@ -448,7 +458,8 @@ and ``MAJOR`` and accept any ``MINOR``.
    * - ``CODE_DATA``
      - 5:0
      - ``SHIFT``
-     - circulant shift s
+     - circulant shift s. In a build with MLGD = 1 the field is bits 7:0,
+       so a shift of 64 or more is refused with reason RANGE
    * -
      - 15:8
      - ``EXPONENT``
@@ -464,6 +475,10 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 26:24
      - ``ROW``
      - block row
+   * - ``CODE_STEP``
+     - 7:0
+     - ``STEP``
+     - step exponent s of a cyclic table (section Cyclic codes)
    * - ``CODE_COMMIT``
      - 1:0
      - ``SLOT``
@@ -501,7 +516,7 @@ A refused write changes nothing and is answered with SLVERR.
    * - ``SQ_TAIL``, ``CQ_HEAD``
      - the value is not below the ring's SIZE
    * - ``CODE_GEOM``, ``CODE_ENTRIES``, ``CODE_INDEX``, ``CODE_DATA``,
-       ``CODE_COMMIT``
+       ``CODE_STEP``, ``CODE_COMMIT``
      - ``LOAD_STATUS`` is BUSY
    * - ``CODE_INDEX``
      - the value is above ``SLOT_ENTRIES`` - 1 (95 in the default build)
@@ -747,7 +762,9 @@ data and completes in order with BAD_CODE. The checks are:
      - ``op`` is neither 0 nor 1
    * - all
      - punct_cols x Z + short_syms is above K, or short_syms equals or
-       exceeds K
+       exceeds K (K is k on a cyclic slot)
+   * - all, on a cyclic slot
+     - ``punct_cols`` is not 0, because a cyclic code has no block columns
    * - DECODE
      - ``max_iter`` is 0
    * - DECODE
@@ -866,6 +883,166 @@ is never named by a job that passed validation, so reason 1 never hides
 reason 14. Reasons 2 to 8 concern the geometry. Reasons 9 to 12 are checked entry by entry in table order, and the
 first failing entry is reported in ``LOAD_STATUS.INDEX`` with the first of
 its reasons. Reason 13 reports the block row in ``LOAD_STATUS.INDEX``.
+
+Cyclic codes
+~~~~~~~~~~~~
+
+A build with MLGD = 1 (``BUILD.MLGD`` reads 1) also takes cyclic codes,
+which it decodes by majority logic as "Decoding algorithm" defines (section
+"Majority-logic decoding"). A cyclic code of length n over GF(2^p) is given
+by the first row of its n x n parity-check matrix H. That row holds rho
+nonzero entries, the taps, and tap t sits in column c_t with the entry
+alpha^(e_t). Row i holds alpha^((e_t + i x s) mod (q - 1)) in column
+(c_t + i) mod n for every tap, so each row is the row above, shifted by one
+column and multiplied by alpha^s, where s is the step. A step of 0 gives a
+circulant, and a step of 1 with e_t = c_t gives the q-ary Euclidean-geometry
+codes. H is rank deficient, so you give the dimension k with the taps.
+
+The codeword is systematic, with parity at positions 0 to n - k - 1 and
+information at positions n - k to n - 1. The encoder divides by the
+generator polynomial g(x) = x^(n-k) + g_(n-k-1) x^(n-k-1) + ... + g_1 x + g_0.
+g(x) is monic, so you load only g_0 to g_(n-k-1). The block does not check
+that g(x) divides x^n - 1 or that it generates the code of H. That is your
+responsibility, and a wrong g(x) encodes words that are not codewords of H.
+
+You load a cyclic code through the registers of a QC code:
+
+1. Write ``CODE_GEOM`` with ``CYCLIC`` = 1, p, n and k. Write rho to
+   ``CODE_ENTRIES`` and s to ``CODE_STEP``.
+2. Write 0 to ``CODE_INDEX``, then write the rho taps, tap 0 first, and
+   after them g_0 to g_(n-k-1) to ``CODE_DATA``.
+3. Write the slot number to ``CODE_COMMIT`` and read ``LOAD_STATUS`` until
+   its state is OK or BAD_CODE.
+
+Entry t of the table is tap t, and entry rho + i is the coefficient g_i, so a
+cyclic table takes rho + (n - k) entries of the slot. The (255, 175) code of
+rho = 16 fills the 96 entries exactly (16 taps and 80 coefficients).
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - description
+   * - ``CODE_GEOM``
+     - 3:0
+     - ``P``
+     - field exponent p, as for a QC table
+   * -
+     - 15:8
+     - ``N``
+     - code length n
+   * -
+     - 23:16
+     - ``K``
+     - dimension k
+   * -
+     - 30
+     - ``CYCLIC``
+     - 1
+   * - ``CODE_ENTRIES``
+     - 6:0
+     - ``COUNT``
+     - rho, the number of taps
+   * - ``CODE_STEP``
+     - 7:0
+     - ``STEP``
+     - step s
+   * - ``CODE_DATA``, entries 0 to rho - 1 (taps)
+     - 7:0
+     - ``POSITION``
+     - column c_t of tap t in row 0
+   * -
+     - 15:8
+     - ``EXPONENT``
+     - exponent e_t of tap t
+   * - ``CODE_DATA``, entries rho to rho + n - k - 1 (coefficients)
+     - 15:8
+     - ``EXPONENT``
+     - g_i is alpha^e, where e is this field. Ignored when ``ZERO`` is 1
+   * -
+     - 16
+     - ``ZERO``
+     - g_i is 0
+
+The commit of a cyclic table reads no other bit, and you should write the
+other bits as 0. The shadow table keeps every entry in the same bits
+whatever the kind of table, so ``CODE_DATA`` reads back as it does for a QC
+entry. In a build with MLGD = 1, ``CODE_GEOM`` holds all of ``N`` and ``K``,
+and the commit of a QC table still reads Z from bits 13:8 and rows from bits
+19:16. ``POSITION`` shares bits 7:0 with ``SHIFT``. Below GF_PMAX 8 a write
+that sets bit 6 or 7 stores 63 in bits 5:0, which reads back as 63 and which
+the commit refuses with reason RANGE, because n and Z are at most 63 there.
+``ZERO`` is held in the storage bit of ``COLUMN`` bit 0.
+
+A build with MLGD = 0 holds ``CODE_GEOM.CYCLIC`` only so that its commit can
+refuse a cyclic table. ``CODE_STEP`` is not in its register map, so an
+access to 0x058 reads 0 and is answered with SLVERR. Such a build keeps the
+behaviour of release 1.0 bit for bit on every QC table and on every register
+access that writes ``CYCLIC`` as 0, apart from the revision in ``ID`` and
+the registers that later releases added.
+
+The commit of a cyclic table samples ``SQ_TAIL``, waits for the fetch point
+and refuses a slot that a job in the job table names (SLOT_IN_USE), exactly
+as for a QC table, whatever kind of code the slot holds. It then checks the
+table and, if the table passes, copies it into the slot and makes it the
+active code in one step. A cyclic code has no edge orders to prepare, so
+``LOAD_STATUS`` reads OK when the copy ends. A refused commit leaves the
+slot with its old code, QC or cyclic, and its jobs see no change.
+``SLOT_GEOM[s]`` of a cyclic slot reads ``VALID`` = 1, ``CYCLIC`` = 1 and
+``P``, ``N`` and ``K`` as committed, in the bits of ``CODE_GEOM``, and 0 in
+every other bit. It does not show rho or s.
+
+A cyclic table is checked in the order of the table below, after reasons 14
+and 1, which come first as for a QC table. ``REASON`` has four bits and
+reasons 1 to 14 are taken, so each check of a cyclic table reports the
+reason of the QC check of the same kind, and reason 15 is the one new
+reason. The geometry is checked first. Then the entries are checked in table
+order, and the first failing entry is reported in ``LOAD_STATUS.INDEX`` with
+the first of its reasons. Reasons 7, 8, 10, 12 and 13 never refuse a cyclic
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - name
+     - a cyclic table is refused when
+   * - 15
+     - CYCLIC
+     - the build has MLGD = 0. No other check runs
+   * - 2
+     - FIELD
+     - p is below 4 or above GF_PMAX, as for a QC table
+   * - 5
+     - LENGTH
+     - n is above 2^GF_PMAX - 1 (63 in ``CFG_ML``, 255 in
+       ``CFG_GF256_ML``)
+   * - 4
+     - SHAPE
+     - k is 0, or k is n or more
+   * - 6
+     - ENTRIES
+     - rho is 0 or above 16, or rho + (n - k) is above ``SLOT_ENTRIES`` (96
+       in a full build)
+   * - 3
+     - CIRCULANT
+     - s is q - 1 or more, or n x s is not a multiple of q - 1, so row n
+       would not be row 0 again
+   * - 9
+     - RANGE
+     - a tap has a position of n or more or an exponent of q - 1 or more,
+       or a coefficient with ``ZERO`` = 0 has an exponent of q - 1 or more
+   * - 11
+     - DUPLICATE
+     - a tap has the position of an earlier tap
+
+A step s of q - 1 or more is refused rather than taken modulo q - 1, because
+the same code has a step below q - 1 and the row exponent then stays a
+single addition with one conditional subtraction. Reason 15 is checked
+before the others so that a build with MLGD = 0 carries none of the cyclic
+checks.
 
 Errors
 ------
