@@ -60,7 +60,7 @@ The top module is ``nbl_top``. Every port belongs to the clock ``clk``.
    * - ``CFG``
      - ``nbl_pkg::CFG_DEFAULT``
      - configuration struct ``nbl_pkg::cfg_t`` (LANES, NM, GF_PMAX, SLOTS,
-       SLOT_ENTRIES and the bus widths)
+       SLOT_ENTRIES, PIPES, MLGD and the bus widths)
    * - ``lite_req_t``, ``lite_rsp_t``
      - ``nbl_pkg::lite_req_t``, ``nbl_pkg::lite_rsp_t``
      - AXI4-Lite structs, 12-bit address and 32-bit data
@@ -79,6 +79,12 @@ slot field of descriptors and registers keeps its width in every build, and
 what such a build cannot hold is refused as described under Code loading and
 Validation and status. The field order of the structs is given in the shared
 package ``nbl_pkg``.
+
+A build with MLGD = 1 also decodes and encodes cyclic codes (section Cyclic
+codes). Its builds are ``CFG_ML`` (LANES = 8, NM = 16, GF_PMAX = 6,
+PIPES = 1, MLGD = 1) and ``CFG_GF256_ML`` (the GF(256) build with
+MLGD = 1). MLGD = 1 is not offered with two decode pipelines, and every other
+build has MLGD = 0.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -126,6 +132,20 @@ the block has left reset.
 Reset empties the job table and both rings, invalidates every code slot,
 clears the shadow table and returns every register to the reset value given
 below.
+
+The block has one clock domain, ``clk``, in every build, so a reset of that
+domain alone is the reset described above, with the reset of its AXI4 and
+AXI4-Lite peers. In a build with MLGD = 1 the Min-max core, the
+majority-logic engine and the code-slot storage each run on a gated branch
+of ``clk``. A branch is part of the same domain and has no reset of its own,
+so nothing resets one engine alone, and no register does. ``rst_n`` reaches
+the flops of every branch asynchronously, whether its clock runs or not. It
+closes every gate, and every branch is in its reset state when the block
+leaves reset. A decode or encode in progress on any engine is lost with the
+job table and produces no completion record. An access in the first cycle
+after the block leaves reset, and a first job or commit on any kind of slot,
+are served as in a build without the mode. The gate of the unit they need
+opens by itself, with no action of yours.
 
 Registers
 ---------
@@ -275,7 +295,8 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - ``BUILD``
      - RO
      - build
-     - lanes, NM, largest field and decode pipelines of the build
+     - lanes, NM, largest field, decode pipelines and majority-logic mode of
+       the build
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -324,7 +345,8 @@ and ``MAJOR`` and accept any ``MINOR``.
    * -
      - 31:24
      - ``JOBS``
-     - depth of the job table (4, or 8 with two decode pipelines)
+     - depth of the job table (4, or 8 with two decode pipelines or with
+       MLGD = 1)
    * - ``CTRL``
      - 0
      - ``ENABLE``
@@ -446,6 +468,11 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 23:20
      - ``PIPES``
      - number of decode pipelines, as in ``PIPES``
+   * -
+     - 24
+     - ``MLGD``
+     - 1 when the build takes cyclic codes and decodes them by majority
+       logic, 0 otherwise
    * - ``CODE_ENTRIES``
      - 6:0
      - ``COUNT``
@@ -583,6 +610,30 @@ apply to both operations, and zero means the full mother codeword. A DECODE
 and an ENCODE with the same slot, ``punct_cols`` and ``short_syms`` agree on
 which symbols are transmitted.
 
+On a cyclic slot the fields apply with the sizes of the cyclic code:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - on a cyclic slot
+   * - ``op``
+     - a DECODE runs on the majority-logic engine, an ENCODE divides by g(x)
+   * - ``max_iter``
+     - the largest number of vote passes, 1 to 255
+   * - ``et``
+     - 1 ends the decode at the first syndrome pass that finds every check
+       satisfied
+   * - ``combine``, ``harq_addr``
+     - as on a QC slot. The HARQ buffer holds n symbols
+   * - ``punct_cols``
+     - must be 0, otherwise the job completes with BAD_CODE
+   * - ``short_syms``
+     - the number of shortened information symbols, the last ones
+       (positions n - short_syms to n - 1), below k
+   * - ``in_addr``, ``out_addr``
+     - as on a QC slot, in the layouts of section Memory buffers
+
 Completion records
 ------------------
 
@@ -619,6 +670,12 @@ A completion record is 16 bytes (``nbl_pkg::cpl_t``).
 For a DECODE that ends OK or MAX_ITER, ``iterations`` and ``changed`` follow
 "Decoding algorithm" (section "Syndrome, flips and termination"). For an
 ENCODE, and for every job that ends AXI_ERR or BAD_CODE, both are 0.
+
+For a DECODE on a cyclic slot they follow section "Majority-logic decoding"
+of the same chapter. ``iterations`` is the number of vote passes run, so it
+is 0 when ``et`` is 1 and the channel decisions already satisfy every check.
+``changed`` is the number of information symbols that are not shortened
+whose output differs from their channel decision, as on a QC slot.
 
 Rings
 -----
@@ -686,6 +743,17 @@ writes to the buffers of different jobs is free. Completion records keep the
 order of the submission ring, so a record still tells you that the job's
 buffers are in memory. Results never depend on the number of pipelines.
 
+A build with MLGD = 1 decodes a job on a QC slot and a job on a cyclic slot
+at once, on the Min-max core and on the majority-logic engine. Two cyclic
+decodes never run at once. Output buffers are written in the order in which
+the decodes finish, so a cyclic decode that finishes before an older QC
+decode has its output written first, and the order of the writes to the
+buffers of different jobs is free as above. Completion records keep the
+order of the submission ring, one record per job, and every record sets
+``INT_STATUS.COMPLETION`` as in every build. An ENCODE runs on the encoder
+whatever the kind of its slot. Results never depend on which jobs run at
+once.
+
 Memory buffers
 ~~~~~~~~~~~~~~
 
@@ -696,6 +764,16 @@ are those with index below punct_cols x Z, and shortened symbols those with
 index from K - short_syms to K - 1. The *transmitted* symbols are all other
 symbols, and there are T = N - punct_cols x Z - short_syms of them. Every
 buffer lists its symbols in increasing index order.
+
+On a cyclic slot, N = n and K = k, and the index of a symbol is its position
+in the codeword. The information symbols are the last k, index n - k to
+n - 1, and the shortened symbols are those with index n - short_syms to
+n - 1. No symbol is punctured, so T = n - short_syms. The table below holds
+with these values: the LLR buffer holds the n - short_syms transmitted
+symbols, parity first, the output and information buffers hold the
+k - short_syms information symbols that are not shortened (index n - k to
+n - short_syms - 1), and the codeword buffer holds the n - k parity symbols
+followed by those information symbols.
 
 .. list-table::
    :header-rows: 1
@@ -1142,6 +1220,44 @@ Requests that meet
    * - job k reads a buffer that an earlier job writes
      - undefined unless you waited for the earlier completion (HARQ
        excepted, see Buffer ordering between jobs)
+   * - commit into a cyclic slot while a job on that slot is queued, in
+       the job table or not yet fetched
+     - as for a QC slot: ``LOAD_STATUS`` reads BUSY until the job is
+       fetched and then BAD_CODE (SLOT_IN_USE), and the job decodes or
+       encodes with the old code
+   * - commit into slot s while a cyclic decode or encode on another slot
+       runs
+     - the commit succeeds when its checks pass. The running job is not
+       affected, because an engine reads the code of its own slot, which
+       no commit can change while the job is queued
+   * - commit of a QC table into a cyclic slot, or of a cyclic table into a
+       QC slot, with no job on the slot
+     - the slot changes kind at the switch. Descriptors after the sampled
+       index are checked against the new code, with its kind
+   * - a cyclic decode and a Min-max decode finish in the same cycle
+     - both outputs are written, in an order that is free. The completion
+       records keep job order
+   * - a cyclic decode is staged while the majority-logic engine holds the
+       previous cyclic decode or its output is being written
+     - the staged decode waits for the engine. Jobs behind it wait for the
+       staging RAM, so a QC decode behind it does not pass it even when the
+       Min-max core is free
+   * - a QC decode is staged while only the majority-logic engine is busy,
+       or a cyclic decode while only the Min-max core is busy
+     - the staged decode starts at once on its own engine
+   * - SLVERR or DECERR in the middle of the LLR fetch of a cyclic decode,
+       with other jobs queued
+     - as on a QC slot: the job completes with AXI_ERR in order and takes
+       no engine, and the jobs behind it complete as usual
+   * - SLVERR or DECERR on the output write of a cyclic decode while a QC
+       decode runs
+     - the cyclic job completes with AXI_ERR. The QC decode and the jobs
+       queued behind it are not affected
+   * - an ENCODE on a cyclic slot while a cyclic decode runs
+     - both run at once, on the encoder and on the majority-logic engine
+   * - a cyclic decode finishes while the completion ring is full
+     - its output is written and the engine takes its next decode. Only
+       the record waits until you free an entry
 
 Keeping a commit moving
 ~~~~~~~~~~~~~~~~~~~~~~~
