@@ -76,6 +76,12 @@ Units
    * - ``nbl_cnu``
      - check-node unit with trellis, minimum basis and check state, one per
        lane
+   * - ``nbl_mlgd``
+     - majority-logic engine for cyclic codes, in builds with MLGD = 1
+       (section "Majority-logic build")
+   * - ``nbl_clock_gate``
+     - clock-gate wrapper of the core, ``nbl_mlgd`` and the slot tables in
+       builds with MLGD = 1
 
 Job pipeline
 ------------
@@ -129,6 +135,10 @@ job k+1 ends. The finished decode then waits in the job table until
 finishing is handled. ``nbl_out`` works on one output at a time from its row
 reads to that response, so an error response of the write client always
 belongs to the output being written.
+
+In a build with MLGD = 1 a decode on a cyclic slot executes on ``nbl_mlgd``
+instead of a core, and its init takes the staged bit LLRs without forming
+channel vectors (section "Majority-logic build").
 
 A job that fails takes one abort path wherever it is. The DMA client of the
 failed transfer stops two cycles after the error response and shows the error
@@ -685,6 +695,668 @@ Memories
 The code envelope is that of the default build at every field: at most 1,512
 symbols, 96 circulants, 256 check rows and 5,760 edges. The 380,000-bit limit
 applies to the default build.
+
+Majority-logic build
+--------------------
+
+A build with ``CFG.MLGD = 1`` also decodes cyclic codes, by majority logic,
+on an engine of its own, ``nbl_mlgd``, beside the Min-max core. A DECODE on a
+cyclic slot goes to ``nbl_mlgd`` and a DECODE on a QC slot goes to the core,
+and the two run at once. The encoder gains a generator-polynomial mode for
+cyclic slots. The core, ``nbl_mlgd``, the slot storage and the shadow table
+each run behind a clock gate, so a cyclic decode clocks neither the core nor
+the slot tables. The decoding rules are those of "Decoding algorithm"
+(section "Majority-logic decoding"). The slot format, the commit checks and
+the buffers of a cyclic code are given in the interface chapter (section
+"Cyclic codes").
+
+.. code-block:: text
+
+   staging RAM --> init read --+--> nbl_symllr --> Min-max core (gated) --+
+                               +--> nbl_mlgd (gated) ---------------------+--> nbl_out
+   slot storage (gated writes) --> code port, ML port (taps), encoder port (taps, g(x))
+
+Configuration
+~~~~~~~~~~~~~
+
+``nbl_pkg::cfg_t`` gains the field ``MLGD`` (0 or 1). ``CFG_DEFAULT`` and
+``CFG_GF256`` have MLGD = 0, which is the default. Two builds have
+MLGD = 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - LANES
+     - NM
+     - GF_PMAX
+     - PIPES
+     - MLGD
+     - compile
+   * - ``CFG_ML``
+     - 8
+     - 16
+     - 6
+     - 1
+     - 1
+     - without the define, as the default build
+   * - ``CFG_GF256_ML``
+     - 8
+     - 24
+     - 8
+     - 1
+     - 1
+     - ``NBL_GF_PMAX`` = 8, as the GF(256) build
+
+``nbl_top`` stops elaboration with an error when MLGD is above 1, and when
+MLGD = 1 comes with PIPES = 2, because that build has never been synthesized
+or timed. The job table holds at least PIPES + MLGD + 3 jobs (one being
+fetched, one in stage, one in each engine, and finished jobs that wait for an
+older one), rounded up to a power of two because its pointers wrap by their
+extra bit. Both builds therefore hold 8 jobs, and ``CONFIG.JOBS`` reads 8.
+
+A build with MLGD = 0 generates none of the logic of this section except the
+``CODE_GEOM.CYCLIC`` bit of the shadow geometry and its compare at the
+commit, which the interface needs to refuse a cyclic table. That costs one
+flop bit and a compare in ``nbl_host``, so the netlist of the default build
+is not exactly that of release 1.0, and ``make synth`` of the default build
+must show that its figures hold. The fields that ``geom_t`` and ``job_t``
+gain are constant 0 in such a build, and synthesis removes them. Its core
+runs on ``clk`` without a gate, as in the release.
+
+Engine
+~~~~~~
+
+``nbl_mlgd`` holds the state of one cyclic decode in five arrays. A decode
+is an init, then iterations of a syndrome pass and a vote pass, and a last
+syndrome pass, as "Majority-logic decoding" defines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - contents
+     - form
+     - read
+     - written
+   * - decisions
+     - z_j of every symbol
+     - power order, p bits
+     - by the syndrome pass at up to 16 addresses a cycle, and by the output
+       at LANES addresses a cycle
+     - by the init, and by the vote pass where a decision changes
+   * - channel decisions
+     - the decision of every symbol after the init
+     - polynomial form, p bits
+     - by the output
+     - by the init
+   * - syndromes
+     - S_i of every check
+     - power order, p bits
+     - by the vote pass at up to 16 addresses a cycle
+     - by the syndrome pass
+   * - lists
+     - ML_NM (symbol, deficit) pairs of every symbol, the decision at
+       deficit 0
+     - symbols in polynomial form, unsigned deficits, words of four symbols
+     - by the vote pass, once per symbol and pass, in address order
+     - by the init, and by the vote pass once per symbol and pass
+   * - taps
+     - c_t, e_t, the first check of the vote pass and its exponent
+     - registers
+     - in every cycle of a pass
+     - by the tap load and the first syndrome pass
+
+Both passes take F = min(floor(16/rho), 4) checks or symbols a cycle, from
+a table of 16 entries indexed by rho, because the RTL has no divide on
+signals. F is 4, 2 and 1 at rho = 4, 8 and 16, so a pass of those codes
+handles 16 edges a cycle. F is held at 4 below rho = 4. A symbol of the vote
+pass reads and writes its whole list (44 bits at CFG_ML, 52 at
+CFG_GF256_ML), and four symbols a cycle is what one word of the list RAM of
+CFG_GF256_ML delivers (64 words of 208 bits on four register-file macros).
+Sixteen would take thirteen macros, and at CFG_ML a window of 16 lists over
+flops would need a read and write network larger than the whole area budget
+of the engine. No reference code has rho below 4, and for every rho of 4 or
+more F equals floor(16/rho).
+
+Decisions, channel decisions and syndromes are addressed, not shifted. Each
+read selects its entry by address, and a write changes only the entries that
+it writes, so a stored value toggles only when it changes. Arrays of 4,096
+bits or fewer are flops, larger ones sit behind ``nbl_ram_2p``. At CFG_ML
+every array is flops. At CFG_GF256_ML the lists are a RAM and the other
+arrays are flops.
+
+Row i of tap t has the exponent e_t + i x s modulo q - 1. Each tap has a
+row-exponent register that the syndrome pass starts at e_t and advances by
+F x s a cycle, and lane f of a cycle adds f x s from four offsets made at the
+tap load. A product h x z is then one addition of exponents modulo q - 1 (an
+add and a conditional subtraction) and an antilog table. The rho products of
+a check are summed by XOR, and the syndrome is stored in power order after
+one log table per check.
+
+The vote of check i on symbol j is sigma = z_j + S_i / h. Tap t of symbol j
+meets check (j - c_t) mod n, whose exponent is e_t - c_t x s + j x s, because
+n x s is a multiple of q - 1 in every committed table. Each tap therefore has
+a second register that the vote pass starts at e_t - c_t x s and advances by
+s a symbol. Its start needs a product of two signals, so no multiplier is
+built: the syndrome pass reaches check (n - c_t) mod n of every tap, and the
+tap captures its row exponent there in the first syndrome pass of the job.
+Every vote pass follows a syndrome pass, so the value is always ready. The
+vote takes one exponent subtraction and an antilog table, and z_j comes in
+polynomial form from the decision entry of the list. The votes are compared
+with the listed symbols in polynomial form, so the vote pass needs no log
+table per edge. A decision that changes is converted to power order once, on
+its way to the decisions array.
+
+The vote stages take the rho votes of a symbol together. They compare every
+vote with the listed symbols, count the votes for each entry, for the
+decision and for symbols not in the list, and then update the list once, in
+two stages at rho = 16. This needs the rules of "Majority-logic decoding" to
+give the same list for every order of the votes of one symbol. A rule that
+depends on that order would make the update a chain of rho steps, about four
+stages more at rho = 16, and the fill of a pass would exceed 8 cycles. The
+two chapters must agree on this point before the RTL is written.
+
+The lists are read and written once per symbol and vote pass, in address
+order, a word of four symbols at a time. At F = 3 a word holds symbols of two
+cycles, so the read side keeps two words and the write side assembles one.
+A list is written back before its next read, which belongs to the next vote
+pass, so no read-after-write hazard arises inside a pass. The passes do not
+overlap. A vote pass starts after the last syndrome write of its syndrome
+pass, and the next syndrome pass starts after the last decision write of the
+vote pass.
+
+At the start of each job ``nbl_mlgd`` loads its rho taps through a read port
+of the slot storage of its own, the ML port, one entry a cycle with the two
+cycles of latency of every port. The load takes rho + 2 cycles and overlaps
+the init. The tap load also forms (n - c_t) mod n by one subtraction and the
+four offsets f x s by additions.
+
+The init takes the staging reads that feed ``nbl_symllr`` for the core.
+``nbl_symllr`` issues them as for a QC decode, two symbols a cycle, and for a
+cyclic job passes the staged words to ``nbl_mlgd`` instead of forming channel
+vectors. Its vector datapath does not load its input register, so it does not
+toggle. ``nbl_mlgd`` forms the decision, the channel decision and the list of
+each symbol from its p bit LLRs by the rule of "Majority-logic decoding", and
+gives the shortened symbols (positions n - short_syms to n - 1) the form of a
+known zero that the chapter defines. The init takes ceil(n/2) cycles and 3
+more for the read, and the staging RAM is released when the last staging
+read has returned its data, as for a QC decode.
+
+Each syndrome pass ORs its syndromes into a flag. When the flag is 0 and
+``et`` is 1, the decode ends with OK. Otherwise a vote pass follows, until
+``max_iter`` vote passes have run. A last syndrome pass then gives the
+verdict, OK when its flag is 0 and MAX_ITER otherwise. The iteration count is
+the number of vote passes run.
+
+Ports of the engine
+~~~~~~~~~~~~~~~~~~~
+
+The request and response types are type parameters of ``nbl_mlgd``, with
+defaults in ``nbl_pkg``. Every request into the engine is a level that its
+sender holds, with its fields stable, until the engine's ready is high in
+the same cycle (section "Clock gating").
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``clk``
+     - input
+     - ``logic``
+     - block clock, gated inside the engine
+   * - ``rst_n``
+     - input
+     - ``logic``
+     - block reset from ``nbl_sync_reset``
+   * - ``wake``
+     - input
+     - ``logic``
+     - work for the engine outside it: a decode offered to it or its output
+       read (``out_hold``)
+   * - ``job_req``
+     - input
+     - ``ml_job_req_t``
+     - valid, slot, p, n, k, s, rho, ``short_syms``, ``max_iter`` and ``et``
+       of the decode offered to the engine
+   * - ``job_ready``
+     - output
+     - ``logic``
+     - the engine takes the decode, 0 while gated
+   * - ``tap_req``
+     - output
+     - ``ml_tap_req_t``
+     - valid, slot and entry index on the ML port, one a cycle
+   * - ``tap_rsp``
+     - input
+     - ``ml_tap_rsp_t``
+     - valid and the entry (``nbl_pkg::entry_t``), two cycles after the
+       request
+   * - ``init_req``
+     - input
+     - ``ml_init_req_t``
+     - valid, one staging word (two symbols of p bit LLRs), its first
+       symbol index and last
+   * - ``init_ready``
+     - output
+     - ``logic``
+     - the engine takes the staging word, 0 while gated
+   * - ``done_rsp``
+     - output
+     - ``ml_done_rsp_t``
+     - valid, status (OK or MAX_ITER) and iterations, held until
+       ``done_ready``
+   * - ``done_ready``
+     - input
+     - ``logic``
+     - the job table takes the result
+   * - ``out_req``
+     - input
+     - ``ml_out_req_t``
+     - valid and the information row r that ``nbl_out`` reads
+   * - ``out_ready``
+     - output
+     - ``logic``
+     - the engine takes the row read, 0 while gated
+   * - ``out_rsp``
+     - output
+     - ``ml_out_rsp_t``
+     - valid, LANES decisions in polynomial form and LANES changed flags,
+       two cycles after the read
+
+Row r of an output read covers positions n - k + LANES x r to
+n - k + LANES x r + LANES - 1. Positions past n - 1 read 0 with their changed
+flag clear, and ``nbl_out`` drops the lanes past the last information symbol
+that is not shortened, as for a QC decode.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - syndrome pass
+     - vote pass
+   * - 0
+     - tap pointers give the rho x F decision addresses, decisions read,
+       edge exponents formed
+     - list word and the rho x F syndromes read
+   * - 1
+     - product exponents (add modulo q - 1)
+     - vote exponents (subtract modulo q - 1)
+   * - 2
+     - antilog of each product
+     - antilog, XOR with z_j
+   * - 3
+     - XOR of the products of each check
+     - votes compared with the list, counts per entry
+   * - 4
+     - log of each syndrome, syndrome write, flag
+     - deficits raised and lowered, new decision
+   * - 5
+     -
+     - renormalization, saturation and displacement
+   * - 6
+     -
+     - list word write, log of a changed decision, decision write
+
+A pass takes ceil(n / F) cycles of reads and its fill, 5 cycles for a
+syndrome pass and 7 for a vote pass, 8 with the read cycle of the list RAM
+at CFG_GF256_ML. The bound that the engine testbench checks on every pass is
+ceil(n / F) + 8 cycles. Each stage is planned at about 1.6 ns of logic or
+less. The longest are expected in the 255-to-1 decision reads of stage 0 and
+the counts of stage 3 at GF_PMAX 8.
+
+The (255, 175) code has rho = 16 and F = 1. At 10 iterations without early
+termination a decode takes 128 + 3 cycles of init, 10 syndrome passes of
+260 cycles, 10 vote passes of 263 and a last syndrome pass of 260, then the
+done handshake and an output read of 22 rows, about 5,650 cycles in all.
+With every pass at its bound the init and the passes take 5,654 cycles,
+about 5,700 with the output, against the target of 5,890. The staging of the
+next job (128 beats at one beat in 16 cycles) overlaps the decode. At CFG_ML
+the length-63 code (rho = 8, F = 2) takes about 850 cycles and the length-15
+code (rho = 4, F = 4) about 230, which the planned throughput tests are to
+measure and report.
+
+Dispatch and output
+~~~~~~~~~~~~~~~~~~~
+
+``nbl_mlgd`` is an engine of its own kind in the dispatch of section
+"Dispatch". The engines are the PIPES cores, numbered from 0, and
+``nbl_mlgd`` as engine number PIPES (1 in both builds), and the job table
+records the engine of each decode in its entry. The next staged decode in
+job order goes by the kind of its slot, which the entry took at validation.
+A decode on a QC slot is offered to a core by the rules of section
+"Dispatch". A decode on a cyclic slot is offered to ``nbl_mlgd`` once the
+engine is empty, neither busy nor held by ``nbl_out``, and stays offered
+until it is taken. ``nbl_mlgd`` never takes a decode beside an output read,
+because its init rewrites the decisions that the output reads, and its
+output is short (at most 32 rows). Both engines run at once. A job that fails
+in fetch or stage, and an encode, take no engine.
+
+Engines finish in any order, and ``nbl_host_jobs`` queues them as they
+finish, the lower engine first when two finish in the same cycle, so a core
+goes ahead of ``nbl_mlgd``. ``nbl_out`` latches the engine of the head of the
+queue (``out_engine``, which replaces ``out_core``), and ``nbl_top`` routes
+its row reads and their responses through the select in front of
+``nbl_out``. That select has no register stage in either build, as in the
+one-pipeline build. At the done handshake the status and iterations go into
+the job's entry, and the symbols changed and an output ``AXI_ERR`` when the
+output ends, so the engine belongs to its next job from then on. Completions
+stay in job order with one interrupt, and a record is built from its entry
+alone.
+
+For a cyclic job ``nbl_out`` takes k as the number of information symbols and
+reads rows from 0, and ``nbl_mlgd`` adds n - k to the position. ``nbl_out``
+counts the symbols changed from the flags of the response as for a core, and
+drops the shortened lanes from the output and from the count.
+
+Other changed units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - change
+   * - ``nbl_host``
+     - the cyclic fields of the shadow geometry and ``CODE_STEP``, the
+       checks of a cyclic commit, the cyclic fields of the slot geometry and
+       of ``job_t``, validation on cyclic slots, the engine field of the job
+       table, the ML port of the slot storage and the gates of the storage and
+       the shadow table. The shadow array moves into a module of its own,
+       ``nbl_host_shadow``, which holds its gate
+   * - ``nbl_ratemat``
+     - the shortened symbols of a cyclic job are positions n - short_syms to
+       n - 1, and a cyclic job has no punctured symbols
+   * - ``nbl_symllr``
+     - passes the staged words of a cyclic job to ``nbl_mlgd``
+   * - ``nbl_enc``
+     - the generator-polynomial mode below
+   * - ``nbl_out``
+     - the information count and row base of a cyclic job, the engine select
+   * - ``nbl_core``
+     - its clock gate, and a commit request held until the core acknowledges
+       it
+   * - ``nbl_top``
+     - ``nbl_mlgd``, the engine select and the elaboration checks
+
+The commit checks n x s modulo q - 1 without a divide. It folds the product
+into p-bit digits with an end-around carry over a few cycles, because
+q - 1 = 2^p - 1. It keeps the positions of the taps checked so far, at most
+15, and compares each new tap with them for reason DUPLICATE.
+
+Encoder
+~~~~~~~
+
+On a cyclic slot ``nbl_enc`` divides x^(n-k) m(x) by g(x) in a Galois LFSR,
+one information symbol a cycle, and the remainder is the parity. The QC mode
+is unchanged.
+
+While the information symbols are staged, the encoder reads g_0 to
+g_(n-k-1) through the encoder port (entries rho to rho + n - k - 1), one a
+cycle. It converts each exponent to polynomial form with the antilog table
+of the job's field (``ZERO`` gives 0) and writes it to the coefficient
+register of its stage. The coefficients are loaded once per job and hold
+still during the division.
+
+The feedback multiply sits inside a one-cycle recurrence, where a log table,
+an exponent addition and an antilog table would take about 22 gate levels
+(design review row 111). Each tap is therefore a polynomial-basis multiplier
+by the constant in its register. The feedback f (the input symbol XOR the top
+stage) is expanded once a cycle into f x alpha^b for b = 0 to p - 1, a linear
+map of the job's field shared by every stage. Stage i then takes the XOR of
+those terms selected by the bits of its coefficient, and adds the stage
+below. By count the path is about 9 gate levels with its fan-out buffers,
+well inside the stage budget at GF_PMAX 8.
+
+The LFSR is aligned to its top stage. g_i goes to stage L - (n - k) + i, the
+stages below it hold coefficient 0 and stay 0, and the feedback always comes
+from stage L - 1, so a shorter g(x) adds no select to the recurrence.
+Information enters from the highest position down, read from the staging
+RAM in decreasing address. The shortened symbols are zeros at the top and
+are skipped, because zeros fed into an empty register leave it empty, so the
+division takes k - short_syms cycles. The codeword stream is then the
+n - k parity symbols, from stage L - (n - k) up, followed by the information
+symbols read again in increasing address, n - short_syms symbols in all. In
+its output mode the register shifts down one stage a cycle, and the output
+takes stage L - (n - k) through a select fixed for the job, outside the
+recurrence.
+
+L is min(SLOT_ENTRIES - 1, 2^GF_PMAX - 2), because k and rho are both at
+least 1: 62 stages at CFG_ML and 95 at CFG_GF256_ML. Each stage holds p bits
+of state and p bits of coefficient, 744 flop bits at CFG_ML and 1,520 at
+CFG_GF256_ML. A build with MLGD = 0 builds no LFSR. An encode of the
+(255, 175) code takes 175 cycles of division and 255 symbols of output after
+its information load, and the coefficient load overlaps that load.
+
+Clock gating
+~~~~~~~~~~~~
+
+``nbl_clock_gate`` is the clock-gate wrapper. Its simulation model in
+``rtl/`` is a latch that is transparent while ``clk`` is low and an AND of
+``clk`` with the latch, both written as continuous logic, so the gated edge
+falls in the same active region as the edge of ``clk`` and every flop on
+either side samples the values from before the edge's nonblocking updates.
+``syn/asap7`` maps it to an integrated clock gate of the PDK
+(``asap7sc7p5t_SEQ``, ICGx1 to ICGx8DC), which is a latch and an AND as
+well. ``make elab`` waives the latch of the model with that reason, and
+synthesis and layout time the gated branches through the gate with its
+clock-gating checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - gated unit
+     - gate in
+     - opens on
+     - stays open while
+   * - Min-max core
+     - ``nbl_core``
+     - a decode offered to it, a commit that needs its edge-order
+       derivation, its output read
+     - it holds a job, derives or drains its pipelines
+   * - ``nbl_mlgd``
+     - ``nbl_mlgd``
+     - a decode offered to it, its output read
+     - it holds a job or drains its pipelines
+   * - slot storage
+     - ``nbl_host_table``
+     - a commit whose table passed its checks
+     - the copy runs
+   * - shadow table
+     - ``nbl_host_shadow``
+     - a write to ``CODE_DATA``
+     - the write is pending
+
+The gates exist in builds with MLGD = 1 only. Each sits in the top module of
+its unit, so the layout of ``nbl_mlgd`` carries its gate. The host, DMA,
+rate matcher, staging, ``nbl_symllr``, the encoder and ``nbl_out`` are not
+gated.
+
+The enable of a gate is a register of the unit's top module on ``clk``. It
+loads the OR of the unit's wake input (work pending outside it) and its busy
+register (work inside it), so it opens on work pending, not on a completed
+transfer, and closes only when both are clear, after the output read has
+ended and the pipelines have drained. The gate passes the edge that ends
+cycle t exactly when the enable register is high in cycle t. A request
+raised in cycle t is therefore taken at the edge that ends cycle t + 1 at
+the earliest.
+
+Every request into a gated unit is a level held until the unit takes it on its
+own clock, and the unit's ready outputs, which acknowledge a request, are its
+own registers ANDed with the enable register. They read 0 while the unit is
+gated, and a transfer never completes in a cycle whose closing edge the gate
+stops (design review row 109). This covers the job offers, the commit request
+to the core, the storage copy and the shadow writes. Streams that run inside a
+job (the init, the tap reads and the output reads) run while the gate is held
+open by the busy register. Every signal that leaves a gated unit is one of its
+registers or is held stable while it is gated. The slot storage is read
+through its ports while its gate is closed, because a read of a stable flop
+needs no clock, and the address and data registers of the ports run on
+``clk``. An AXI4-Lite write to ``CODE_DATA`` is answered once the shadow table
+has taken it, two or three cycles later than in a build without the gates.
+
+``rst_n`` from ``nbl_sync_reset`` resets every gated unit asynchronously,
+whether its clock runs or not, and nothing else resets one. The enable
+registers reset to 0, and the reset lasts at least two edges of ``clk``, so
+the latch of every gate has taken the closed enable before reset ends and no
+gated flop sees an edge near the release. While gated, a unit keeps all its
+state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - gated unit
+     - state kept while gated
+   * - Min-max core
+     - the edge-order bits and layer tables of every slot, which the next
+       decode needs, and the memories and control of its last job, which it
+       does not
+   * - ``nbl_mlgd``
+     - the arrays and taps of its last job, which the next init rewrites
+       before any read, and its control, idle
+   * - slot storage
+     - the active code of every slot
+   * - shadow table
+     - the loaded entries, which you can read back
+
+A cyclic decode clocks ``nbl_mlgd`` (about 4,300 flop bits at CFG_ML) and the
+units that are not gated: ``nbl_host`` outside its tables, ``nbl_dma``,
+``nbl_symllr``, ``nbl_enc`` with its LFSR, ``nbl_ratemat`` and ``nbl_out``
+hold about 11,900 flop bits by the synthesis of section "Whole block", and
+part of the glue of ``nbl_top`` comes on top. That is nearly three times the
+engine, and those ungated flops are the main risk to the energy budget. If
+``make power`` misses it, the DMA client buffers, which idle through a decode,
+are the next to be gated.
+
+Assertions
+~~~~~~~~~~
+
+These assertions are to be written with the RTL, as concurrent properties at
+the end of the module named, without the sequence operators that Verilator
+does not check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - module
+   * - no transfer into a gated unit completes in a cycle whose closing edge
+       its gate stops: a valid and its ready imply the enable register
+     - ``nbl_core``, ``nbl_mlgd``, ``nbl_host_table``, ``nbl_host_shadow``
+   * - a ready output is 0 while the enable register is 0
+     - the same
+   * - the enable register is 1 while the busy register is 1
+     - the same
+   * - a request level stays high, with its fields stable, until it is
+       taken
+     - ``nbl_host_jobs`` (decode offers), ``nbl_host_slots`` (commit
+       request, copy, shadow writes), ``nbl_mlgd`` and ``nbl_core`` on their
+       inputs
+   * - every list that is written holds deficit 0 at its decision, the
+       decision equals the one written to the decisions array, and no
+       deficit is negative before it is stored
+     - ``nbl_mlgd``
+   * - each list word is read and written once per vote pass, in address
+       order
+     - ``nbl_mlgd``
+   * - a pass lasts at most ceil(n / F) + 8 cycles
+     - ``nbl_mlgd``
+
+Memories of the majority-logic builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ML_NM and the deficit width are fixed by the algorithm chapter. The figures
+below use ML_NM = 4 and a deficit of 5 bits, and they change with them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - CFG_ML (n up to 63, p = 6)
+     - CFG_GF256_ML (n up to 255, p = 8)
+   * - decisions
+     - 63 x 6 = 378 bits, flops
+     - 255 x 8 = 2,040 bits, flops
+   * - channel decisions
+     - 378 bits, flops
+     - 2,040 bits, flops
+   * - syndromes
+     - 378 bits, flops
+     - 2,040 bits, flops
+   * - lists
+     - 16 words x 4 x 4 x (6 + 5) = 2,816 bits, flops
+     - 64 words x 4 x 4 x (8 + 5) = 13,312 bits, RAM (1R1W, four
+       ``fakeregfile_64x64``)
+   * - taps
+     - 16 x (6 + 6) = 192 bits and the vote registers, flops
+     - 16 x (8 + 8) = 256 bits and the vote registers, flops
+   * - encoder LFSR
+     - 62 x (6 + 6) = 744 bits, flops
+     - 95 x (8 + 8) = 1,520 bits, flops
+   * - SRAM of the build
+     - 374,592 bits, as the default build
+     - 788,312 + 13,312 = 801,624 bits
+
+The slot storage keeps its 20-bit entries at CFG_ML, because a tap position
+of 64 or more is stored as 63 (interface chapter, section "Cyclic codes").
+At CFG_GF256_ML the shift field grows to 8 bits for the tap position, so an
+entry is 24 bits and the storage 9,216 bits, 768 more than in the GF(256)
+build. The slot geometry gains the cyclic flag, n, k, s and rho for each
+slot.
+
+Budgets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - budget
+     - figure
+     - build, run
+   * - throughput at 10 iterations, without early termination or AXI
+       stalls, staging overlapped
+     - at least 95 Mb/s of information at 400 MHz, at most 5,890 cycles per
+       codeword on the (255, 175) code
+     - CFG_GF256_ML, whole block, top-level throughput test
+   * - one pass
+     - ceil(n / F) + 8 cycles, F = min(floor(16/rho), 4)
+     - both builds, engine testbench
+   * - cycles per codeword of the length-63 and length-15 codes
+     - reported with the pass arithmetic
+     - CFG_ML, top-level throughput test
+   * - energy per decoded information bit
+     - at most a tenth of the Min-max mode's on the default code, measured
+       on the length-63 code
+     - CFG_ML, ``make power``
+   * - ``nbl_mlgd`` standard-cell area
+     - at most 8,000 um2
+     - CFG_ML, ``make synth SYN_TOP=nbl_mlgd``
+   * - SRAM
+     - at most 380,000 bits
+     - CFG_ML, ``make synth``
+   * - accuracy
+     - the fixed point within 0.3 dB at FER 1e-2 of the same algorithm with
+       full lists (ML_NM = q) and unbounded reliabilities, 5,000 frames per
+       point, and the RTL bit-exact with the model on every test frame
+     - the length-63 and length-255 codes, the model's accuracy runs
+   * - timing
+     - 400 MHz at the slow corner, whole block synthesized, ``nbl_mlgd``
+       and the changed units laid out
+     - CFG_ML and CFG_GF256_ML, ``make synth`` and ``make pnr``
+
+The energy comparison takes the Min-max mode on the default code and the
+majority-logic mode on the length-63 reference code, the largest cyclic code
+that CFG_ML takes. ``make power`` is still to be written. It runs OpenSTA's
+``report_power`` on the synthesized netlist at the TT corner with switching
+activity from a simulation of each stream, reports the share of nets that
+the activity annotates, and also reports the idle block with both gates
+closed. None of these figures has been measured, because the RTL of this
+build does not exist yet.
 
 Code slots
 ----------
@@ -1738,7 +2410,8 @@ while its logic is in reset, and the AXI4 master issues nothing until reset
 has ended. An AXI burst cannot be abandoned by one side, so the reset of the
 block must also be the reset of its AXI4 and AXI4-Lite peers, as the AMBA
 protocol requires, and transfers outstanding at reset are discarded by both
-sides.
+sides. In a build with MLGD = 1 the same reset reaches the gated branches of
+the clock, and nothing resets one of them alone (section "Clock gating").
 
 Synthesis results
 -----------------
