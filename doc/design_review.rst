@@ -42,7 +42,10 @@ the sums and the field symbols of the GF(256) lane, made on the design
 chapter and the requirements alone after the RTL was written. The reviewer
 also checked the split search and the key rule against a direct minimum on
 random vectors of every field, with no mismatch. The fix column says what
-the RTL does where that was read. The README lists which tests fail today.
+the RTL does where that was read. Rows 109 to 113 come from the review of
+the plan's majority-logic mode, made on the plan alone before its design
+work. The tests and runs that they name are planned and not yet written. The
+README lists which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -792,3 +795,28 @@ the RTL does where that was read. The README lists which tests fail today.
      - medium
      - The copies load in every cycle, two assertions compare them with ``s1_valid`` and ``s1_digit`` in every cycle after reset, and each copy's process carries ``keep``, which Yosys honours (a four-copy module kept four flops where ``keep`` on the net alone did not). The flop bits of the lane in ``make synth`` count the copies.
      - ``make test_vnu``, ``make test_top256`` (assertions on), ``make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24`` (flop bits).
+   * - 109
+     - The engine's clock is closed after reset. In cycle t the dispatcher hands it a cyclic job, and the same edge sets the registered enable. The integrated clock gate passes its first edge a cycle later, so the engine never captures the job, the job never finishes and every later completion waits. The first commit after reset loses the core's derivation request the same way, and ``LOAD_STATUS`` reads BUSY for good.
+     - high
+     - The enable register of each gate loads the unit's wake input, which is work pending outside the unit, not a completed transfer. Every request into a gated unit is a level held until the unit takes it on its own clock, and the unit's ready outputs are its registers ANDed with the enable register, so they read 0 while it is gated. The design chapter (section "Clock gating") gives the rule for the core, ``nbl_mlgd``, the slot storage and the shadow table.
+     - Top-level tests ``ml_first`` (a cyclic decode and a commit as the first actions after reset and after a long idle gap) and ``ml_back_to_back`` (a cyclic decode dispatched in the cycle the previous one leaves), and the assertion that no transfer into a gated unit completes in a cycle whose closing edge its gate stops.
+   * - 110
+     - On CFG_GF256_ML, n = 255, rho = 16 and k = 170 need 16 + 85 = 101 entries. The commit accepts the table, and an ENCODE reads coefficients from entries that do not exist and completes OK with wrong parity.
+     - high
+     - The commit refuses rho + (n - k) above ``SLOT_ENTRIES`` with reason ENTRIES. The LFSR has min(SLOT_ENTRIES - 1, 2^GF_PMAX - 2) stages, 95 at CFG_GF256_ML and 62 at CFG_ML.
+     - Top-level test ``ml255_codes`` on CFG_GF256_ML (that table refused with reason ENTRIES and the slot keeping its old code), and the other refusals in ``ml_refused``.
+   * - 111
+     - One information symbol per cycle puts the feedback multiply inside a one-cycle recurrence. With a log table, an exponent addition modulo 255 and an antilog table it is about 22 gate levels, about 3.4 ns at the slow corner, beyond the 2.5 ns cycle.
+     - medium
+     - The encoder converts g(x) to polynomial form once per job, when it loads it. Each tap is a polynomial-basis multiplier by the constant in its register, fed by the multiples of the feedback by alpha^b that every stage shares, about 9 gate levels by count.
+     - ``make synth SYN_TOP=nbl_enc`` at GF_PMAX 8 with the stage of the LFSR below about 1.6 ns of logic, and the encodes of ``ml_codes`` and ``ml255_codes``, whose codewords galois checks against H.
+   * - 112
+     - Lists kept as growing scores saturate at the top. With 6-bit scores and rho = 16, a wrong decision at 30 and the right symbol at 0 both reach 63 by iteration 7 and then tie, where the unbounded decoder switches at iteration 8. Such lists would also break the requirement that every stored reliability vector has a zero minimum and no negative entry.
+     - medium
+     - Each list stores deficits against its decision: the decision at 0 and every other entry 0 or more. The rules for votes, renormalization and saturation are those of "Decoding algorithm" (section "Majority-logic decoding"), under which saturation touches only unlikely symbols.
+     - Cases of ``tb_mlgd`` that drive a deficit to saturation and change a decision, against the model, and the assertion of ``nbl_mlgd`` that every stored list holds 0 at its decision and no negative entry.
+   * - 113
+     - With floor(16/rho) checks a cycle, rho = 12 at n = 63 moves 12 edges a cycle and a pass takes 63 cycles, against a budget of ceil(63 x 12 / 16) + 8 = 56.
+     - low
+     - A pass is budgeted at ceil(n / F) cycles plus at most 8 of fill. The length-31 reference code takes rho = 4 or 8. The design also holds F at 4 below rho = 4 (F = min(floor(16/rho), 4)), which changes no reference code.
+     - ``tb_mlgd`` measures every pass of every reference code and of a rho = 12 code against ceil(n / F) + 8.

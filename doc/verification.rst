@@ -677,6 +677,113 @@ model chapter (section Accuracy) gives the points and the results.
    * - GF(256) reference code, first block column punctured
      - ``make accuracy ACC_CODE=g256_r56 ACC_OPTIONS="--punct 1"``
 
+Tests of the majority-logic mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below are planned and not yet written, and neither are their make
+targets. They follow the interface chapter (sections "Cyclic codes" and
+"Requests that meet") and the design chapter (section "Majority-logic
+build"), and every expected value comes from the model. The review rows are
+those of the design review chapter.
+
+The engine testbench ``tb_mlgd`` (``make test_mlgd``) runs ``nbl_mlgd``
+alone at GF_PMAX 6 and 8 against the model, with a model of the slot port
+and of the staging words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 12
+
+   * - case
+     - what it checks
+     - review row
+   * - every reference code
+     - the length-15, 31 and 63 codes at both builds and the (255, 175) code
+       at GF_PMAX 8, decisions, lists, iterations and status after every job
+       equal to the model
+     - 113
+   * - rho = 12
+     - a code of length 63 with rho = 12, so F = 1 and 12 edges a cycle
+     - 113
+   * - saturation
+     - a case that drives a deficit to the top of its width, and one in which
+       the decision of a symbol changes, both equal to the model
+     - 112
+   * - pass bound
+     - every syndrome pass and vote pass of every case lasts at most
+       ceil(n / F) + 8 cycles
+     - 113
+
+The top-level tests of the mode run on CFG_ML (``make test_top_ml``) with
+the random latency, backpressure and error injection of the AXI4 memory
+model in every test, and two run on CFG_GF256_ML (``make test_top256_ml``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 12
+
+   * - test
+     - what it checks
+     - review row
+   * - ``ml_codes``
+     - decode and encode of every reference code that CFG_ML takes (lengths
+       15, 31 and 63), the codewords that the block wrote decoded in
+       loopback and checked by galois against H
+     - 111
+   * - ``ml_short``
+     - shortened decodes and encodes of those codes
+     -
+   * - ``ml_harq``
+     - HARQ combining on a cyclic slot, the second attempt of each pair
+       combining the write-back of the first
+     -
+   * - ``ml_mixed``
+     - QC and cyclic jobs interleaved behind one doorbell, both engines
+       decoding at once, completions in job order with one record each
+     -
+   * - ``ml_first``
+     - a cyclic decode and a commit as the first actions after reset, and
+       again after an idle gap long enough for every gate to close
+     - 109
+   * - ``ml_back_to_back``
+     - a cyclic decode dispatched in the cycle in which the previous one
+       leaves ``nbl_mlgd``
+     - 109
+   * - ``ml_refused``
+     - every refusal of a cyclic table that CFG_ML can meet, each followed
+       by jobs that show the slot kept its old code, then reason CYCLIC on
+       the default build and an access to ``CODE_STEP`` answered with
+       SLVERR there. rho + (n - k) above 96 cannot occur at n of 63 or less,
+       so that case runs on CFG_GF256_ML
+     - 110
+   * - ``ml_punct``
+     - a DECODE and an ENCODE with ``punct_cols`` = 1 on a cyclic slot, both
+       BAD_CODE, with the jobs around them unaffected
+     -
+   * - ``ml_axi_err_llr``
+     - SLVERR in the middle of the LLR fetch of a cyclic decode while other
+       jobs are queued
+     -
+   * - ``ml_reset_mid``
+     - a reset in the middle of a cyclic decode, once with the core busy and
+       once with it gated, then an access in the first cycle after the
+       reset ends and new jobs that complete. The block has one clock
+       domain, so this is the reset of each domain alone
+     -
+   * - ``ml255_codes`` (CFG_GF256_ML)
+     - the (255, 175) code decoded and encoded against the model, and the
+       table with rho = 16 and k = 170 refused with reason ENTRIES, the slot
+       keeping its old code
+     - 110, 111
+   * - ``ml255_throughput`` (CFG_GF256_ML)
+     - cycles per codeword of the (255, 175) code at 10 iterations without
+       early termination or AXI stalls, staging overlapped, at most 5,890
+     -
+
+The assertions of section "Assertions" of the design chapter run in every
+one of these tests. ``make synth SYN_TOP=nbl_enc`` at GF_PMAX 8 is the run
+of review row 111 for the stage of the LFSR.
+
 Checks in every test
 --------------------
 
