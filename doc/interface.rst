@@ -1049,10 +1049,10 @@ other bits as 0. The shadow table keeps every entry in the same bits
 whatever the kind of table, so ``CODE_DATA`` reads back as it does for a QC
 entry. In a build with MLGD = 1, ``CODE_GEOM`` holds all of ``N`` and ``K``,
 and the commit of a QC table still reads Z from bits 13:8 and rows from bits
-19:16. ``POSITION`` shares bits 7:0 with ``SHIFT``. Below GF_PMAX 8 a write
-that sets bit 6 or 7 stores 63 in bits 5:0, which reads back as 63 and which
-the commit refuses with reason RANGE, because n and Z are at most 63 there.
-``ZERO`` is held in the storage bit of ``COLUMN`` bit 0.
+19:16. There ``POSITION`` shares bits 7:0 with ``SHIFT``, and below GF_PMAX
+8 a write that sets bit 6 or 7 stores 63 in bits 5:0, which reads back as 63
+and which the commit refuses with reason RANGE, because n and Z are at most
+63 there. ``ZERO`` is held in the storage bit of ``COLUMN`` bit 0.
 
 A build with MLGD = 0 holds ``CODE_GEOM.CYCLIC`` only so that its commit can
 refuse a cyclic table. ``CODE_STEP`` is not in its register map, so an
