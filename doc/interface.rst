@@ -1238,7 +1238,7 @@ Requests that meet
      - both outputs are written, in an order that is free. The completion
        records keep job order
    * - a cyclic decode is staged while the majority-logic engine holds the
-       previous cyclic decode or its output is being written
+       previous cyclic decode or its output is still being read out
      - the staged decode waits for the engine. Jobs behind it wait for the
        staging RAM, so a QC decode behind it does not pass it even when the
        Min-max core is free
