@@ -143,9 +143,11 @@ hard decision is h_b = 1 when l_b < 0, else 0.
 
 The channel vector of the symbol is
 
+.. code-block:: text
+
    c(x) = min(SAT, sum of |l_b| over the bits b where bit b of x differs from h_b)
 
-where |-32| = 32. The rule is the same at every p. At p = 7 and 8 the sum
+where ``|-32|`` = 32. The rule is the same at every p. At p = 7 and 8 the sum
 can reach 224 and 256, and it saturates at SAT like any other sum, without
 scaling. The symbol whose bits equal h has c = 0, so no renormalization is
 needed. The NM_eff entries and the decision are then selected with priority

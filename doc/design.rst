@@ -1362,7 +1362,7 @@ Code slots
 ----------
 
 Storage and ports
-^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~
 
 The active codes of all slots are kept in one storage, ``nbl_host_table``
 inside ``nbl_host``. It holds ``CFG.SLOTS`` tables of ``CFG.SLOT_ENTRIES``
@@ -1434,7 +1434,7 @@ a decode read through different ports, so they read in the same cycle without
 meeting, even when they read the same entry.
 
 Arbitration of the code port
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``nbl_code`` has three readers of the code port and grants one request a
 cycle, by fixed priority: stream 1, then stream 2, then the derivation. A
@@ -1465,7 +1465,7 @@ request, so the walk never makes ``nbl_ctrl`` wait, even when a request
 waits two cycles.
 
 Busy cycles
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 The walk reads one entry per window, not one per cycle, because every
 window is one circulant of one group. For the default code (GF(64), Z = 63,
@@ -1499,7 +1499,7 @@ are dropped. The walk ends with the last window of iteration max_iter, and
 the encoder reads nothing past its last block row.
 
 Latency
-^^^^^^^
+~~~~~~~
 
 The first window of phase 1 reaches ``nbl_ctrl`` 6 cycles after the job
 handshake, against 5 before, because a stream loads the order of layer 0 in
@@ -1534,7 +1534,7 @@ it takes up to twice as long while a decode walks. ``LOAD_STATUS`` reads BUSY
 for that time and fetching waits at the sampled index as before.
 
 Edge orders
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 The orders of section "Walk" put each entry of a layer either in a first part
 or in a last part, and keep table order within each part. ``nbl_code``
@@ -1552,7 +1552,7 @@ two passes per layer that wrote the orders are gone: it counts the rows,
 then fills and matches each layer, and clears and sets the bits on the way.
 
 Builds with fewer slots
-^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The package constants ``nbl_pkg::SLOTS``, ``SLOT_W``, ``CIRC_MAX`` and
 ``CIRC_W`` remain the envelope of the interface. They size the slot field of
@@ -1576,7 +1576,7 @@ report. The shadow registers and ``CODE_COMMIT`` refuse writes while
 changes under it.
 
 Commits that meet other work
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1615,7 +1615,7 @@ Decode core
 -----------
 
 Lanes, groups and the slot
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A layer is one block row. Its Z check rows are split into G = ceil(Z/LANES)
 groups, and lane l processes check row LANES x g + l of group g. A lane holds
@@ -1676,7 +1676,7 @@ P2 = 19.
      - phase 1 decided for the next cycle 0
 
 Variable-node datapath
-^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~
 
 Each lane has one variable-node datapath (``nbl_vnu``) that serves both
 streams. Phase 1 is phase 2 with no new message: with c2v_new = 0 the sum w is
@@ -1847,7 +1847,7 @@ through (e < q - 1). The output rows keep those bits of polynomial form from
 field of its job and writes each as one byte.
 
 APP init through the lanes
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``nbl_symllr`` forms the channel vector c(x) of every symbol from the staged
 bit LLRs (bit-to-symbol sums, saturation at SAT, reordering into power
@@ -1913,7 +1913,7 @@ cover the init.
 init of its job has written.
 
 APP memory and rotation
-^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~
 
 Symbol k of block column b has global index b x Z + k and is held in bank
 (b x Z + k) mod LANES at address (b x Z + k) div LANES, so N = 1,512 fills 189
@@ -1933,7 +1933,7 @@ two-run wrap) and multiplies each vector by its coefficient by rotating the
 truncated form. It applies the inverse on the write path.
 
 Check state and edge memories
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The check-state RAM holds one word per (layer, group) with the states of all
 lanes side by side. It is read for every phase-1 and phase-2 vector, one
@@ -1972,7 +1972,7 @@ vector therefore reaches a check node only when the node can take it, which
 ``nbl_ctrl`` asserts, because the lane output cannot wait.
 
 Pipeline depths
-^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~
 
 Three depths of the decode core add to the stall at every layer boundary, so
 the specification limits each of them.
@@ -2019,7 +2019,7 @@ Schedule
 --------
 
 Walk
-^^^^
+~~~~
 
 ``nbl_code`` walks the active code slot: layers in table order, then groups,
 then the edges of the row. For each window it reads the entry of the edge
@@ -2041,7 +2041,7 @@ orders the first phase-1 reads of a layer touch variables that the previous
 layer wrote early, and the boundary stall is near zero for the default code.
 
 Interlocks
-^^^^^^^^^^
+~~~~~~~~~~
 
 ``nbl_ctrl`` keeps the invariant that a layer never reads an APP vector before
 the previous layer has written it. Every variable read in phase 1 is marked
@@ -2066,7 +2066,7 @@ first phase-2 vector of a group issues only when the check node of every
 active lane holds its new state.
 
 Termination
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 Phase 1 of iteration i+1 runs ahead while iteration i finishes. The first
 phase-2 write of iteration i+1 therefore waits until the verdict on iteration
@@ -2137,7 +2137,7 @@ and six elements of min1, min2 and edge position). Code slots, trellis
 tables, the pending marks and FIFOs are flops.
 
 DMA buffers
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 Both DMA engines issue bursts through ``nbl_dma_issue``, which serves the
 clients in turn, builds the address beat, queues it and counts the open
@@ -2654,7 +2654,7 @@ moved into shared modules. The
 sum adds the rows as listed, each measured alone.
 
 Whole block
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 ``make synth`` with ``nbl_top`` as the top synthesizes the whole block.
 ``read_slang`` gives every instance a module of its own, so before mapping,
@@ -3370,7 +3370,7 @@ block is not checked. The ports are constrained by the same 500 ps and 50 ps
 on every unit, which is not yet a budget split between neighbouring units.
 
 Reduced builds
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 You choose the build of a unit past 40,000 cells with ``make pnr_synth``,
 which takes the variables of ``make pnr`` and runs only the flow's own
