@@ -706,15 +706,17 @@ and the two run at once. The encoder gains a generator-polynomial mode for
 cyclic slots. The core, ``nbl_mlgd``, the slot storage and the shadow table
 each run behind a clock gate, so a cyclic decode clocks neither the core nor
 the slot tables. The decoding rules are those of "Decoding algorithm"
-(section "Majority-logic decoding"). The slot format, the commit checks and
-the buffers of a cyclic code are given in the interface chapter (section
-"Cyclic codes").
+(section "Majority-logic decoding"). The slot format and the commit checks
+of a cyclic code are given in the interface chapter (section "Cyclic
+codes"), and the descriptor fields, buffers and validation of a cyclic job
+in sections "Descriptors", "Memory buffers" and "Validation and status" of
+the same chapter.
 
 .. code-block:: text
 
    staging RAM --> init read --+--> nbl_symllr --> Min-max core (gated) --+
                                +--> nbl_mlgd (gated) ---------------------+--> nbl_out
-   slot storage (gated writes) --> code port, ML port (taps), encoder port (taps, g(x))
+   slot storage (gated writes) --> code port, encoder port (nbl_enc, taps of nbl_mlgd)
 
 Configuration
 ~~~~~~~~~~~~~
@@ -783,12 +785,12 @@ syndrome pass, as "Majority-logic decoding" defines.
      - z_j of every symbol
      - power order, p bits
      - by the syndrome pass at up to 16 addresses a cycle, and by the output
-       at LANES addresses a cycle
+       through LANES of the same read ports
      - by the init, and by the vote pass where a decision changes
    * - channel decisions
      - the decision of every symbol after the init
-     - polynomial form, p bits
-     - by the output
+     - polynomial form, words of LANES symbols
+     - by the output, one word a row
      - by the init
    * - syndromes
      - S_i of every check
@@ -806,6 +808,15 @@ syndrome pass, as "Majority-logic decoding" defines.
      - registers
      - in every cycle of a pass
      - by the tap load and the first syndrome pass
+
+The decisions and syndromes hold an exponent of the job's field, below
+q - 1, or zero. Zero is the all-ones word of the array (63 at CFG_ML, 255 at
+CFG_GF256_ML), which no exponent of any field of the build reaches, so the
+code is one constant compare in every field. Every exponent path carries a
+zero flag beside its exponent. A product with a zero decision is 0 whatever
+its exponent sum, and a check with S_i = 0 votes z_j on every symbol it
+meets, because S_i / h is then 0. The log of a zero sum, and of a decision
+that changes to 0, gives the zero code.
 
 Both passes take F = min(floor(16/rho), 4) checks or symbols a cycle, from
 a table of 16 entries indexed by rho, because the RTL has no divide on
@@ -826,19 +837,33 @@ bits or fewer are flops, larger ones sit behind ``nbl_ram_2p``. At CFG_ML
 every array is flops. At CFG_GF256_ML the lists are a RAM and the other
 arrays are flops.
 
+The last cycle of a pass can hold lanes past n - 1, for example lane 3 of
+the fourth cycle at n = 15 and F = 4. Such a lane is invalid. It writes no
+syndrome, decision or list, feeds neither the flag nor any assertion, and its
+addresses are not wrapped modulo n, so it never touches symbol 0 or check 0.
+The init writes every list word that it touches whole, with an empty list
+(every symbol 0, every deficit 0) in the slots past n - 1, and the
+vote pass writes those slots back as it read them. No read of the engine
+therefore returns a value that the job did not write, even from a random
+state after reset.
+
 Row i of tap t has the exponent e_t + i x s modulo q - 1. Each tap has a
 row-exponent register that the syndrome pass starts at e_t and advances by
-F x s a cycle, and lane f of a cycle adds f x s from four offsets made at the
-tap load. A product h x z is then one addition of exponents modulo q - 1 (an
-add and a conditional subtraction) and an antilog table. The rho products of
-a check are summed by XOR, and the syndrome is stored in power order after
-one log table per check.
+F x s a cycle. The tap load makes the offsets f x s modulo q - 1 for f = 1 to
+4, lane f of a cycle adds offset f (lane 0 adds nothing), and the advance
+adds offset F, which the three offsets below F do not give (at GF(16) and
+s = 7 the advance at F = 4 is 13). A product h x z is then one addition of
+exponents modulo q - 1 (an add and a conditional subtraction) and an antilog
+table. The rho products of a check are summed by XOR in polynomial form. The
+flag of the pass is the OR of those sums, taken before the log table, and
+the syndrome is stored in power order after one log table per check.
 
 The vote of check i on symbol j is sigma = z_j + S_i / h. Tap t of symbol j
 meets check (j - c_t) mod n, whose exponent is e_t - c_t x s + j x s, because
 n x s is a multiple of q - 1 in every committed table. Each tap therefore has
 a second register that the vote pass starts at e_t - c_t x s and advances by
-s a symbol. Its start needs a product of two signals, so no multiplier is
+s a symbol, by offset F a cycle with lane f adding offset f. Its start needs
+a product of two signals, so no multiplier is
 built: the syndrome pass reaches check (n - c_t) mod n of every tap, and the
 tap captures its row exponent there in the first syndrome pass of the job.
 Every vote pass follows a syndrome pass, so the value is always ready. The
@@ -866,28 +891,41 @@ overlap. A vote pass starts after the last syndrome write of its syndrome
 pass, and the next syndrome pass starts after the last decision write of the
 vote pass.
 
-At the start of each job ``nbl_mlgd`` loads its rho taps through a read port
-of the slot storage of its own, the ML port, one entry a cycle with the two
-cycles of latency of every port. The load takes rho + 2 cycles and overlaps
-the init. The tap load also forms (n - c_t) mod n by one subtraction and the
-four offsets f x s by additions.
+At the start of each job ``nbl_mlgd`` loads its rho taps through the encoder
+port of the slot storage, one entry a cycle with the two cycles of latency of
+every port. It has no port of its own, because it would be busy rho + 2
+cycles of a decode (18 of about 5,650 on the (255, 175) code) and its select
+of 384 entries of 20 bits alone is about 7,660 2:1 multiplexers. An arbiter
+in ``nbl_host`` grants the port to ``nbl_mlgd`` ahead of ``nbl_enc``, whose
+request then waits with its address unchanged, as the readers of the code
+port do. The encoder keeps up to four entries in flight and in its buffer, so
+an encode is delayed by at most rho cycles for each cyclic decode that
+starts. The load takes rho + 2 cycles and overlaps the init. The tap load
+also forms (n - c_t) mod n, which is n - c_t except 0 when c_t is 0, and the
+offsets f x s by additions. The first syndrome pass starts only after both
+the last tap with its derived values and the last init write, because
+either can end last (at n = 17, rho = 16 and s = 0 the tap load takes 18
+cycles and the init 12).
 
 The init takes the staging reads that feed ``nbl_symllr`` for the core.
 ``nbl_symllr`` issues them as for a QC decode, two symbols a cycle, and for a
 cyclic job passes the staged words to ``nbl_mlgd`` instead of forming channel
-vectors. Its vector datapath does not load its input register, so it does not
-toggle. ``nbl_mlgd`` forms the decision, the channel decision and the list of
-each symbol from its p bit LLRs by the rule of "Majority-logic decoding", and
-gives the shortened symbols (positions n - short_syms to n - 1) the form of a
-known zero that the chapter defines. The init takes ceil(n/2) cycles and 3
-more for the read, and the staging RAM is released when the last staging
-read has returned its data, as for a QC decode.
+vectors. Its vector datapath stays behind its closed gate (section "Clock
+gating"). ``nbl_mlgd`` forms the decision, the channel decision and the list
+of each symbol from its p bit LLRs by the rule of "Majority-logic decoding",
+and gives the shortened symbols (positions n - short_syms to n - 1) the form
+of a known zero that the chapter defines. The vote pass reads those symbols
+and writes their lists back as it read them, and it never writes their
+decisions, so they stay the zero code through the job and count as 0 in every
+syndrome. Section "Majority-logic decoding" must give shortened symbols the
+same rule, so that the model and the RTL agree. The init takes ceil(n/2)
+cycles and 3 more for the read, and the staging RAM is released when the last
+staging read has returned its data, as for a QC decode.
 
-Each syndrome pass ORs its syndromes into a flag. When the flag is 0 and
-``et`` is 1, the decode ends with OK. Otherwise a vote pass follows, until
-``max_iter`` vote passes have run. A last syndrome pass then gives the
-verdict, OK when its flag is 0 and MAX_ITER otherwise. The iteration count is
-the number of vote passes run.
+When the flag of a syndrome pass is 0 and ``et`` is 1, the decode ends with
+OK. Otherwise a vote pass follows, until ``max_iter`` vote passes have run. A
+last syndrome pass then gives the verdict, OK when its flag is 0 and MAX_ITER
+otherwise. The iteration count is the number of vote passes run.
 
 Ports of the engine
 ~~~~~~~~~~~~~~~~~~~
@@ -929,12 +967,17 @@ the same cycle (section "Clock gating").
    * - ``tap_req``
      - output
      - ``ml_tap_req_t``
-     - valid, slot and entry index on the ML port, one a cycle
+     - valid, slot and entry index on the encoder port, held until
+       ``tap_ready``
+   * - ``tap_ready``
+     - input
+     - ``logic``
+     - the arbiter of the encoder port grants the request
    * - ``tap_rsp``
      - input
      - ``ml_tap_rsp_t``
      - valid and the entry (``nbl_pkg::entry_t``), two cycles after the
-       request
+       grant
    * - ``init_req``
      - input
      - ``ml_init_req_t``
@@ -965,7 +1008,24 @@ the same cycle (section "Clock gating").
      - output
      - ``ml_out_rsp_t``
      - valid, LANES decisions in polynomial form and LANES changed flags,
-       two cycles after the read
+       three cycles after the read
+
+Every transfer out of the engine completes while its clock runs. The busy
+register stays 1 from the job handshake until the done handshake, and while
+a tap response or an output response is due, so ``done_rsp``, ``tap_req`` and
+``out_rsp`` are never valid in a cycle whose closing edge the gate stops.
+Without that rule a ``done_rsp`` that waits behind a core finishing in the
+same cycle could see its ``done_ready`` with the gate closed, stay valid and
+be taken a second time.
+
+The output read uses LANES of the 16 decision read ports of the syndrome
+pass and LANES of the 16 antilog tables of the vote pass, which are idle
+because the engine never runs a pass beside an output read. The channel
+decisions are read one word of LANES symbols a row, and a register keeps the
+word before it, so a row that starts inside a word is rotated out of the two
+words. The antilog adds the third cycle of the read. ``nbl_out`` keeps its
+credit of one beat of rows, as for the four-cycle reads of the core at
+GF_PMAX 8.
 
 Row r of an output read covers positions n - k + LANES x r to
 n - k + LANES x r + LANES - 1. Positions past n - 1 read 0 with their changed
@@ -1004,19 +1064,23 @@ Pipeline
      -
      - list word write, log of a changed decision, decision write
 
-A pass takes ceil(n / F) cycles of reads and its fill, 5 cycles for a
-syndrome pass and 7 for a vote pass, 8 with the read cycle of the list RAM
-at CFG_GF256_ML. The bound that the engine testbench checks on every pass is
-ceil(n / F) + 8 cycles. Each stage is planned at about 1.6 ns of logic or
+The length of a pass is counted from the cycle of its first read in stage 0
+to the cycle of its last write, both included. A syndrome pass takes
+ceil(n / F) + 4 cycles and a vote pass ceil(n / F) + 6, or + 7 with the read
+cycle of the list RAM at CFG_GF256_ML. The control starts the next pass from
+a registered end of the pass, one cycle after its last write. The bound that
+the engine testbench checks on every pass is ceil(n / F) + 8 cycles over
+that interval. Each stage is planned at about 1.6 ns of logic or
 less. The longest are expected in the 255-to-1 decision reads of stage 0 and
 the counts of stage 3 at GF_PMAX 8.
 
 The (255, 175) code has rho = 16 and F = 1. At 10 iterations without early
 termination a decode takes 128 + 3 cycles of init, 10 syndrome passes of
-260 cycles, 10 vote passes of 263 and a last syndrome pass of 260, then the
-done handshake and an output read of 22 rows, about 5,650 cycles in all.
-With every pass at its bound the init and the passes take 5,654 cycles,
-about 5,700 with the output, against the target of 5,890. The staging of the
+259 cycles, 10 vote passes of 262 and a last syndrome pass of 259, each with
+the cycle that starts the next, then the done handshake and an output read
+of 22 rows, about 5,650 cycles in all. With every pass at its bound and that
+cycle the init and the passes take 131 + 21 x 264 = 5,675 cycles, about
+5,720 with the output, against the target of 5,890. The staging of the
 next job (128 beats at one beat in 16 cycles) overlaps the decode. At CFG_ML
 the length-63 code (rho = 8, F = 2) takes about 850 cycles and the length-15
 code (rho = 4, F = 4) about 230, which the planned throughput tests are to
@@ -1035,8 +1099,17 @@ A decode on a QC slot is offered to a core by the rules of section
 engine is empty, neither busy nor held by ``nbl_out``, and stays offered
 until it is taken. ``nbl_mlgd`` never takes a decode beside an output read,
 because its init rewrites the decisions that the output reads, and its
-output is short (at most 32 rows). Both engines run at once. A job that fails
-in fetch or stage, and an encode, take no engine.
+output is short (at most 32 rows). A job that fails in fetch or stage, and an
+encode, take no engine.
+
+The two engines run at once when the next decode in job order finds its
+engine empty. There is one staging RAM, and a staged decode waits in it for
+its own engine, so the decodes behind it wait as well. With the jobs Q1, Q2
+and C1 in that order, Q2 waits in staging for the core for a whole decode of
+Q1 (about 32,000 cycles on the default code) and C1 starts only after that,
+while ``nbl_mlgd`` idles. With Q1, C1 and Q2 both engines run at once. A
+cyclic decode cannot pass a staged one, because that needs a second staging
+RAM. You get both engines busy by interleaving the two kinds of decode.
 
 Engines finish in any order, and ``nbl_host_jobs`` queues them as they
 finish, the lower engine first when two finish in the same cycle, so a core
@@ -1065,17 +1138,23 @@ Other changed units:
    * - ``nbl_host``
      - the cyclic fields of the shadow geometry and ``CODE_STEP``, the
        checks of a cyclic commit, the cyclic fields of the slot geometry and
-       of ``job_t``, validation on cyclic slots, the engine field of the job
-       table, the ML port of the slot storage and the gates of the storage and
-       the shadow table. The shadow array moves into a module of its own,
-       ``nbl_host_shadow``, which holds its gate
+       of ``job_t``, the validation of a cyclic job (interface chapter,
+       section "Validation and status"), the engine field of the job table,
+       the arbiter of the encoder port between ``nbl_enc`` and ``nbl_mlgd``
+       and the gates of the storage and the shadow table. The shadow array
+       moves into a module of its own, ``nbl_host_shadow``, which holds its
+       gate
    * - ``nbl_ratemat``
      - the shortened symbols of a cyclic job are positions n - short_syms to
-       n - 1, and a cyclic job has no punctured symbols
+       n - 1, and a cyclic job has no punctured symbols. It stages and
+       combines the buffers of section "Memory buffers" of the interface
+       chapter with N = n
    * - ``nbl_symllr``
-     - passes the staged words of a cyclic job to ``nbl_mlgd``
+     - passes the staged words of a cyclic job to ``nbl_mlgd``, and gates its
+       vector datapath (section "Clock gating")
    * - ``nbl_enc``
-     - the generator-polynomial mode below
+     - the generator-polynomial mode below, a gate for its LFSR, and a
+       request on the encoder port that waits for its grant
    * - ``nbl_out``
      - the information count and row base of a cyclic job, the engine select
    * - ``nbl_core``
@@ -1100,8 +1179,12 @@ While the information symbols are staged, the encoder reads g_0 to
 g_(n-k-1) through the encoder port (entries rho to rho + n - k - 1), one a
 cycle. It converts each exponent to polynomial form with the antilog table
 of the job's field (``ZERO`` gives 0) and writes it to the coefficient
-register of its stage. The coefficients are loaded once per job and hold
-still during the division.
+register of its stage. In the first cycle of that load the encoder clears
+the state and the coefficient of all L stages, so the stages below
+L - (n - k) hold 0 whatever the job before left in them (the parity of an
+earlier encode shifted down in its output mode, or the coefficients of a
+longer g(x)). The coefficients are loaded once per job and hold still during
+the division, which starts after the last of them.
 
 The feedback multiply sits inside a one-cycle recurrence, where a log table,
 an exponent addition and an antilog table would take about 22 gate levels
@@ -1119,7 +1202,8 @@ from stage L - 1, so a shorter g(x) adds no select to the recurrence.
 Information enters from the highest position down, read from the staging
 RAM in decreasing address. The shortened symbols are zeros at the top and
 are skipped, because zeros fed into an empty register leave it empty, so the
-division takes k - short_syms cycles. The codeword stream is then the
+division takes k - short_syms cycles, at least one because validation keeps
+short_syms below k. The codeword stream is then the
 n - k parity symbols, from stage L - (n - k) up, followed by the information
 symbols read again in increasing address, n - short_syms symbols in all. In
 its output mode the register shifts down one stage a cycle, and the output
@@ -1129,7 +1213,10 @@ recurrence.
 L is min(SLOT_ENTRIES - 1, 2^GF_PMAX - 2), because k and rho are both at
 least 1: 62 stages at CFG_ML and 95 at CFG_GF256_ML. Each stage holds p bits
 of state and p bits of coefficient, 744 flop bits at CFG_ML and 1,520 at
-CFG_GF256_ML. A build with MLGD = 0 builds no LFSR. An encode of the
+CFG_GF256_ML. A build with MLGD = 0 builds no LFSR. The LFSR runs behind a
+gate of its own inside ``nbl_enc``, which opens with the job handshake of a
+cyclic encode, one cycle ahead of the clear, and closes after the last
+parity has left, so a decode does not clock it. An encode of the
 (255, 175) code takes 175 cycles of division and 255 symbols of output after
 its information load, and the coefficient load overlaps that load.
 
@@ -1137,15 +1224,17 @@ Clock gating
 ~~~~~~~~~~~~
 
 ``nbl_clock_gate`` is the clock-gate wrapper. Its simulation model in
-``rtl/`` is a latch that is transparent while ``clk`` is low and an AND of
-``clk`` with the latch, both written as continuous logic, so the gated edge
-falls in the same active region as the edge of ``clk`` and every flop on
-either side samples the values from before the edge's nonblocking updates.
-``syn/asap7`` maps it to an integrated clock gate of the PDK
-(``asap7sc7p5t_SEQ``, ICGx1 to ICGx8DC), which is a latch and an AND as
-well. ``make elab`` waives the latch of the model with that reason, and
-synthesis and layout time the gated branches through the gate with its
-clock-gating checks.
+``rtl/`` is an ``always_latch`` that is transparent while ``clk`` is low and
+a continuous AND of ``clk`` with the latch, so the gated edge falls in the
+same active region as the edge of ``clk`` and every flop on either side
+samples the values from before the edge's nonblocking updates. A latch
+written as a continuous assignment that feeds itself would be a
+combinational loop for Yosys and UNOPTFLAT for Verilator. ``syn/asap7`` maps
+the wrapper to an integrated clock gate of the PDK (``asap7sc7p5t_SEQ``,
+ICGx1 to ICGx8DC), which is a latch and an AND as well. ``make elab`` waives
+the one latch of the model, in ``nbl_clock_gate``, because it is the latch
+of a clock gate, and synthesis and layout time the gated branches through
+the gate with its clock-gating checks.
 
 .. list-table::
    :header-rows: 1
@@ -1171,10 +1260,20 @@ clock-gating checks.
      - ``nbl_host_shadow``
      - a write to ``CODE_DATA``
      - the write is pending
+   * - encoder LFSR
+     - ``nbl_enc``
+     - the job handshake of a cyclic encode
+     - the encode runs
+   * - vector datapath of ``nbl_symllr``
+     - ``nbl_symllr``
+     - the init handshake of a QC decode, at least three cycles before its
+       first staged word
+     - vectors are in its pipeline
 
 The gates exist in builds with MLGD = 1 only. Each sits in the top module of
-its unit, so the layout of ``nbl_mlgd`` carries its gate. The host, DMA,
-rate matcher, staging, ``nbl_symllr``, the encoder and ``nbl_out`` are not
+its unit, so the layout of ``nbl_mlgd`` carries its gate. The read issue of
+``nbl_symllr``, which also feeds a cyclic init, stays on ``clk``. The host,
+DMA, rate matcher, staging, the rest of the encoder and ``nbl_out`` are not
 gated.
 
 The enable of a gate is a register of the unit's top module on ``clk``. It
@@ -1193,12 +1292,22 @@ gated, and a transfer never completes in a cycle whose closing edge the gate
 stops (design review row 109). This covers the job offers, the commit request
 to the core, the storage copy and the shadow writes. Streams that run inside a
 job (the init, the tap reads and the output reads) run while the gate is held
-open by the busy register. Every signal that leaves a gated unit is one of its
+open by the busy register.
+
+A transfer out of a gated unit must also complete while its clock runs,
+because the unit drops the valid on its own edge. A unit therefore keeps its
+busy register at 1 until every valid that it sends has been taken or, for a
+valid without a ready (a response), has been dropped: the done handshake of
+a core or of ``nbl_mlgd``, its last output response and its last tap
+request. Every other signal that leaves a gated unit is one of its
 registers or is held stable while it is gated. The slot storage is read
 through its ports while its gate is closed, because a read of a stable flop
 needs no clock, and the address and data registers of the ports run on
 ``clk``. An AXI4-Lite write to ``CODE_DATA`` is answered once the shadow table
 has taken it, two or three cycles later than in a build without the gates.
+The register file performs one access at a time, so a read that arrives
+while that write waits is performed after it and sees the entry and
+``CODE_INDEX`` that the write left.
 
 ``rst_n`` from ``nbl_sync_reset`` resets every gated unit asynchronously,
 whether its clock runs or not, and nothing else resets one. The enable
@@ -1224,14 +1333,18 @@ state:
    * - shadow table
      - the loaded entries, which you can read back
 
-A cyclic decode clocks ``nbl_mlgd`` (about 4,300 flop bits at CFG_ML) and the
-units that are not gated: ``nbl_host`` outside its tables, ``nbl_dma``,
-``nbl_symllr``, ``nbl_enc`` with its LFSR, ``nbl_ratemat`` and ``nbl_out``
-hold about 11,900 flop bits by the synthesis of section "Whole block", and
-part of the glue of ``nbl_top`` comes on top. That is nearly three times the
-engine, and those ungated flops are the main risk to the energy budget. If
-``make power`` misses it, the DMA client buffers, which idle through a decode,
-are the next to be gated.
+A cyclic decode clocks ``nbl_mlgd`` and the units that are not gated. By count
+the engine holds about 5,500 flop bits at CFG_ML: 4,142 in its arrays and the
+c_t and e_t of its taps, about 500 in the other tap registers and offsets,
+and about 900 in its pipeline registers, pointers and counters.
+``nbl_host`` outside its tables, ``nbl_dma``, ``nbl_symllr``, ``nbl_enc``,
+``nbl_ratemat`` and ``nbl_out`` hold about 11,900 flop bits by the synthesis
+of section "Whole block", less the vector datapath of ``nbl_symllr``, which
+is now gated, and part of the glue of ``nbl_top`` comes on top. The LFSR is
+gated as well. The ungated flops are therefore about twice the
+engine and the main risk to the energy budget (section "Budgets"). The DMA
+client buffers, which idle through a decode, are the next to be gated if
+``make power`` misses the budget.
 
 Assertions
 ~~~~~~~~~~
@@ -1248,6 +1361,13 @@ does not check.
    * - no transfer into a gated unit completes in a cycle whose closing edge
        its gate stops: a valid and its ready imply the enable register
      - ``nbl_core``, ``nbl_mlgd``, ``nbl_host_table``, ``nbl_host_shadow``
+   * - every valid that a gated unit sends (``done_rsp``, ``out_rsp``,
+       ``tap_req`` and those of the core) implies its enable register
+     - ``nbl_core``, ``nbl_mlgd``
+   * - the LFSR loads only while its enable register is 1, and no staged
+       word enters the vector datapath of ``nbl_symllr`` while its enable
+       register is 0
+     - ``nbl_enc``, ``nbl_symllr``
    * - a ready output is 0 while the enable register is 0
      - the same
    * - the enable register is 1 while the busy register is 1
@@ -1264,8 +1384,23 @@ does not check.
    * - each list word is read and written once per vote pass, in address
        order
      - ``nbl_mlgd``
-   * - a pass lasts at most ceil(n / F) + 8 cycles
+   * - a pass lasts at most ceil(n / F) + 8 cycles from its first read to
+       its last write
      - ``nbl_mlgd``
+   * - the first syndrome pass of a job starts after its last tap response
+       and its last init write
+     - ``nbl_mlgd``
+   * - a lane past n - 1 writes nothing, and the decisions of the shortened
+       positions are the zero code from the end of the init to the end of
+       the job
+     - ``nbl_mlgd``
+   * - the flag of a syndrome pass equals the OR of its valid sums in
+       polynomial form, and a stored syndrome is the zero code exactly when
+       its sum is 0
+     - ``nbl_mlgd``
+   * - from the clear to the end of the division, the state and coefficient
+       of every stage below L - (n - k) are 0
+     - ``nbl_enc``
 
 Memories of the majority-logic builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1293,8 +1428,9 @@ below use ML_NM = 4 and a deficit of 5 bits, and they change with them.
      - 64 words x 4 x 4 x (8 + 5) = 13,312 bits, RAM (1R1W, four
        ``fakeregfile_64x64``)
    * - taps
-     - 16 x (6 + 6) = 192 bits and the vote registers, flops
-     - 16 x (8 + 8) = 256 bits and the vote registers, flops
+     - 16 x (6 + 6) = 192 bits, and about 500 in the row-exponent, vote and
+       (n - c_t) registers and the offsets, flops
+     - 16 x (8 + 8) = 256 bits, and about 660 in the same registers, flops
    * - encoder LFSR
      - 62 x (6 + 6) = 744 bits, flops
      - 95 x (8 + 8) = 1,520 bits, flops
@@ -1324,7 +1460,8 @@ Budgets
        codeword on the (255, 175) code
      - CFG_GF256_ML, whole block, top-level throughput test
    * - one pass
-     - ceil(n / F) + 8 cycles, F = min(floor(16/rho), 4)
+     - ceil(n / F) + 8 cycles from its first read to its last write,
+       F = min(floor(16/rho), 4)
      - both builds, engine testbench
    * - cycles per codeword of the length-63 and length-15 codes
      - reported with the pass arithmetic
@@ -1357,6 +1494,33 @@ activity from a simulation of each stream, reports the share of nets that
 the activity annotates, and also reports the idle block with both gates
 closed. None of these figures has been measured, because the RTL of this
 build does not exist yet.
+
+The energy budget counts leakage, because the block leaks in every cycle of
+a decode. The default code carries 1,260 x 6 = 7,560 information bits in
+30,475 cycles (``make test_core``), 4.03 cycles a bit. The length-63 code
+takes about 850 cycles for 37 x 6 = 222 bits, 3.83 cycles a bit, with
+k = 37 taken from the binary code of the same geometry until the model lists
+the dimension. The cycles a bit are nearly equal, so the majority-logic mode
+must draw at most about 10.5 % of the power of the Min-max mode. Part of that
+power does not depend on the mode: the leakage of the whole block, gated
+units and the 374,592 bits of SRAM included, and the clock of the ungated
+flops and of the clock tree up to the gates. That part sets the floor of the
+energy per bit, and it must stay well under 10.5 % of the Min-max power to
+leave room for the engine. The floor has not been computed, because no power
+figure of the block exists, so the energy target is at risk. ``make power``
+reports the idle block with every gate closed, which is that floor, as a
+share of the Min-max power before it reports the two modes.
+
+The area budget of ``nbl_mlgd`` was rechecked by count, not by synthesis. The
+engine holds about 5,500 flop bits. Its 16 decision read ports and 16 syndrome
+read ports select among 63 entries of 6 bits, about 11,900 2:1 multiplexers,
+beside 32 antilog and log tables of 64 entries and the network of the 16 list
+words. ``nbl_host_table`` measured 7,048 um2 for 7,720 flop bits, their hold
+multiplexers and two selects of 384 entries (section "Synthesis results"),
+about 23,000 2:1 multiplexers in all. The engine is therefore expected at
+about 6,000 to 7,000 um2, inside the budget with a small margin. Sharing the
+read ports and antilog tables with the output read saves about 5,000 2:1
+multiplexers and eight antilog tables of that estimate.
 
 Code slots
 ----------
@@ -1425,13 +1589,16 @@ fan-out of the registered address needs, it measures 0.469 ns of logic
      - the derivation of the edge orders after a commit, and the walk of
        phase 1 (stream 1) and phase 2 (stream 2) during a decode
    * - encoder port
-     - ``nbl_enc``
+     - ``nbl_enc``, and with MLGD = 1 the tap load of ``nbl_mlgd``
      - the row scan at the start of an encode, then one entry for every check
-       row and edge of each block row
+       row and edge of each block row, and the rho taps at the start of a
+       cyclic decode
 
 No unit receives a whole table, and ``nbl_top`` selects nothing. An encode and
 a decode read through different ports, so they read in the same cycle without
-meeting, even when they read the same entry.
+meeting, even when they read the same entry. In a build with MLGD = 1 the
+encoder shares its port with the tap load of a cyclic decode through the
+arbiter of section "Majority-logic build".
 
 Arbitration of the code port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -743,16 +743,20 @@ writes to the buffers of different jobs is free. Completion records keep the
 order of the submission ring, so a record still tells you that the job's
 buffers are in memory. Results never depend on the number of pipelines.
 
-A build with MLGD = 1 decodes a job on a QC slot and a job on a cyclic slot
-at once, on the Min-max core and on the majority-logic engine. Two cyclic
-decodes never run at once. Output buffers are written in the order in which
-the decodes finish, so a cyclic decode that finishes before an older QC
-decode has its output written first, and the order of the writes to the
-buffers of different jobs is free as above. Completion records keep the
-order of the submission ring, one record per job, and every record sets
-``INT_STATUS.COMPLETION`` as in every build. An ENCODE runs on the encoder
-whatever the kind of its slot. Results never depend on which jobs run at
-once.
+A build with MLGD = 1 decodes a job on a QC slot and a job on a cyclic slot at
+once, on the Min-max core and on the majority-logic engine. Two cyclic decodes
+never run at once. Decodes start in job order, and a decode that waits for its
+engine also holds back the decodes behind it, so both engines are busy only
+when the next decode finds its own engine free. With two QC decodes and then a
+cyclic one, the cyclic decode starts only when the second QC decode starts.
+Interleave the two kinds to keep both engines busy. Output buffers are written
+in the order in which the decodes finish, so a cyclic decode that finishes
+before an older QC decode has its output written first, and the order of the
+writes to the buffers of different jobs is free as above. Completion records
+keep the order of the submission ring, one record per job, and every record
+sets ``INT_STATUS.COMPLETION`` as in every build. An ENCODE runs on the
+encoder whatever the kind of its slot. Results never depend on which jobs run
+at once.
 
 Memory buffers
 ~~~~~~~~~~~~~~
@@ -994,7 +998,10 @@ You load a cyclic code through the registers of a QC code:
 
 Entry t of the table is tap t, and entry rho + i is the coefficient g_i, so a
 cyclic table takes rho + (n - k) entries of the slot. The (255, 175) code of
-rho = 16 fills the 96 entries exactly (16 taps and 80 coefficients).
+rho = 16 fills the 96 entries exactly (16 taps and 80 coefficients). The
+descriptor fields, buffers and validation of a job on a cyclic slot are
+given in sections "Descriptors", "Memory buffers" and "Validation and
+status".
 
 .. list-table::
    :header-rows: 1
@@ -1052,7 +1059,10 @@ and the commit of a QC table still reads Z from bits 13:8 and rows from bits
 19:16. There ``POSITION`` shares bits 7:0 with ``SHIFT``, and below GF_PMAX
 8 a write that sets bit 6 or 7 stores 63 in bits 5:0, which reads back as 63
 and which the commit refuses with reason RANGE, because n and Z are at most
-63 there. ``ZERO`` is held in the storage bit of ``COLUMN`` bit 0.
+63 there. The ``EXPONENT`` of a tap or a coefficient is stored as that of a
+QC entry, so below GF_PMAX 8 an exponent of 64 or more is stored as 63,
+reads back as 63 and is refused with reason RANGE in every field of the
+build. ``ZERO`` is held in the storage bit of ``COLUMN`` bit 0.
 
 A build with MLGD = 0 holds ``CODE_GEOM.CYCLIC`` only so that its commit can
 refuse a cyclic table. ``CODE_STEP`` is not in its register map, so an
@@ -1204,7 +1214,14 @@ Requests that meet
        sampled index
    * - shadow registers or ``CODE_COMMIT`` written while ``LOAD_STATUS`` is
        BUSY
-     - refused with SLVERR, the commit in progress is not affected
+     - refused with SLVERR, the commit in progress is not affected. This
+       includes ``CODE_STEP``, ``CODE_GEOM`` and ``CODE_ENTRIES`` while a
+       cyclic commit waits for its fetch point or checks its table, which
+       checks the values written before ``CODE_COMMIT``
+   * - a read of ``CODE_DATA`` or ``CODE_INDEX`` while a ``CODE_DATA`` write
+       has not yet been answered
+     - the read is performed after the write, so it returns the entry at the
+       incremented ``CODE_INDEX``
    * - a descriptor that names the slot being committed
      - if it is before the sampled index it is checked against the old
        code, otherwise against the result of the commit. Checking and
@@ -1238,10 +1255,11 @@ Requests that meet
      - both outputs are written, in an order that is free. The completion
        records keep job order
    * - a cyclic decode is staged while the majority-logic engine holds the
-       previous cyclic decode or its output is still being read out
-     - the staged decode waits for the engine. Jobs behind it wait for the
-       staging RAM, so a QC decode behind it does not pass it even when the
-       Min-max core is free
+       previous cyclic decode or its output is still being read out, or a QC
+       decode while the Min-max core holds the previous QC decode
+     - the staged decode waits for its engine. Jobs behind it wait for the
+       staging RAM, so a decode of the other kind behind it does not pass it
+       even when its own engine is free
    * - a QC decode is staged while only the majority-logic engine is busy,
        or a cyclic decode while only the Min-max core is busy
      - the staged decode starts at once on its own engine

@@ -711,8 +711,35 @@ and of the staging words.
      - 112
    * - pass bound
      - every syndrome pass and vote pass of every case lasts at most
-       ceil(n / F) + 8 cycles
-     - 113
+       ceil(n / F) + 8 cycles from its first read to its last write
+     - 113, 127
+   * - zeros
+     - the all-zero codeword, decisions that are 0, and checks whose sum is 0
+       or alpha^0 in every field, so the zero code meets the product, the
+       vote, the log and the flag
+     - 117
+   * - shortened symbols
+     - shortened decodes with noise that makes checks vote against the
+       shortened symbols, their decisions 0 through every pass
+     - 118
+   * - last lanes
+     - the engine started from random array contents after reset, so that
+       the lanes past n - 1 of the length-15, 31 and 63 codes read data that
+       no job wrote
+     - 119
+   * - steps
+     - a GF(16) code of length 15 with s = 7 at F = 4, where the advance F x s
+       wraps modulo q - 1, and steps that wrap at F = 2 and 3
+     - 125
+   * - short code
+     - n = 17, rho = 16 and s = 0 at GF_PMAX 6 and 8, where the tap load
+       ends after the init
+     - 126
+   * - late handshakes
+     - ``done_ready`` held low for a random number of cycles while ``wake``
+       is low, tap grants withheld at random, output reads with gaps, and
+       exactly one done response and one response per read in every job
+     - 116, 120
 
 The top-level tests of the mode run on CFG_ML (``make test_top_ml``) with
 the random latency, backpressure and error injection of the AXI4 memory
@@ -731,16 +758,32 @@ model in every test, and two run on CFG_GF256_ML (``make test_top256_ml``).
        loopback and checked by galois against H
      - 111
    * - ``ml_short``
-     - shortened decodes and encodes of those codes
-     -
+     - shortened decodes and encodes of those codes, with short_syms = k - 1
+       (one information symbol) accepted and short_syms = k refused with
+       BAD_CODE, and the buffer sizes of section "Memory buffers" checked by
+       the guard bytes
+     - 115
+   * - ``ml_enc_seq``
+     - encodes of one cyclic code back to back on one slot, then of codes
+       with decreasing n - k, with QC encodes between some of them, every
+       codeword checked by galois against H
+     - 114
+   * - ``ml_enc_port``
+     - cyclic decodes that start while QC and cyclic encodes read the
+       encoder port, every codeword and output equal to the model
+     - 120
    * - ``ml_harq``
      - HARQ combining on a cyclic slot, the second attempt of each pair
        combining the write-back of the first
-     -
+     - 115
    * - ``ml_mixed``
      - QC and cyclic jobs interleaved behind one doorbell, both engines
-       decoding at once, completions in job order with one record each
-     -
+       decoding at once, completions in job order with one record each. It
+       includes a QC and a cyclic decode that finish in the same cycle (cover
+       point ``ml_finish_with_core``), and the orders Q, Q, C and Q, C, Q,
+       in which the cyclic decode starts after the second QC decode and at
+       once
+     - 116, 129
    * - ``ml_first``
      - a cyclic decode and a commit as the first actions after reset, and
        again after an idle gap long enough for every gate to close
@@ -754,12 +797,19 @@ model in every test, and two run on CFG_GF256_ML (``make test_top256_ml``).
        by jobs that show the slot kept its old code, then reason CYCLIC on
        the default build and an access to ``CODE_STEP`` answered with
        SLVERR there. rho + (n - k) above 96 cannot occur at n of 63 or less,
-       so that case runs on CFG_GF256_ML
-     - 110
+       so that case runs on CFG_GF256_ML. The refusals include a tap and
+       a coefficient written with an exponent of 64 (reason RANGE)
+     - 110, 124
+   * - ``ml_shadow_meet``
+     - a read of ``CODE_DATA`` issued while the write before it waits for the
+       shadow table, and writes to ``CODE_STEP`` and ``CODE_GEOM`` while a
+       cyclic commit waits for its fetch point, refused with SLVERR and the
+       commit unchanged
+     - 122
    * - ``ml_punct``
      - a DECODE and an ENCODE with ``punct_cols`` = 1 on a cyclic slot, both
        BAD_CODE, with the jobs around them unaffected
-     -
+     - 115
    * - ``ml_axi_err_llr``
      - SLVERR in the middle of the LLR fetch of a cyclic decode while other
        jobs are queued
@@ -782,7 +832,28 @@ model in every test, and two run on CFG_GF256_ML (``make test_top256_ml``).
 
 The assertions of section "Assertions" of the design chapter run in every
 one of these tests. ``make synth SYN_TOP=nbl_enc`` at GF_PMAX 8 is the run
-of review row 111 for the stage of the LFSR.
+of review row 111 for the stage of the LFSR. These runs cover the other
+rows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 12
+
+   * - run
+     - what it checks
+     - review row
+   * - ``make power`` on CFG_ML
+     - the idle block with every gate closed as a share of the power of the
+       Min-max mode, then energy per information bit of both modes with
+       leakage, against a tenth
+     - 121
+   * - ``make synth SYN_TOP=nbl_mlgd`` on CFG_ML
+     - flop bits against the count of about 5,500, area against 8,000 um2
+     - 123
+   * - ``make lint`` and ``make elab`` of both builds
+     - no UNOPTFLAT or combinational loop in ``nbl_clock_gate``, and one
+       latch there, waived with its reason
+     - 128
 
 Checks in every test
 --------------------
