@@ -44,8 +44,13 @@ also checked the split search and the key rule against a direct minimum on
 random vectors of every field, with no mismatch. The fix column says what
 the RTL does where that was read. Rows 109 to 113 come from the review of
 the plan's majority-logic mode, made on the plan alone before its design
-work. The tests and runs that they name are planned and not yet written. The
-README lists which tests fail today.
+work. Rows 114 to 129 come from a review of the majority-logic sections of
+the design chapter (section "Majority-logic build", with section "Cyclic
+codes" of the interface chapter), made on that text and the requirements
+alone before the RTL was written. Where the rule was already in another
+section of the interface chapter, the fix column says so. The tests and runs
+that rows 109 to 129 name are planned and not yet written. The README lists
+which tests fail today.
 
 .. list-table::
    :header-rows: 1
@@ -820,3 +825,83 @@ README lists which tests fail today.
      - low
      - A pass is budgeted at ceil(n / F) cycles plus at most 8 of fill. The length-31 reference code takes rho = 4 or 8. The design also holds F at 4 below rho = 4 (F = min(floor(16/rho), 4)), which changes no reference code.
      - ``tb_mlgd`` measures every pass of every reference code and of a rho = 12 code against ceil(n / F) + 8.
+   * - 114
+     - CFG_GF256_ML, L = 95. An encode of the (255, 175) code leaves its last parity symbols in stages 0 to 14 after the output shifts. The next encode on that slot takes that parity into stage 15 in its first division cycle, and its parity is wrong. An encode of a (255, 215) code after it also keeps the old coefficients in stages 15 to 54.
+     - high
+     - The encoder clears the state and the coefficient of all L stages in the first cycle of the coefficient load, and the division starts after the last coefficient. An assertion of ``nbl_enc`` checks that every stage below L - (n - k) holds 0 from the clear to the end of the division.
+     - ``ml_enc_seq``, and the encodes of ``ml255_codes``.
+   * - 115
+     - A DECODE on the (255, 175) code with short_syms = 40, punct_cols = 1 and combine = 1: the reviewer found no size, order or packing of its buffers and no refusal. On (15, 7) with short_syms = 8 or 7 the division would take k - short_syms = -1 or 0 cycles.
+     - medium
+     - The rules were in the interface chapter, in sections "Descriptors", "Memory buffers" and "Validation and status", which the reviewer did not have, and the design chapter named the wrong section for them. They give the LLR buffer as the n - short_syms transmitted symbols, parity first, the HARQ buffer as n symbols, the output as the k - short_syms information symbols from position n - k, refuse punct_cols other than 0 and short_syms of k or more with BAD_CODE, and allow ``combine``. The design chapter now names those sections, its ``nbl_ratemat`` and ``nbl_host`` rows cite them, and it states that the division takes at least one cycle. "Cyclic codes" now points to the sections.
+     - ``ml_short`` (short_syms = k - 1 and k), ``ml_punct``, ``ml_harq``.
+   * - 116
+     - A QC and a cyclic decode finish in cycle d. The core goes first, so ``done_rsp`` of ``nbl_mlgd`` waits to d + 1. If the engine cleared busy when it raised ``done_rsp``, its enable is 0 in d + 1, the job table takes the result at d + 1 while the gate stops the engine's edge, and ``done_rsp`` is taken again when the gate opens: a second completion. ``out_rsp`` and ``tap_req`` can be seen twice the same way.
+     - high
+     - A gated unit keeps busy at 1 until every valid that it sends has been taken, or dropped for a response: the done handshake, the last output response and the last tap request. An assertion of ``nbl_core`` and ``nbl_mlgd`` checks that every valid they send implies the enable register.
+     - ``ml_mixed`` (cover point ``ml_finish_with_core``), ``late handshakes`` in ``tb_mlgd``.
+   * - 117
+     - GF(16) at CFG_ML: zero has no code in power order. A zero decision in a product gives the exponent e instead of 0, a satisfied check (S_i = 0) votes z_j + alpha^(-e) instead of z_j, and a flag taken from stored syndromes can read S_i = alpha^0 as 0 and report OK.
+     - medium
+     - Zero is the all-ones word of the array in every field (63 at CFG_ML, 255 at CFG_GF256_ML), and every exponent path carries a zero flag. A product with a zero decision is 0, a check with S_i = 0 votes z_j, and the flag is the OR of the sums in polynomial form, taken before the log table. Two assertions check the flag and the zero code of a stored syndrome.
+     - ``zeros`` in ``tb_mlgd``.
+   * - 118
+     - (255, 175) with short_syms = 40: positions 215 to 254 receive 16 votes a pass, and nothing kept their known zero. If one changed while every syndrome was 0, OK would be reported for a word that is not a codeword of the shortened code.
+     - medium
+     - The vote pass writes the lists of the shortened symbols back as it read them and never writes their decisions, so they stay 0 through the job. An assertion checks it. Section "Majority-logic decoding" must give the model the same rule.
+     - ``shortened symbols`` in ``tb_mlgd``, ``ml_short``.
+   * - 119
+     - (15, 7) at F = 4 has a lane 15 in the fourth cycle, and n = 63 at F = 2 a lane 63. Lane 15 reads a list slot never written (X after reset) and writes it back, firing the list assertion, and with addresses taken modulo n it updates symbol 0 twice.
+     - medium
+     - A lane past n - 1 is invalid. It writes nothing, feeds neither the flag nor an assertion, and its addresses are not wrapped. The init writes every list word whole, with an empty list in the slots past n - 1.
+     - ``last lanes`` in ``tb_mlgd``, and every reference code there.
+   * - 120
+     - The ML port is busy rho + 2 cycles a decode, and as a third port on the 384 entries it costs about 7,660 2:1 multiplexers. The output read of 8 lanes from 255 entries of 8 bits costs about 16,300 more at CFG_GF256_ML, with 8 antilog tables, while the 16 read ports and 16 antilog tables of the passes idle during an output read.
+     - medium
+     - The taps load through the encoder port, granted to ``nbl_mlgd`` ahead of ``nbl_enc``, whose request waits as on the code port, so an encode waits at most rho cycles for each cyclic decode that starts. A port of its own, as first planned, would be an idle copy of a 384-entry select. The output reads the decisions through LANES of the syndrome-pass read ports and LANES of the vote-pass antilog tables, and the channel decisions one word of LANES symbols a row.
+     - ``ml_enc_port``, ``late handshakes`` in ``tb_mlgd``, ``make synth SYN_TOP=nbl_mlgd``.
+   * - 121
+     - Min-max on the default code takes about 4 cycles an information bit, and the length-63 code about 3.8 (k = 37). Leakage, the gated core and SRAM included, and the clock of about 11,900 ungated flop bits do not depend on the mode, and the target needs them well under a tenth of the Min-max energy a bit. The LFSR (744 flop bits) and ``nbl_symllr`` were ungated.
+     - medium
+     - The budget counts leakage. The design chapter gives the arithmetic (4.03 and 3.83 cycles a bit, so at most about 10.5 % of the Min-max power) and lists the target as at risk until ``make power`` has measured the idle block with every gate closed. The LFSR and the vector datapath of ``nbl_symllr`` now run behind gates of their own.
+     - ``make power`` on CFG_ML, and the gate assertions of ``nbl_enc`` and ``nbl_symllr`` in the top-level tests of the mode.
+   * - 122
+     - A read of ``CODE_DATA`` accepted while a ``CODE_DATA`` write waits two or three cycles for the shadow gate, and a write to ``CODE_STEP`` or ``CODE_GEOM`` while a commit waits for its fetch point or folds n x s, had no stated outcome.
+     - medium
+     - The register file performs one access at a time, so the read returns the entry at the incremented index, and the interface chapter says so in "Requests that meet". The writes were already refused with SLVERR while ``LOAD_STATUS`` reads BUSY (section "Writes that are refused" lists ``CODE_STEP``), so ``CODE_STEP`` follows the rule of the QC geometry. "Requests that meet" now names them.
+     - ``ml_shadow_meet``.
+   * - 123
+     - The engine was given about 4,300 flop bits. Arrays and taps are 4,142, the other tap registers about 400 more, and pointers and about 7 pipeline stages several hundred, about 5,000 to 6,000, so the ungated flops are about twice the engine, not nearly three times.
+     - low
+     - The chapter now counts about 5,500 flop bits and twice the engine, and rechecks the 8,000 um2 budget by count against the measured ``nbl_host_table``: about 6,000 to 7,000 um2 expected, a small margin. No synthesis was run.
+     - ``make synth SYN_TOP=nbl_mlgd`` on CFG_ML.
+   * - 124
+     - At CFG_ML (6 exponent bits) a tap with e_t = 64 would be truncated to 0 and decode another code, where saturation to 63 would be refused with RANGE.
+     - low
+     - No change in the rule. ``CODE_DATA.EXPONENT`` of every entry was already stored as 63 below GF_PMAX 8 when bit 14 or 15 is set, and refused with RANGE (interface chapter, section "Register fields"). "Cyclic codes" now says that taps and coefficients follow it.
+     - ``ml_refused`` (a tap and a coefficient with exponent 64).
+   * - 125
+     - GF(16), s = 7, F = 4: the offsets f x s were 0, 7, 14 and 6, and the advance of the row exponent needs 4 x 7 mod 15 = 13, which none gives.
+     - medium
+     - The tap load makes the offsets for f = 1 to 4, lane f adds offset f and the advance adds offset F, in both passes.
+     - ``steps`` in ``tb_mlgd``.
+   * - 126
+     - n = 17 over GF(256), rho = 16, s = 0: the tap load takes 18 cycles and the init 12, so the first syndrome pass would start on taps not yet loaded.
+     - medium
+     - The first syndrome pass starts after both the last tap with its derived values and the last init write, and an assertion checks it.
+     - ``short code`` in ``tb_mlgd``.
+   * - 127
+     - The start and end of a pass were not defined, the fills (5, 7 and 8) were one cycle more than the stages, and the vote pass of CFG_GF256_ML sat exactly at the bound of 263.
+     - low
+     - A pass is measured from its first read to its last write: ceil(n / F) + 4 cycles for a syndrome pass and + 6 or + 7 for a vote pass, within the bound of + 8. The control starts the next pass one cycle after the last write, and the (255, 175) budget is recomputed with that cycle (5,675 cycles at the bound against 5,890).
+     - ``pass bound`` in ``tb_mlgd``, ``ml255_throughput``.
+   * - 128
+     - The model of the clock-gate latch was written as continuous logic, which Yosys reads as a combinational loop and Verilator -Wall reports as UNOPTFLAT, so the waiver of a latch did not match.
+     - low
+     - The latch is an ``always_latch`` inside ``nbl_clock_gate``, and ``make elab`` waives that one latch as the latch of a clock gate.
+     - ``make lint`` and ``make elab`` of both builds.
+   * - 129
+     - Jobs Q1, Q2 and C1: Q2 waits in the one staging RAM for the core for about 32,000 cycles, so C1 cannot stage and ``nbl_mlgd`` idles, where the chapter said that both engines run at once.
+     - low
+     - The dispatch text and the interface chapter ("Jobs" and "Requests that meet") now state the limit and that interleaving the kinds keeps both engines busy. A cyclic decode does not pass a staged one, because that needs a second staging RAM.
+     - ``ml_mixed`` (orders Q, Q, C and Q, C, Q).
