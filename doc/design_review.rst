@@ -832,7 +832,7 @@ which tests fail today.
      - ``ml_enc_seq``, and the encodes of ``ml255_codes``.
    * - 115
      - A DECODE on the (255, 175) code with short_syms = 40, punct_cols = 1 and combine = 1: the reviewer found no size, order or packing of its buffers and no refusal. On (15, 7) with short_syms = 8 or 7 the division would take k - short_syms = -1 or 0 cycles.
-     - medium
+     - high
      - The rules were in the interface chapter, in sections "Descriptors", "Memory buffers" and "Validation and status", which the reviewer did not have, and the design chapter named the wrong section for them. They give the LLR buffer as the n - short_syms transmitted symbols, parity first, the HARQ buffer as n symbols, the output as the k - short_syms information symbols from position n - k, refuse punct_cols other than 0 and short_syms of k or more with BAD_CODE, and allow ``combine``. The design chapter now names those sections, its ``nbl_ratemat`` and ``nbl_host`` rows cite them, and it states that the division takes at least one cycle. "Cyclic codes" now points to the sections.
      - ``ml_short`` (short_syms = k - 1 and k), ``ml_punct``, ``ml_harq``.
    * - 116
