@@ -60,7 +60,7 @@ The top module is ``nbl_top``. Every port belongs to the clock ``clk``.
    * - ``CFG``
      - ``nbl_pkg::CFG_DEFAULT``
      - configuration struct ``nbl_pkg::cfg_t`` (LANES, NM, GF_PMAX, SLOTS,
-       SLOT_ENTRIES and the bus widths)
+       SLOT_ENTRIES, PIPES, MLGD and the bus widths)
    * - ``lite_req_t``, ``lite_rsp_t``
      - ``nbl_pkg::lite_req_t``, ``nbl_pkg::lite_rsp_t``
      - AXI4-Lite structs, 12-bit address and 32-bit data
@@ -79,6 +79,12 @@ slot field of descriptors and registers keeps its width in every build, and
 what such a build cannot hold is refused as described under Code loading and
 Validation and status. The field order of the structs is given in the shared
 package ``nbl_pkg``.
+
+A build with MLGD = 1 also decodes and encodes cyclic codes (section Cyclic
+codes). Its builds are ``CFG_ML`` (LANES = 8, NM = 16, GF_PMAX = 6,
+PIPES = 1, MLGD = 1) and ``CFG_GF256_ML`` (the GF(256) build with
+MLGD = 1). MLGD = 1 is not offered with two decode pipelines, and every other
+build has MLGD = 0.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -126,6 +132,20 @@ the block has left reset.
 Reset empties the job table and both rings, invalidates every code slot,
 clears the shadow table and returns every register to the reset value given
 below.
+
+The block has one clock domain, ``clk``, in every build, so a reset of that
+domain alone is the reset described above, with the reset of its AXI4 and
+AXI4-Lite peers. In a build with MLGD = 1 the Min-max core, the
+majority-logic engine and the code-slot storage each run on a gated branch
+of ``clk``. A branch is part of the same domain and has no reset of its own,
+so nothing resets one engine alone, and no register does. ``rst_n`` reaches
+the flops of every branch asynchronously, whether its clock runs or not. It
+closes every gate, and every branch is in its reset state when the block
+leaves reset. A decode or encode in progress on any engine is lost with the
+job table and produces no completion record. An access in the first cycle
+after the block leaves reset, and a first job or commit on any kind of slot,
+are served as in a build without the mode. The gate of the unit they need
+opens by itself, with no action of yours.
 
 Registers
 ---------
@@ -250,6 +270,11 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - RO
      - 0
      - state and result of the last commit
+   * - 0x058
+     - ``CODE_STEP``
+     - RW
+     - 0
+     - step exponent of a cyclic shadow table (builds with MLGD = 1 only)
    * - 0x05C
      - ``SLOT_ENTRIES``
      - RO
@@ -270,7 +295,8 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - ``BUILD``
      - RO
      - build
-     - lanes, NM, largest field and decode pipelines of the build
+     - lanes, NM, largest field, decode pipelines and majority-logic mode of
+       the build
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -319,7 +345,8 @@ and ``MAJOR`` and accept any ``MINOR``.
    * -
      - 31:24
      - ``JOBS``
-     - depth of the job table (4, or 8 with two decode pipelines)
+     - depth of the job table (4, or 8 with two decode pipelines or with
+       MLGD = 1)
    * - ``CTRL``
      - 0
      - ``ENABLE``
@@ -405,6 +432,11 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 29:24
      - ``COLS``
      - number of block columns
+   * -
+     - 30
+     - ``CYCLIC``
+     - the table holds a cyclic code, and bits 23:8 hold n and k (section
+       Cyclic codes). Every build holds this bit
    * - ``SLOT_GEOM[s]``
      - 31
      - ``VALID``
@@ -436,6 +468,11 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 23:20
      - ``PIPES``
      - number of decode pipelines, as in ``PIPES``
+   * -
+     - 24
+     - ``MLGD``
+     - 1 when the build takes cyclic codes and decodes them by majority
+       logic, 0 otherwise
    * - ``CODE_ENTRIES``
      - 6:0
      - ``COUNT``
@@ -448,7 +485,8 @@ and ``MAJOR`` and accept any ``MINOR``.
    * - ``CODE_DATA``
      - 5:0
      - ``SHIFT``
-     - circulant shift s
+     - circulant shift s. In a build with MLGD = 1 the field is bits 7:0,
+       so a shift of 64 or more is refused with reason RANGE
    * -
      - 15:8
      - ``EXPONENT``
@@ -464,6 +502,10 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 26:24
      - ``ROW``
      - block row
+   * - ``CODE_STEP``
+     - 7:0
+     - ``STEP``
+     - step exponent s of a cyclic table (section Cyclic codes)
    * - ``CODE_COMMIT``
      - 1:0
      - ``SLOT``
@@ -501,7 +543,7 @@ A refused write changes nothing and is answered with SLVERR.
    * - ``SQ_TAIL``, ``CQ_HEAD``
      - the value is not below the ring's SIZE
    * - ``CODE_GEOM``, ``CODE_ENTRIES``, ``CODE_INDEX``, ``CODE_DATA``,
-       ``CODE_COMMIT``
+       ``CODE_STEP``, ``CODE_COMMIT``
      - ``LOAD_STATUS`` is BUSY
    * - ``CODE_INDEX``
      - the value is above ``SLOT_ENTRIES`` - 1 (95 in the default build)
@@ -568,6 +610,30 @@ apply to both operations, and zero means the full mother codeword. A DECODE
 and an ENCODE with the same slot, ``punct_cols`` and ``short_syms`` agree on
 which symbols are transmitted.
 
+On a cyclic slot the fields apply with the sizes of the cyclic code:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - on a cyclic slot
+   * - ``op``
+     - a DECODE runs on the majority-logic engine, an ENCODE divides by g(x)
+   * - ``max_iter``
+     - the largest number of vote passes, 1 to 255
+   * - ``et``
+     - 1 ends the decode at the first syndrome pass that finds every check
+       satisfied
+   * - ``combine``, ``harq_addr``
+     - as on a QC slot. The HARQ buffer holds n symbols
+   * - ``punct_cols``
+     - must be 0, otherwise the job completes with BAD_CODE
+   * - ``short_syms``
+     - the number of shortened information symbols, the last ones
+       (positions n - short_syms to n - 1), below k
+   * - ``in_addr``, ``out_addr``
+     - as on a QC slot, in the layouts of section Memory buffers
+
 Completion records
 ------------------
 
@@ -604,6 +670,12 @@ A completion record is 16 bytes (``nbl_pkg::cpl_t``).
 For a DECODE that ends OK or MAX_ITER, ``iterations`` and ``changed`` follow
 "Decoding algorithm" (section "Syndrome, flips and termination"). For an
 ENCODE, and for every job that ends AXI_ERR or BAD_CODE, both are 0.
+
+For a DECODE on a cyclic slot they follow section "Majority-logic decoding"
+of the same chapter. ``iterations`` is the number of vote passes run, so it
+is 0 when ``et`` is 1 and the channel decisions already satisfy every check.
+``changed`` is the number of information symbols that are not shortened
+whose output differs from their channel decision, as on a QC slot.
 
 Rings
 -----
@@ -671,6 +743,17 @@ writes to the buffers of different jobs is free. Completion records keep the
 order of the submission ring, so a record still tells you that the job's
 buffers are in memory. Results never depend on the number of pipelines.
 
+A build with MLGD = 1 decodes a job on a QC slot and a job on a cyclic slot
+at once, on the Min-max core and on the majority-logic engine. Two cyclic
+decodes never run at once. Output buffers are written in the order in which
+the decodes finish, so a cyclic decode that finishes before an older QC
+decode has its output written first, and the order of the writes to the
+buffers of different jobs is free as above. Completion records keep the
+order of the submission ring, one record per job, and every record sets
+``INT_STATUS.COMPLETION`` as in every build. An ENCODE runs on the encoder
+whatever the kind of its slot. Results never depend on which jobs run at
+once.
+
 Memory buffers
 ~~~~~~~~~~~~~~
 
@@ -681,6 +764,16 @@ are those with index below punct_cols x Z, and shortened symbols those with
 index from K - short_syms to K - 1. The *transmitted* symbols are all other
 symbols, and there are T = N - punct_cols x Z - short_syms of them. Every
 buffer lists its symbols in increasing index order.
+
+On a cyclic slot, N = n and K = k, and the index of a symbol is its position
+in the codeword. The information symbols are the last k, index n - k to
+n - 1, and the shortened symbols are those with index n - short_syms to
+n - 1. No symbol is punctured, so T = n - short_syms. The table below holds
+with these values: the LLR buffer holds the n - short_syms transmitted
+symbols, parity first, the output and information buffers hold the
+k - short_syms information symbols that are not shortened (index n - k to
+n - short_syms - 1), and the codeword buffer holds the n - k parity symbols
+followed by those information symbols.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +840,9 @@ data and completes in order with BAD_CODE. The checks are:
      - ``op`` is neither 0 nor 1
    * - all
      - punct_cols x Z + short_syms is above K, or short_syms equals or
-       exceeds K
+       exceeds K (K is k on a cyclic slot)
+   * - all, on a cyclic slot
+     - ``punct_cols`` is not 0, because a cyclic code has no block columns
    * - DECODE
      - ``max_iter`` is 0
    * - DECODE
@@ -867,6 +962,166 @@ reason 14. Reasons 2 to 8 concern the geometry. Reasons 9 to 12 are checked entr
 first failing entry is reported in ``LOAD_STATUS.INDEX`` with the first of
 its reasons. Reason 13 reports the block row in ``LOAD_STATUS.INDEX``.
 
+Cyclic codes
+~~~~~~~~~~~~
+
+A build with MLGD = 1 (``BUILD.MLGD`` reads 1) also takes cyclic codes,
+which it decodes by majority logic as "Decoding algorithm" defines (section
+"Majority-logic decoding"). A cyclic code of length n over GF(2^p) is given
+by the first row of its n x n parity-check matrix H. That row holds rho
+nonzero entries, the taps, and tap t sits in column c_t with the entry
+alpha^(e_t). Row i holds alpha^((e_t + i x s) mod (q - 1)) in column
+(c_t + i) mod n for every tap, so each row is the row above, shifted by one
+column and multiplied by alpha^s, where s is the step. A step of 0 gives a
+circulant, and a step of 1 with e_t = c_t gives the q-ary Euclidean-geometry
+codes. H is rank deficient, so you give the dimension k with the taps.
+
+The codeword is systematic, with parity at positions 0 to n - k - 1 and
+information at positions n - k to n - 1. The encoder divides by the
+generator polynomial g(x) = x^(n-k) + g_(n-k-1) x^(n-k-1) + ... + g_1 x + g_0.
+g(x) is monic, so you load only g_0 to g_(n-k-1). The block does not check
+that g(x) divides x^n - 1 or that it generates the code of H. That is your
+responsibility, and a wrong g(x) encodes words that are not codewords of H.
+
+You load a cyclic code through the registers of a QC code:
+
+1. Write ``CODE_GEOM`` with ``CYCLIC`` = 1, p, n and k. Write rho to
+   ``CODE_ENTRIES`` and s to ``CODE_STEP``.
+2. Write 0 to ``CODE_INDEX``, then write the rho taps, tap 0 first, and
+   after them g_0 to g_(n-k-1) to ``CODE_DATA``.
+3. Write the slot number to ``CODE_COMMIT`` and read ``LOAD_STATUS`` until
+   its state is OK or BAD_CODE.
+
+Entry t of the table is tap t, and entry rho + i is the coefficient g_i, so a
+cyclic table takes rho + (n - k) entries of the slot. The (255, 175) code of
+rho = 16 fills the 96 entries exactly (16 taps and 80 coefficients).
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+     - description
+   * - ``CODE_GEOM``
+     - 3:0
+     - ``P``
+     - field exponent p, as for a QC table
+   * -
+     - 15:8
+     - ``N``
+     - code length n
+   * -
+     - 23:16
+     - ``K``
+     - dimension k
+   * -
+     - 30
+     - ``CYCLIC``
+     - 1
+   * - ``CODE_ENTRIES``
+     - 6:0
+     - ``COUNT``
+     - rho, the number of taps
+   * - ``CODE_STEP``
+     - 7:0
+     - ``STEP``
+     - step s
+   * - ``CODE_DATA``, entries 0 to rho - 1 (taps)
+     - 7:0
+     - ``POSITION``
+     - column c_t of tap t in row 0
+   * -
+     - 15:8
+     - ``EXPONENT``
+     - exponent e_t of tap t
+   * - ``CODE_DATA``, entries rho to rho + n - k - 1 (coefficients)
+     - 15:8
+     - ``EXPONENT``
+     - g_i is alpha^e, where e is this field. Ignored when ``ZERO`` is 1
+   * -
+     - 16
+     - ``ZERO``
+     - g_i is 0
+
+The commit of a cyclic table reads no other bit, and you should write the
+other bits as 0. The shadow table keeps every entry in the same bits
+whatever the kind of table, so ``CODE_DATA`` reads back as it does for a QC
+entry. In a build with MLGD = 1, ``CODE_GEOM`` holds all of ``N`` and ``K``,
+and the commit of a QC table still reads Z from bits 13:8 and rows from bits
+19:16. There ``POSITION`` shares bits 7:0 with ``SHIFT``, and below GF_PMAX
+8 a write that sets bit 6 or 7 stores 63 in bits 5:0, which reads back as 63
+and which the commit refuses with reason RANGE, because n and Z are at most
+63 there. ``ZERO`` is held in the storage bit of ``COLUMN`` bit 0.
+
+A build with MLGD = 0 holds ``CODE_GEOM.CYCLIC`` only so that its commit can
+refuse a cyclic table. ``CODE_STEP`` is not in its register map, so an
+access to 0x058 reads 0 and is answered with SLVERR. Such a build keeps the
+behaviour of release 1.0 bit for bit on every QC table and on every register
+access that writes ``CYCLIC`` as 0, apart from the revision in ``ID`` and
+the registers that later releases added.
+
+The commit of a cyclic table samples ``SQ_TAIL``, waits for the fetch point
+and refuses a slot that a job in the job table names (SLOT_IN_USE), exactly
+as for a QC table, whatever kind of code the slot holds. It then checks the
+table and, if the table passes, copies it into the slot and makes it the
+active code in one step. A cyclic code has no edge orders to prepare, so
+``LOAD_STATUS`` reads OK when the copy ends. A refused commit leaves the
+slot with its old code, QC or cyclic, and its jobs see no change.
+``SLOT_GEOM[s]`` of a cyclic slot reads ``VALID`` = 1, ``CYCLIC`` = 1 and
+``P``, ``N`` and ``K`` as committed, in the bits of ``CODE_GEOM``, and 0 in
+every other bit. It does not show rho or s.
+
+A cyclic table is checked in the order of the table below, after reasons 14
+and 1, which come first as for a QC table. ``REASON`` has four bits and
+reasons 1 to 14 are taken, so each check of a cyclic table reports the
+reason of the QC check of the same kind, and reason 15 is the one new
+reason. The geometry is checked first. Then the entries are checked in table
+order, and the first failing entry is reported in ``LOAD_STATUS.INDEX`` with
+the first of its reasons. Reasons 7, 8, 10, 12 and 13 never refuse a cyclic
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason
+     - name
+     - a cyclic table is refused when
+   * - 15
+     - CYCLIC
+     - the build has MLGD = 0. No other check runs
+   * - 2
+     - FIELD
+     - p is below 4 or above GF_PMAX, as for a QC table
+   * - 5
+     - LENGTH
+     - n is above 2^GF_PMAX - 1 (63 in ``CFG_ML``, 255 in
+       ``CFG_GF256_ML``)
+   * - 4
+     - SHAPE
+     - k is 0, or k is n or more
+   * - 6
+     - ENTRIES
+     - rho is 0 or above 16, or rho + (n - k) is above ``SLOT_ENTRIES`` (96
+       in a full build)
+   * - 3
+     - CIRCULANT
+     - s is q - 1 or more, or n x s is not a multiple of q - 1, so row n
+       would not be row 0 again
+   * - 9
+     - RANGE
+     - a tap has a position of n or more or an exponent of q - 1 or more,
+       or a coefficient with ``ZERO`` = 0 has an exponent of q - 1 or more
+   * - 11
+     - DUPLICATE
+     - a tap has the position of an earlier tap
+
+A step s of q - 1 or more is refused rather than taken modulo q - 1, because
+the same code has a step below q - 1 and the row exponent then stays a
+single addition with one conditional subtraction. Reason 15 is checked
+before the others so that a build with MLGD = 0 carries none of the cyclic
+checks.
+
 Errors
 ------
 
@@ -965,6 +1220,44 @@ Requests that meet
    * - job k reads a buffer that an earlier job writes
      - undefined unless you waited for the earlier completion (HARQ
        excepted, see Buffer ordering between jobs)
+   * - commit into a cyclic slot while a job on that slot is queued, in
+       the job table or not yet fetched
+     - as for a QC slot: ``LOAD_STATUS`` reads BUSY until the job is
+       fetched and then BAD_CODE (SLOT_IN_USE), and the job decodes or
+       encodes with the old code
+   * - commit into slot s while a cyclic decode or encode on another slot
+       runs
+     - the commit succeeds when its checks pass. The running job is not
+       affected, because an engine reads the code of its own slot, which
+       no commit can change while the job is queued
+   * - commit of a QC table into a cyclic slot, or of a cyclic table into a
+       QC slot, with no job on the slot
+     - the slot changes kind at the switch. Descriptors after the sampled
+       index are checked against the new code, with its kind
+   * - a cyclic decode and a Min-max decode finish in the same cycle
+     - both outputs are written, in an order that is free. The completion
+       records keep job order
+   * - a cyclic decode is staged while the majority-logic engine holds the
+       previous cyclic decode or its output is still being read out
+     - the staged decode waits for the engine. Jobs behind it wait for the
+       staging RAM, so a QC decode behind it does not pass it even when the
+       Min-max core is free
+   * - a QC decode is staged while only the majority-logic engine is busy,
+       or a cyclic decode while only the Min-max core is busy
+     - the staged decode starts at once on its own engine
+   * - SLVERR or DECERR in the middle of the LLR fetch of a cyclic decode,
+       with other jobs queued
+     - as on a QC slot: the job completes with AXI_ERR in order and takes
+       no engine, and the jobs behind it complete as usual
+   * - SLVERR or DECERR on the output write of a cyclic decode while a QC
+       decode runs
+     - the cyclic job completes with AXI_ERR. The QC decode and the jobs
+       queued behind it are not affected
+   * - an ENCODE on a cyclic slot while a cyclic decode runs
+     - both run at once, on the encoder and on the majority-logic engine
+   * - a cyclic decode finishes while the completion ring is full
+     - its output is written and the engine takes its next decode. Only
+       the record waits until you free an entry
 
 Keeping a commit moving
 ~~~~~~~~~~~~~~~~~~~~~~~
