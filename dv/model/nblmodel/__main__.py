@@ -33,6 +33,8 @@ def main(argv=None):
     codes_cmd = commands.add_parser("codes", help="write the code tables")
     codes_cmd.add_argument("--out", required=True)
 
+    commands.add_parser("cyclic", help="print the table of the cyclic reference codes")
+
     schedule = commands.add_parser("schedule", help="edge orders and cycle prediction")
     schedule.add_argument("--code", default="g64_r56")
     schedule.add_argument("--lanes", type=int, default=8)
@@ -54,7 +56,8 @@ def main(argv=None):
     accuracy.add_argument("--short", type=int, default=0)
     accuracy.add_argument("--scale", type=float, default=None)
     accuracy.add_argument("--models", nargs="+", default=["fixed", "float"],
-                          help="float, fixed (the specification) or fixed:<variant bits>")
+                          help="float, fixed (the specification) or fixed:<variant bits>; on a cyclic code "
+                               "mlgd, mlgd_full, mlgd_real or one of them with options (mlgd:width=3)")
     accuracy.add_argument("--nm", type=int, default=16)
     accuracy.add_argument("--max-errors", type=int, default=0, help="stop a point after this many errors")
     accuracy.add_argument("--processes", type=int, default=0, help="default: one per core")
@@ -77,9 +80,15 @@ def main(argv=None):
     elif args.command == "codes":
         from . import codes
 
-        for code in codes.family():
+        from . import cyclic
+
+        for code in codes.family() + cyclic.family():
             code.write(args.out)
             log(f"code {code.name}")
+    elif args.command == "cyclic":
+        from . import cyclic
+
+        log(cyclic.table_rst())
     elif args.command == "schedule":
         from . import schedule as schedule_module
 
