@@ -193,9 +193,12 @@ cases:
 
 # Fixed point against floating point, outside CI
 ACC_CODE ?= g64_r56
-ACC_EBN0 ?= 3.625 3.75 3.875 4.0
+ACC_CYCLIC = $(filter eg% cy%,$(ACC_CODE))
+ACC_EBN0_eg63 = 4.125 4.25 4.375 4.5
+ACC_EBN0_eg255 = 4.5 4.625 4.75
+ACC_EBN0 ?= $(or $(ACC_EBN0_$(ACC_CODE)),3.625 3.75 3.875 4.0)
 ACC_FRAMES ?= 5000
-ACC_MODELS ?= float fixed
+ACC_MODELS ?= $(if $(ACC_CYCLIC),mlgd mlgd_full,float fixed)
 ACC_NM ?= $(if $(filter g128_% g256_%,$(ACC_CODE)),24,16)
 ACC_PROCESSES ?= $(shell nproc)
 ACC_OPTIONS ?=

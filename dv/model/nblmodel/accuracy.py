@@ -7,7 +7,7 @@ import time
 
 import numpy as np
 
-from . import channel, codes, encoder, fixed, floatmm
+from . import channel, codes, cyclic, encoder, fixed, floatmm, mlgd
 
 CHUNK = 25
 TARGET_FER = 1e-2
@@ -17,9 +17,13 @@ TARGET_GAP_DB = 0.3
 def parse_model(name):
     """'float', 'fixed' (the specification) or 'fixed:<variant>', where the
     variant is a number or VARIANT_* names without the prefix joined by '+'
-    (fixed:ERASED_BASIS+PUNCT_FIRST_WHOLE)."""
+    (fixed:ERASED_BASIS+PUNCT_FIRST_WHOLE). On a cyclic code, 'mlgd',
+    'mlgd_full' and their options (see mlgd.parse) name the majority-logic
+    decoders."""
     if name == "float":
         return "float", 0
+    if name.startswith("mlgd"):
+        return "mlgd", mlgd.parse(name)
     if name == "fixed":
         return "fixed", 0
     if name.startswith("fixed:"):
@@ -40,6 +44,10 @@ def run_chunk(task):
     every model."""
     code_name, model, ebn0, seed, count, max_iter, punct_cols, scale, nm, short_syms = task
     kind, variant = parse_model(model)
+    if cyclic.is_cyclic(code_name):
+        return run_cyclic_chunk(task)
+    if kind == "mlgd":
+        raise ValueError(f"model {model} needs a cyclic code")
     code = codes.by_name(code_name)
     rng = np.random.default_rng(seed)
     errors = 0
@@ -61,6 +69,36 @@ def run_chunk(task):
             if result.status == fixed.STATUS_OK and not encoder.is_codeword(code, result.decisions[-1]):
                 raise AssertionError("OK status on a word that fails H c = 0")
         errors += int(wrong)
+        iterations += used
+    return count, errors, iterations
+
+
+def run_cyclic_chunk(task):
+    """The same for a cyclic code: the majority-logic decoders or float Min-max
+    on the code's H. A frame is in error when any information symbol is wrong."""
+    code_name, model, ebn0, seed, count, max_iter, punct_cols, scale, nm, short_syms = task
+    kind, params = parse_model(model)
+    if kind not in ("mlgd", "float") or punct_cols:
+        raise ValueError(f"model {model} with punct_cols {punct_cols} on the cyclic code {code_name}")
+    code = cyclic.by_name(code_name)
+    rng = np.random.default_rng(seed)
+    first = code.n - code.k
+    errors = 0
+    iterations = 0
+    for _ in range(count):
+        info = rng.integers(0, code.q, code.k)
+        info[code.k - short_syms :] = 0
+        word = cyclic.encode_full(code, info)
+        real = channel.transmit(code, word, ebn0, rng, 0, short_syms)
+        if kind == "float":
+            decisions, used = mlgd.float_decode(code, real, max_iter, True, short_syms)
+        else:
+            staged = cyclic.staged_llrs(code, channel.quantize(real, scale), short_syms)
+            result = mlgd.decode(code, staged, max_iter, True, short_syms, params, real_llr=real)
+            decisions, used = result.decisions, result.iterations
+            if result.status == mlgd.STATUS_OK and not cyclic.is_codeword(code, decisions):
+                raise AssertionError("OK status on a word that fails H c = 0")
+        errors += int(not np.array_equal(decisions[first:], word[first:]))
         iterations += used
     return count, errors, iterations
 
@@ -176,13 +214,20 @@ def run(args, log=print):
     for model, value in crossing.items():
         text = "not bracketed by the points run" if value is None else f"{value:.3f} dB"
         log(f"{model}: Eb/N0 at FER {TARGET_FER:g} {text}")
-    reference = crossing.get("float")
+    # Hold the majority-logic fixed point to its full-list reference and report the rest
+    cyclic_code = cyclic.is_cyclic(args.code)
+    judged_reference = "mlgd_full" if cyclic_code else "float"
     for model, value in crossing.items():
-        if model == "float" or value is None or reference is None:
-            continue
-        gap = value - reference
-        verdict = "meets" if gap <= TARGET_GAP_DB else "misses"
-        log(f"{model}: gap {gap:.3f} dB to float, {verdict} the {TARGET_GAP_DB} dB target")
+        for reference_name in ("mlgd_full", "mlgd_real", "float"):
+            reference = crossing.get(reference_name)
+            if model == reference_name or value is None or reference is None:
+                continue
+            if reference_name != "float" and not model.startswith("mlgd"):
+                continue
+            gap = value - reference
+            judged = reference_name == judged_reference and (not cyclic_code or model.split(":")[0] == "mlgd")
+            verdict = (", meets" if gap <= TARGET_GAP_DB else ", misses") + f" the {TARGET_GAP_DB} dB target"
+            log(f"{model}: gap {gap:.3f} dB to {reference_name}{verdict if judged else ''}")
     if args.out:
         with open(args.out, "w") as handle:
             handle.write("model,ebn0,frames,errors,fer,iterations\n")
