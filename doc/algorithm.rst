@@ -366,3 +366,269 @@ The encoder's input holds the K - short_syms unshortened information symbols
 and the shortened ones are 0. Its output is the codeword symbols that are
 transmitted: every symbol from index punct_cols x Z to N-1 except the
 shortened information symbols, in index order.
+
+Majority-logic decoding
+-----------------------
+
+A build with MLGD = 1 decodes cyclic codes (interface chapter, section
+"Cyclic codes") by iterative hard-reliability-based majority-logic decoding
+(IHRB-MLGD) with channel-initialized reliabilities, after the section on
+IHRB-MLGD in the chapter on decoding algorithms of the thesis named above.
+Every symbol keeps a hard decision and a short list of other candidates.
+Each check votes for the symbol that would satisfy it, and a symbol changes
+its decision when another candidate has gathered more votes and channel
+reliability than the decision. The rules below are exact, and the reference
+model (``nblmodel.mlgd``) follows them. Its accuracy runs, which fixed the
+constants, are in the reference model chapter (section "Majority-logic
+mode").
+
+Constants
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - meaning
+   * - ``ML_NM``
+     - 3
+     - entries of a list, the decision included
+   * - ``WD``
+     - 4
+     - width of a stored deficit
+   * - ``DMAX``
+     - 15
+     - largest deficit, 2^WD - 1
+   * - ``INIT_MUL``, ``INIT_SHIFT``
+     - 3, 3
+     - the deficit of a bit LLR l is min(DMAX, (3 x abs(l)) >> 3)
+   * - ``U_OFF``
+     - 2
+     - how far behind the list's largest deficit a new candidate starts
+
+Code and checks
+~~~~~~~~~~~~~~~
+
+A code of length n over GF(2^p) has n check rows and taps t = 0 to rho - 1,
+each with column c_t and exponent e_t, and a step s. Check i (0 to n - 1)
+contains symbol (c_t + i) mod n with the coefficient
+h(i, t) = alpha^((e_t + i x s) mod (q - 1)) for every tap t. Symbol j is
+therefore in check (j - c_t) mod n of every tap t. In this section a symbol
+value is a field element, and sums and comparisons are taken in polynomial
+form. The RTL may store values in either form.
+
+Lists
+~~~~~
+
+Every symbol j has a decision z_j and a list of ML_NM entries in slots 0 to
+ML_NM - 1. An entry holds a symbol value x and its deficit d, an integer
+from 0 to DMAX that says how far x is behind the decision in reliability.
+Slot 0 always holds the decision with deficit 0, the other slots hold
+deficits of 0 or more, and the symbol values of one list are distinct. This
+is the form that the requirements ask of every stored reliability vector.
+Symbols that are not in the list have no stored deficit.
+
+Init
+~~~~
+
+The init forms the list of each symbol from its p bit LLRs l_b, as staged
+(6-bit two's complement, abs(-32) = 32):
+
+1. The bit decision is h_b = 1 when l_b < 0, else 0, and the decision z_j
+   is the symbol whose bit b is h_b.
+2. Each bit gets the deficit delta_b = min(DMAX, (3 x abs(l_b)) >> 3).
+3. A flip mask f is a p-bit number. Its deficit is D(f) = min(DMAX, sum of
+   delta_b over the bits b set in f).
+4. The ML_NM masks that come first in increasing order of (D(f), f) fill
+   slots 0 to ML_NM - 1 in that order. The slot of mask f holds the symbol
+   z_j XOR f with the deficit D(f). Mask 0 comes first, so slot 0 holds the
+   decision at deficit 0.
+
+With ML_NM = 3 the list needs only the two least reliable bits. Order the
+bits by (delta_b, b) increasing, and let b1 and b2 be the first two. Slot 1
+then holds the decision with bit b1 flipped at deficit delta_b1, and slot 2
+the decision with bit b2 flipped at deficit delta_b2, because every other
+mask has a deficit at least as large and a larger number on a tie. The two
+rules give the same list for every input, and the model's tests compare them
+on random and tied LLRs.
+
+A shortened symbol (positions n - short_syms to n - 1) is a known zero,
+whatever its staged LLRs: z_j = 0, and slot k holds the symbol whose
+polynomial form is k, with deficit 0 in slot 0 and DMAX in slots 1 to
+ML_NM - 1. No pass ever changes it.
+
+The decision of every symbol after the init is its *channel decision*.
+
+Syndrome pass
+~~~~~~~~~~~~~
+
+S_i = sum over the taps t of h(i, t) x z_((c_t + i) mod n), for every check
+i, from the decisions as they stand when the pass starts. The pass is
+*clean* when every S_i is 0.
+
+Vote pass
+~~~~~~~~~
+
+The vote pass updates every symbol that is not shortened, once, from the
+syndromes of the syndrome pass before it. Tap t of symbol j meets check
+i = (j - c_t) mod n, and its vote is
+
+   sigma_t = z_j + S_i / h(i, t)
+
+which is z_j when S_i = 0, and otherwise the value that would satisfy check
+i if the other symbols of the check kept their decisions. The decision z_j
+in the vote is the one that S_i was formed with. Only the update of symbol j
+writes z_j, so the decisions are updated in place.
+
+The rho votes of a symbol update its list in one step. The result depends on
+the multiset of the votes and not on their order. With d_k the deficit in
+slot k before the update:
+
+1. Count. v_k is the number of votes equal to the symbol of slot k.
+2. Candidate. Among the votes that equal no listed symbol, the candidate y
+   is the value with the most votes, c_y of them, and the smallest
+   polynomial form among values with as many. There is no candidate when
+   every vote equals a listed symbol.
+3. Move. t_0 = 0, and t_k = d_k + v_0 - v_k for every slot k from 1.
+4. Displace. When there is a candidate, the victim w is the slot from 1 with
+   the largest t_k, the highest such slot on a tie. The candidate's value is
+   t_y = min(F + U_OFF, DMAX) + v_0 - c_y, where F is the largest d_k of the
+   list before the update. If t_y < t_w, slot w takes the candidate with
+   t_w = t_y, and its old entry leaves the list.
+5. Decide. m is the smallest t_k over all slots, so m <= 0. When m < 0 the
+   new decision is the lowest slot k with t_k = m. When m = 0 the decision
+   stays in slot 0, so a tie at 0 never changes the decision.
+6. Renormalize and saturate. Every slot gets d_k = min(DMAX, t_k - m).
+7. Place. When the new decision is in slot k other than 0, slots 0 and k
+   exchange their entries. The other slots keep their places. z_j becomes
+   the symbol of slot 0.
+
+The votes of one symbol are at most rho <= 16, so t_k and t_y lie from -16
+to DMAX + 16 and t_k - m is at most DMAX + 32. Saturation only lowers a
+deficit that would exceed DMAX, so it touches symbols that are at least DMAX
+behind the decision. Such an entry can take the decision within one vote
+pass only when all 16 votes of a rho = 16 code go to it, and never at
+rho <= 12.
+
+Iterations and termination
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An iteration is a syndrome pass followed by a vote pass, and the iteration
+count is the number of vote passes run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - stop
+     - status
+     - iterations reported
+   * - ``et`` = 1
+     - at the first clean syndrome pass, before its vote pass
+     - OK
+     - the vote passes before it, 0 when the channel decisions form a
+       codeword
+   * - ``et`` = 1
+     - after ``max_iter`` vote passes and a last syndrome pass, none clean
+     - MAX_ITER
+     - ``max_iter``
+   * - ``et`` = 0
+     - after ``max_iter`` vote passes and a last syndrome pass
+     - OK if the last syndrome pass is clean, MAX_ITER otherwise
+     - ``max_iter``
+
+With ``et`` = 0 a clean syndrome pass is followed by its vote pass as any
+other. Its votes all equal the decisions, so it raises every other deficit
+and changes no decision. OK is reported only after a clean syndrome pass on
+the decisions that are output.
+
+The output of a job is the decision of every information symbol that is not
+shortened (positions n - k to n - short_syms - 1), in polynomial form. The
+symbols-changed count is the number of those symbols whose output differs
+from their channel decision.
+
+Encoding of cyclic codes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The information symbols m_0 to m_(k-1) sit at positions n - k to n - 1, and
+the last short_syms of them are 0. With m(x) = sum of m_i x^i, the parity
+polynomial is r(x) = x^(n-k) m(x) mod g(x), and the codeword is
+c(x) = x^(n-k) m(x) + r(x), with c_i the coefficient of x^i at position i.
+The encoder's input holds the k - short_syms information symbols that are
+not shortened, and its output holds positions 0 to n - short_syms - 1, parity
+first.
+
+Reference codes
+~~~~~~~~~~~~~~~
+
+The reference model makes five cyclic codes and checks each with galois: the
+rank of H gives k, g(x) is the greatest common divisor of x^n - 1 and a basis
+of the null space of H, and every shift x^i g(x) satisfies H c = 0. The
+length-15, 63 and 255 codes are the q-ary Euclidean-geometry codes, whose tap
+columns are the exponents of the points 1 + t x alpha, for t = 0 and every
+power of alpha^((q - 1)/(2^(p/2) - 1)), which is the line of the plane over
+GF(2^(p/2)) through 1 in the direction alpha. The length-31 code has no
+geometry code and is a circulant (s = 0). The length-63 code with rho = 12
+exists for the engine's pass bound. Every tap has e_t = c_t. g(x) is monic
+with its n - k roots at alpha^m for the exponents m listed, so
+g(x) = product over those m of (x + alpha^m). The table is printed by
+``python3 -m nblmodel cyclic``, and the slot words are in
+``dv/tests/cases/codes``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - field
+     - n
+     - k
+     - rho
+     - s
+     - tap columns c_t (e_t = c_t)
+     - exponents m of the roots of g(x)
+   * - eg15
+     - GF(16)
+     - 15
+     - 7
+     - 4
+     - 1
+     - 0, 4, 12, 13
+     - 2-5, 7, 9-10, 13
+   * - cy31
+     - GF(32)
+     - 31
+     - 16
+     - 8
+     - 0
+     - 0, 1, 2, 3, 8, 11, 12, 27
+     - 2-7, 9-11, 13, 17-19, 21, 25
+   * - eg63
+     - GF(64)
+     - 63
+     - 37
+     - 8
+     - 1
+     - 0, 6, 30, 40, 41, 44, 56, 61
+     - 2-9, 11, 13, 15, 17-18, 21-22, 25, 29, 33-36, 41, 43, 49-50, 57
+   * - cy63
+     - GF(64)
+     - 63
+     - 42
+     - 12
+     - 5
+     - 0, 1, 3, 9, 10, 12, 18, 21, 28, 36, 39, 55
+     - 2-3, 5, 9-10, 12, 16-17, 19, 23, 26, 31, 33, 37-38, 40, 45, 51-52, 58, 61
+   * - eg255
+     - GF(256)
+     - 255
+     - 175
+     - 16
+     - 1
+     - 0, 9, 25, 32, 46, 74, 129, 130, 141, 149, 201, 207, 211, 237, 240, 242
+     - 2-17, 19, 21, 23, 25, 27, 29, 31, 33-34, 37-38, 41-42, 45-46, 49, 53, 57, 61, 65-68, 73-76, 81, 83, 89, 91, 97-98, 105-106, 113, 121, 129-136, 145, 147, 149, 151, 161-162, 165-166, 177, 181, 193-196, 209, 211, 225-226, 241
+
+The length-31 taps are a weight-8 binary word with 16 zeros among the 31st
+roots of unity, the most that a word of weight 8 has, and of those words one
+with the fewest pairs of repeated column differences (36, the four-cycles of
+H). The geometry codes have none.

@@ -8,7 +8,7 @@ from numba import njit
 from . import channel
 from .gf import field
 
-ML_NM = 4
+ML_NM = 3
 WIDTH = 4
 INIT_MUL = 3
 INIT_SHIFT = 3
