@@ -835,10 +835,10 @@ Both passes take F = min(floor(16/rho), 4) checks or symbols a cycle, from
 a table of 16 entries indexed by rho, because the RTL has no divide on
 signals. F is 4, 2 and 1 at rho = 4, 8 and 16, so a pass of those codes
 handles 16 edges a cycle. F is held at 4 below rho = 4. A symbol of the vote
-pass reads and writes its whole list (44 bits at CFG_ML, 52 at
+pass reads and writes its whole list (30 bits at CFG_ML, 36 at
 CFG_GF256_ML), and four symbols a cycle is what one word of the list RAM of
-CFG_GF256_ML delivers (64 words of 208 bits on four register-file macros).
-Sixteen would take thirteen macros, and at CFG_ML a window of 16 lists over
+CFG_GF256_ML delivers (64 words of 144 bits on three register-file macros).
+Sixteen would take nine macros, and at CFG_ML a window of 16 lists over
 flops would need a read and write network larger than the whole area budget
 of the engine. No reference code has rho below 4, and for every rho of 4 or
 more F equals floor(16/rho).
@@ -873,13 +873,15 @@ table per edge. A decision that changes is converted to power order once, on
 its way to the decisions array.
 
 The vote stages take the rho votes of a symbol together. They compare every
-vote with the listed symbols, count the votes for each entry, for the
-decision and for symbols not in the list, and then update the list once, in
-two stages at rho = 16. This needs the rules of "Majority-logic decoding" to
-give the same list for every order of the votes of one symbol. A rule that
-depends on that order would make the update a chain of rho steps, about four
-stages more at rho = 16, and the fill of a pass would exceed 8 cycles. The
-two chapters must agree on this point before the RTL is written.
+vote with the listed symbols and count the votes for each entry. A vote that
+matches no entry competes for a place in the list, and the candidate is the
+value with the most such votes, so the votes are also compared with each
+other (120 comparisons at rho = 16). The stages then update the list once,
+in two stages at rho = 16. The rules of "Majority-logic decoding" give the
+same list for every order of the votes of one symbol, which this depends on.
+A rule that depended on that order would make the update a chain of rho
+steps, about four stages more at rho = 16, and the fill of a pass would
+exceed 8 cycles.
 
 The lists are read and written once per symbol and vote pass, in address
 order, a word of four symbols at a time. At F = 3 a word holds symbols of two
@@ -1248,7 +1250,7 @@ state:
    * - shadow table
      - the loaded entries, which you can read back
 
-A cyclic decode clocks ``nbl_mlgd`` (about 4,300 flop bits at CFG_ML) and the
+A cyclic decode clocks ``nbl_mlgd`` (about 3,400 flop bits at CFG_ML) and the
 units that are not gated: ``nbl_host`` outside its tables, ``nbl_dma``,
 ``nbl_symllr``, ``nbl_enc`` with its LFSR, ``nbl_ratemat`` and ``nbl_out``
 hold about 11,900 flop bits by the synthesis of section "Whole block", and
@@ -1294,8 +1296,8 @@ does not check.
 Memories of the majority-logic builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-ML_NM and the deficit width are fixed by the algorithm chapter. The figures
-below use ML_NM = 4 and a deficit of 5 bits, and they change with them.
+The algorithm chapter fixes ML_NM at 3 and the deficit width at 4 bits
+(section "Majority-logic decoding"), and the figures below use them.
 
 .. list-table::
    :header-rows: 1
@@ -1313,8 +1315,8 @@ below use ML_NM = 4 and a deficit of 5 bits, and they change with them.
      - 378 bits, flops
      - 2,040 bits, flops
    * - lists
-     - 16 words x 4 x 4 x (6 + 5) = 2,816 bits, flops
-     - 64 words x 4 x 4 x (8 + 5) = 13,312 bits, RAM (1R1W, four
+     - 16 words x 4 x 3 x (6 + 4) = 1,920 bits, flops
+     - 64 words x 4 x 3 x (8 + 4) = 9,216 bits, RAM (1R1W, three
        ``fakeregfile_64x64``)
    * - taps
      - 16 x (6 + 6) = 192 bits and the vote registers, flops
@@ -1324,7 +1326,7 @@ below use ML_NM = 4 and a deficit of 5 bits, and they change with them.
      - 95 x (8 + 8) = 1,520 bits, flops
    * - SRAM of the build
      - 374,592 bits, as the default build
-     - 788,312 + 13,312 = 801,624 bits
+     - 788,312 + 9,216 = 797,528 bits
 
 The slot storage keeps its 20-bit entries at CFG_ML, because a tap position
 of 64 or more is stored as 63 (interface chapter, section "Cyclic codes").
