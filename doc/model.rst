@@ -40,7 +40,14 @@ Package
    * - ``cases``
      - the writer of ``dv/tests/cases``
    * - ``accuracy``
-     - the frame error rate comparison of the two decoders
+     - the frame error rate comparison of the two decoders, and of the
+       majority-logic decoders on a cyclic code
+   * - ``cyclic``
+     - the cyclic reference codes, made and checked with galois, their slot
+       words and their encoder
+   * - ``mlgd``
+     - the majority-logic decoder of cyclic codes, its reference variants
+       and floating-point Min-max on a cyclic code
 
 Commands
 --------
@@ -60,6 +67,9 @@ Commands
        two-core line out)
    * - ``accuracy [--ebn0 ...] [--frames 5000] [--models float fixed] [--punct 1] [--short 40] [--max-errors N] [--processes N]``
      - runs the accuracy comparison, on one process per core unless ``--processes`` is given
+   * - ``cyclic``
+     - prints the table of the cyclic reference codes that the Decoding
+       algorithm chapter gives
    * - ``python3 -m pytest dv/model/tests -q``
      - runs the tests of the model itself
 
@@ -1666,3 +1676,371 @@ codeword of half that period within 16,000. The decodes must alternate
 between the cores, the second core finishing one staging and one init after
 the first. One core must give the one-core period, and a one-iteration decode
 must be paced by the front end.
+
+Majority-logic mode
+-------------------
+
+``cyclic`` makes the cyclic reference codes of the Decoding algorithm
+chapter (section "Majority-logic decoding"), and ``mlgd`` decodes them by
+the rules of that section. The codes are named ``eg15``, ``cy31``,
+``eg63``, ``cy63`` (the rho = 12 code of the engine's pass bound) and
+``eg255``. Every command that takes ``--code`` takes these names as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - result
+   * - ``cyclic``
+     - prints the table of the codes that the algorithm chapter gives
+   * - ``codes --out DIR``
+     - also writes ``<name>.hex`` (the ``CODE_DATA`` words) and ``<name>.geom``
+       (``CODE_GEOM``, ``CODE_ENTRIES`` and ``CODE_STEP``) of each cyclic code
+   * - ``cases --out dv/tests/cases``
+     - also writes the ``ml_`` cases (section "Cases of the majority-logic
+       builds" of ``dv/tests/cases/README.rst``)
+   * - ``frames --code eg63 --ebn0 4.25 --frames 200 --out DIR``
+     - replay frames of a cyclic code, decoded by the majority-logic model
+   * - ``accuracy --code eg63 --models mlgd mlgd_full``
+     - the accuracy comparison on a cyclic code
+
+Codes and checks
+~~~~~~~~~~~~~~~~
+
+``cyclic.by_name`` builds H from the taps with galois and takes k from its
+rank and g(x) from the greatest common divisor of x^n - 1 and a basis of its
+null space. It raises an error when the degree of g(x) is not n - k or g(x)
+does not divide x^n - 1. The encoder divides x^(n-k) m(x) by g(x) in
+power order with the model's own tables, and every word that a case writer
+or an accuracy run encodes passes an H c^T computed by galois. Every OK
+decode of a case writer and of an accuracy run passes the same check. Making
+the five codes takes about 30 s, most of it galois compiling its
+arithmetic for each field.
+
+Models of the accuracy command
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On a cyclic code ``accuracy`` takes these models:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - decoder
+   * - ``mlgd``
+     - the specification
+   * - ``mlgd_full``
+     - the same algorithm with every symbol listed (ML_NM = q) and unbounded
+       deficits, from the same integer init. This is the reference of the
+       accuracy target
+   * - ``mlgd_real``
+     - as ``mlgd_full``, with deficits taken from the unquantized bit LLRs
+       with the same scale (1.5 x 3/8 = 0.5625 per unit of LLR), so it also
+       shows what the 6-bit demapper and the init rounding cost
+   * - ``float``
+     - floating-point full-vector Min-max on the same H, one layer per check
+       row, reported beside the others
+   * - any of the first three, then ``:`` and options
+     - ``nm=``, ``width=`` (0 for unbounded), ``mul=``, ``shift=``,
+       ``round=1``, ``unlisted=`` (U_OFF) and ``displace=0`` change one
+       choice, for example ``mlgd:nm=4,width=3``
+
+A frame is in error when any information symbol is wrong. The summary
+judges ``mlgd`` and its variants against ``mlgd_full`` with the 0.3 dB
+target, and reports the other gaps without a verdict. ``make accuracy``
+takes ``ACC_CODE=eg63`` or ``ACC_CODE=eg255``, and on a cyclic code its
+defaults are the models ``mlgd mlgd_full`` and the points 4.125 to 4.5 dB
+(eg63) or 4.5 to 4.75 dB (eg255). The other codes keep the defaults of the
+section Accuracy.
+
+Choice of the constants
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The constants were chosen by runs of ``make accuracy`` with 5,000 frames
+per point, 10 iterations at most and early termination, on two processes of
+a machine that was also running a whole-block synthesis and a layout. The
+seeds of a chunk depend on the point's position in ``ACC_EBN0`` and not on
+the model, so the models of one run decode the same frames. Earlier
+screening runs with a throw-away driver of the same decoder (2,000 to 6,000
+frames at 4.0 to 4.5 dB) narrowed the choices and are not recorded.
+
+The list length was compared at the points of the accuracy runs below::
+
+   make accuracy ACC_CODE=eg63 ACC_MODELS="mlgd:nm=2 mlgd:nm=3 mlgd_full" ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_MODELS="mlgd:nm=2 mlgd:nm=3 mlgd_full" ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg63 ACC_MODELS="mlgd:nm=4 mlgd:nm=4,width=3 mlgd:width=3 mlgd:width=2" ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_MODELS="mlgd:nm=4 mlgd:nm=4,width=3 mlgd:width=3 mlgd:width=2" ACC_PROCESSES=2
+
+.. list-table::
+   :header-rows: 1
+
+   * - ML_NM, deficit width
+     - eg63 at FER 1e-2 (dB), gap to ``mlgd_full``
+     - eg255 at FER 1e-2 (dB), gap to ``mlgd_full``
+   * - 2, 4
+     - not reached at 4.5 dB (FER 0.021 there), more than 0.195
+     - 4.734, 0.164
+   * - 3, 4 (the specification)
+     - 4.422, 0.117
+     - 4.591, 0.021
+   * - 3, 3
+     - 4.413, 0.108
+     - 4.588, 0.018
+   * - 3, 2
+     - not reached at 4.5 dB (FER 0.0108 there), more than 0.195
+     - 4.747, 0.177
+   * - 4, 4
+     - 4.341, 0.036
+     - 4.579, 0.009
+   * - 4, 3
+     - 4.341, 0.036
+     - 4.574, 0.004
+
+``mlgd_full`` reaches FER 1e-2 at 4.305 dB on eg63 and 4.570 dB on eg255.
+ML_NM = 3 is the shortest list that meets the target on both codes, with
+0.18 dB to spare on eg63, and it saves a quarter of the list array against
+ML_NM = 4. With ML_NM = 2, eg63 is still at FER 0.021 at 4.5 dB. A width of 3
+bits costs nothing measurable at 10 iterations, and 2 bits costs 0.15 dB or
+more. The width is 4 bits all the same, because with DMAX = 15 an entry at
+saturation can take the decision in one vote pass only when all 16 votes of
+a rho = 16 code go to it, while with DMAX = 7 eight votes at rho = 8 are
+enough. Width 3 would save 192 flop bits at CFG_ML.
+
+The init scale, the offset of a new candidate and the displacement were
+compared on eg63 at 4.25 and 4.375 dB and on eg255 at 4.5 dB::
+
+   make accuracy ACC_CODE=eg63 ACC_EBN0="4.25 4.375" ACC_MODELS="mlgd:nm=3,unlisted=0 mlgd:nm=3,unlisted=1 mlgd:nm=3 mlgd:nm=3,unlisted=3 mlgd:nm=3,unlisted=4 mlgd:nm=3,width=3 mlgd:nm=3,displace=0 mlgd:nm=3,mul=1,shift=2 mlgd:nm=3,mul=1,shift=1 mlgd:nm=3,round=1" ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_EBN0=4.5 ACC_MODELS="mlgd mlgd:unlisted=1 mlgd:unlisted=3 mlgd:displace=0 mlgd:mul=1,shift=1 mlgd:mul=1,shift=2" ACC_PROCESSES=2
+
+.. list-table::
+   :header-rows: 1
+
+   * - choice (the others as specified)
+     - eg63 4.25 dB, errors of 5,000
+     - eg63 4.375 dB, errors of 5,000
+     - eg255 4.5 dB, errors of 5,000
+   * - the specification (ML_NM 3, U_OFF 2, init x 3 >> 3)
+     - 109
+     - 58
+     - 140
+   * - U_OFF 0
+     - 1,036
+     - 705
+     -
+   * - U_OFF 1
+     - 277
+     - 158
+     - 589
+   * - U_OFF 3
+     - 109
+     - 53
+     - 127
+   * - U_OFF 4
+     - 178
+     - 94
+     -
+   * - no displacement
+     - 3,679
+     - 3,502
+     - 4,968
+   * - init x 1 >> 1
+     - 116
+     - 56
+     - 161
+   * - init x 1 >> 2
+     - 134
+     - 60
+     - 172
+   * - init x 3 >> 3, rounded
+     - 119
+     - 62
+     -
+
+A list that never takes a new candidate fails almost every frame, because
+the sent symbol is often not among the three most likely ones at init. A
+new candidate that starts at the list's largest deficit (U_OFF = 0) churns
+the lists. U_OFF = 3 gives the same errors as 2 within the noise of these
+runs, with 3 to 10 % more iterations, and 2 was kept. The scale 3/8 is the
+best of those tried on eg255 and as good as 1/2 on eg63. The deficit of one
+bit is then 12 at most, so only the deficits of masks of two or more bits
+saturate at init.
+
+Accuracy
+~~~~~~~~
+
+The runs of the target, 5,000 frames per point::
+
+   make accuracy ACC_CODE=eg63 ACC_MODELS="mlgd mlgd_full mlgd_real" ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_MODELS="mlgd mlgd_full mlgd_real" ACC_PROCESSES=2
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - Eb/N0 (dB)
+     - ``mlgd`` errors
+     - ``mlgd_full`` errors
+     - ``mlgd_real`` errors
+     - mean iterations of ``mlgd``
+   * - eg63
+     - 4.125
+     - 192
+     - 138
+     - 107
+     - 3.10
+   * - eg63
+     - 4.25
+     - 101
+     - 66
+     - 59
+     - 2.79
+   * - eg63
+     - 4.375
+     - 63
+     - 35
+     - 36
+     - 2.53
+   * - eg63
+     - 4.5
+     - 34
+     - 30
+     - 18
+     - 2.35
+   * - eg255
+     - 4.5
+     - 140
+     - 101
+     - 71
+     - 3.82
+   * - eg255
+     - 4.625
+     - 34
+     - 29
+     - 11
+     - 3.25
+   * - eg255
+     - 4.75
+     - 13
+     - 8
+     - 6
+     - 2.85
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - ``mlgd`` at FER 1e-2 (dB)
+     - gap to ``mlgd_full`` (target 0.3 dB)
+     - gap to ``mlgd_real``
+     - wall time
+   * - eg63
+     - 4.422
+     - 0.117
+     - 0.130
+     - 148 s
+   * - eg255
+     - 4.591
+     - 0.021
+     - 0.067
+     - 223 s
+
+Floating-point Min-max on the same codes, beside them::
+
+   make accuracy ACC_CODE=eg63 ACC_MODELS=float ACC_EBN0="2.75 3.0 3.25" ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_MODELS=float ACC_EBN0="3.625 3.75 3.875" ACC_FRAMES=1000 ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_MODELS=float ACC_EBN0="4.0 4.125" ACC_FRAMES=1000 ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_MODELS=float ACC_EBN0="3.875 4.0" ACC_FRAMES=3000 ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_MODELS=float ACC_EBN0="4.0 4.125" ACC_FRAMES=3000 ACC_PROCESSES=2 ACC_OPTIONS="--seed 12"
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - Eb/N0 (dB)
+     - frames
+     - frame errors
+     - FER
+     - mean iterations
+   * - eg63
+     - 2.75
+     - 5,000
+     - 254
+     - 0.0508
+     - 2.04
+   * - eg63
+     - 3.0
+     - 5,000
+     - 75
+     - 0.015
+     - 1.47
+   * - eg63
+     - 3.25
+     - 5,000
+     - 18
+     - 0.0036
+     - 1.18
+   * - eg255
+     - 3.625
+     - 1,000
+     - 267
+     - 0.267
+     - 3.81
+   * - eg255
+     - 3.75
+     - 1,000
+     - 128
+     - 0.128
+     - 2.49
+   * - eg255
+     - 3.875
+     - 4,000
+     - 191
+     - 0.0478
+     - 1.66
+   * - eg255
+     - 4.0
+     - 7,000
+     - 73
+     - 0.0104
+     - 1.19
+   * - eg255
+     - 4.125
+     - 4,000
+     - 11
+     - 0.0028
+     - 1.06
+
+Floating-point Min-max reaches FER 1e-2 at 3.071 dB on eg63 (39 s) and at
+about 4.01 dB on eg255, where the last run alone gives 4.007 dB and the
+four runs together 4.006 dB (1,168 s of wall time in all). The
+majority-logic decoder is therefore 1.35 dB behind Min-max on eg63 and
+0.58 dB on eg255, for a decoder with no reliability vectors and no check
+node. These gaps are reported and have no target.
+
+The fixed point meets the 0.3 dB target on both codes, 0.117 dB on eg63 and
+0.021 dB on eg255. The closure repeats the two runs of the target with
+5,000 frames per point, and the RTL must match the model bit for bit on every
+test frame.
+
+Tests
+~~~~~
+
+``dv/model/tests/test_mlgd.py`` checks, for every reference code, the
+dimension, the rank of H, that g(x) is monic of degree n - k and divides
+x^n - 1, and that H times every shift x^i g(x) is zero, so that every
+codeword satisfies H c = 0. The encoder's words are systematic, pass galois
+with and without shortening, and fail it with one symbol changed. The table
+files read back. On the decoder, the tests compare the init list with the
+selection by the least reliable bits, check hand-worked updates
+(displacement, saturation, a decision change, ties at and below 0, tied
+candidates and tied victims), and check on random lists that the update does
+not depend on the order of the votes and keeps every deficit from 0 to DMAX.
+Whole decodes check that a noiseless frame ends OK in zero iterations, and
+saturates every other entry with ``et`` = 0, that two wrong symbols are
+corrected on four codes, that every list of every pass holds its decision in
+slot 0 at deficit 0 with no negative deficit on noisy frames of every code,
+with shortening, and that deficits reach saturation and decisions change.
+A plain implementation of the algorithm section, with galois arithmetic,
+agrees with the model on the lists, status and iterations of eight frames
+of four codes. One test rebuilds the committed case ``ml_eg15``, and one
+runs the ``frames`` and ``accuracy`` commands on eg15.
