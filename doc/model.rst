@@ -2042,5 +2042,8 @@ slot 0 at deficit 0 with no negative deficit on noisy frames of every code,
 with shortening, and that deficits reach saturation and decisions change.
 A plain implementation of the algorithm section, with galois arithmetic,
 agrees with the model on the lists, status and iterations of eight frames
-of four codes. One test rebuilds the committed case ``ml_eg15``, and one
-runs the ``frames`` and ``accuracy`` commands on eg15.
+of four codes. ``harq.decode`` combines and writes back on a cyclic code
+as on a QC code and decodes with ``mlgd``, and a test checks that each pair
+of ``ml_harq_eg63`` fails alone and ends OK on the transmitted word when
+combined. One test rebuilds the committed case ``ml_eg15``, and one runs the
+``frames`` and ``accuracy`` commands on eg15.

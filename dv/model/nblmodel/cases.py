@@ -378,10 +378,10 @@ def majority_logic_specs():
     """Cases of the builds with MLGD = 1 on the cyclic reference codes."""
     specs = []
 
-    def add(name, code, jobs, seed, description, trace=2):
+    def add(name, code, jobs, seed, description, trace=2, harq=False):
         pmax = 8 if cyclic.by_name(code).p > 6 else None
         specs.append(CaseSpec(name, code, jobs, nm=mlgd.ML_NM, seed=seed, trace=trace, description=description,
-                              pmax=pmax))
+                              pmax=pmax, harq=harq))
 
     # Every reference code around its waterfall
     for index, (code, ebn0, short_syms) in enumerate((("eg15", 4.5, 3), ("cy31", 4.5, 5), ("eg63", 4.25, 10),
@@ -401,6 +401,13 @@ def majority_logic_specs():
         "15% zero bit LLRs and 3% erased symbols, so list entries tie at init")
     add("ml_sat_eg63", "eg63", _repeat(3, ebn0=4.0, max_iter=40) + [Job(ebn0=3.0, max_iter=40)], 2021,
         "et=0 with max_iter 40, so deficits sit at saturation for many passes")
+
+    # HARQ attempts in pairs, the second combining the first's write-back
+    pairs = []
+    for short_syms in (0, 10, 0):
+        pairs += [Job(ebn0=1.5, et=1, short_syms=short_syms), Job(ebn0=1.5, et=1, combine=1, short_syms=short_syms)]
+    add("ml_harq_eg63", "eg63", pairs, 2030, "three pairs of HARQ attempts, the second combining the first's write-back",
+        trace=0, harq=True)
     return specs
 
 
@@ -479,6 +486,8 @@ def write_cyclic_case(directory, code, frames, trace=2, pmax=None, transmitted=F
         out("ml_list.hex", 4).write(list_words(result.list_symbols, result.list_deficits))
         if transmitted:
             out("tx_info.hex", 2).write(frame.info)
+        if frame.harq_out is not None:
+            out("harq_out.hex", 2).write(frame.harq_out)
         if traced < trace:
             traced += 1
             out("iter_synd.hex", 2).write(result.syndromes.reshape(-1))
@@ -500,11 +509,38 @@ def summarize_cyclic(frames, dmax):
     return f"{summarize(frames)}, {saturated} saturated list entries over all passes, {changes} decision changes"
 
 
+def make_cyclic_harq_frame(code, job, rng, previous):
+    """The same as make_harq_frame on a cyclic code."""
+    frame = Frame(job)
+    if job.combine:
+        frame.info, frame.codeword = previous.info, previous.codeword
+        buffer = previous.harq_out
+    else:
+        frame.info = rng.integers(0, code.q, code.k - job.short_syms)
+        _, frame.codeword = cyclic.encode(code, frame.info, job.short_syms)
+        if not cyclic.is_codeword(code, frame.codeword):
+            raise AssertionError("cyclic encoder output fails H c = 0")
+        buffer = np.zeros(code.n * code.p, np.int64)
+    received = channel.quantize(channel.transmit(code, frame.codeword, job.ebn0, rng, 0, job.short_syms))
+    frame.llr_bytes = received[cyclic.transmitted_mask(code, job.short_syms)].reshape(-1)
+    attempt = harq.decode(code, frame.llr_bytes, buffer, job.combine, 0, job.short_syms, job.max_iter,
+                          bool(job.et))
+    frame.staged = attempt.staged
+    frame.harq_out = attempt.harq_out
+    frame.result = mlgd.decode(code, attempt.staged, job.max_iter, bool(job.et), job.short_syms, trace=True)
+    return frame
+
+
 def build_case(spec, directory, variant=0, log=print):
     if cyclic.is_cyclic(spec.code):
         code = cyclic.by_name(spec.code)
         rng = np.random.default_rng(spec.seed)
-        frames = [make_cyclic_frame(code, job, rng) for job in spec.jobs]
+        frames = []
+        for job in spec.jobs:
+            if spec.harq:
+                frames.append(make_cyclic_harq_frame(code, job, rng, frames[-1] if frames else None))
+            else:
+                frames.append(make_cyclic_frame(code, job, rng))
         write_cyclic_case(directory, code, frames, spec.trace, spec.pmax)
         log(f"  {spec.name}: {summarize_cyclic(frames, mlgd.Params().dmax())}")
         return frames

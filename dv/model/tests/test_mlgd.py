@@ -8,7 +8,7 @@ import numpy as np
 import pytest
 
 from nblmodel import __main__ as cli
-from nblmodel import cases, channel, cyclic, mlgd
+from nblmodel import cases, channel, cyclic, harq, mlgd
 from nblmodel.gf import field
 
 REPO = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
@@ -313,6 +313,19 @@ def test_committed_case_recomputes(tmp_path):
     for name in names:
         with open(os.path.join(committed, name)) as a, open(tmp_path / spec.name / name) as b:
             assert a.read() == b.read(), name
+
+
+def test_harq_pairs_on_a_cyclic_code(tmp_path):
+    spec = next(s for s in cases.case_specs() if s.name == "ml_harq_eg63")
+    frames = cases.build_case(spec, str(tmp_path / spec.name))
+    code = cyclic.by_name("eg63")
+    for first, second in zip(frames[0::2], frames[1::2]):
+        assert first.result.status == mlgd.STATUS_MAX_ITER
+        assert second.result.status == mlgd.STATUS_OK and np.array_equal(second.result.output, second.info)
+        new = harq.new_llrs(code, second.llr_bytes, 0, second.job.short_syms)
+        old = harq.signed6(first.harq_out).reshape(code.n, code.p)
+        assert np.array_equal(second.staged, np.clip(new + old, -32, 31))
+        assert np.array_equal(second.harq_out, second.staged.reshape(-1) & 0xFF)
 
 
 def test_frames_and_accuracy_commands(tmp_path, capsys):
