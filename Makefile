@@ -203,7 +203,7 @@ ACC_NM ?= $(if $(filter g128_% g256_%,$(ACC_CODE)),24,16)
 ACC_PROCESSES ?= $(shell nproc)
 ACC_OPTIONS ?=
 accuracy:
-	@echo "accuracy: code $(ACC_CODE), Eb/N0 $(ACC_EBN0) dB, $(ACC_FRAMES) frames per point, models $(ACC_MODELS), NM $(ACC_NM)"
+	@echo "accuracy: code $(ACC_CODE), Eb/N0 $(ACC_EBN0) dB, $(ACC_FRAMES) frames per point, models $(ACC_MODELS)$(if $(ACC_CYCLIC),,, NM $(ACC_NM))"
 	@start=$$(date +%s); \
 	$(PYTHON) -m nblmodel accuracy --code $(ACC_CODE) --ebn0 $(ACC_EBN0) --frames $(ACC_FRAMES) \
 	  --models $(ACC_MODELS) --nm $(ACC_NM) --processes $(ACC_PROCESSES) $(ACC_OPTIONS) || exit 1; \
