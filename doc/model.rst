@@ -1684,7 +1684,8 @@ Majority-logic mode
 chapter (section "Majority-logic decoding"), and ``mlgd`` decodes them by
 the rules of that section. The codes are named ``eg15``, ``cy31``,
 ``eg63``, ``cy63`` (the rho = 12 code of the engine's pass bound) and
-``eg255``. Every command that takes ``--code`` takes these names as well.
+``eg255``, and ``frames`` and ``accuracy`` take these names with
+``--code``.
 
 .. list-table::
    :header-rows: 1
@@ -1748,10 +1749,9 @@ On a cyclic code ``accuracy`` takes these models:
 A frame is in error when any information symbol is wrong. The summary
 judges ``mlgd`` and its variants against ``mlgd_full`` with the 0.3 dB
 target, and reports the other gaps without a verdict. ``make accuracy``
-takes ``ACC_CODE=eg63`` or ``ACC_CODE=eg255``, and on a cyclic code its
-defaults are the models ``mlgd mlgd_full`` and the points 4.125 to 4.5 dB
-(eg63) or 4.5 to 4.75 dB (eg255). The other codes keep the defaults of the
-section Accuracy.
+takes a cyclic code in ``ACC_CODE``. Its default models there are ``mlgd
+mlgd_full``, and its default points are 4.125 to 4.5 dB on eg63 and 4.5 to
+4.75 dB on eg255, and those of the section Accuracy on the other codes.
 
 Choice of the constants
 ~~~~~~~~~~~~~~~~~~~~~~~
