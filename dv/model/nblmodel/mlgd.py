@@ -34,6 +34,7 @@ class Params:
     init_round: int = INIT_ROUND  # 1 adds half of 2^shift before the shift
     unlisted: int = UNLISTED_OFFSET  # an unlisted candidate starts at the list's fill plus this
     displace: bool = True
+    ties: int = 0  # other tie rules, for accuracy runs only (see flags)
     real: bool = False  # deficits from the unquantized bit LLRs, for the reference only
 
     def dmax(self):
@@ -41,6 +42,13 @@ class Params:
 
     def list_length(self, q):
         return min(self.nm, q)
+
+    def flags(self):
+        """Bit 0 displacement, then the tie rules that differ from the
+        specification: bit 1 displace on an equal deficit, bit 2 victim in
+        the lowest slot, bit 3 candidate of the largest value, bit 4
+        decision in the highest slot."""
+        return int(self.displace) | (self.ties << 1)
 
 
 def full_params(params=None):
@@ -53,13 +61,13 @@ def parse(name):
     """'mlgd' (the specification), 'mlgd_full' (every symbol listed, unbounded
     deficits), 'mlgd_real' (the same from unquantized LLRs), each optionally
     followed by ':' and options joined by ',': nm=8, width=6, mul=3, shift=3,
-    unlisted=4, displace=0 (mlgd:nm=8,width=6)."""
+    unlisted=4, displace=0, ties=<bits of flags() from bit 1> (mlgd:nm=8,width=6)."""
     base, _, options = name.partition(":")
     params = Params()
     for option in filter(None, options.split(",")):
         key, _, value = option.partition("=")
         fields = {"nm": "nm", "width": "width", "mul": "init_mul", "shift": "init_shift", "round": "init_round",
-                  "unlisted": "unlisted", "displace": "displace"}
+                  "unlisted": "unlisted", "displace": "displace", "ties": "ties"}
         if key not in fields:
             raise ValueError(f"unknown option {key} in model {name}")
         setattr(params, fields[key], int(value) if key != "displace" else bool(int(value)))
@@ -156,7 +164,7 @@ def syndrome_k(z, cols, exps, n, rho, poly_of, index_of, order, syndrome):
 
 
 @njit(cache=True)
-def update_k(votes, rho, symbols, deficits, where, m, dmax, unlisted, displace, counts, t):
+def update_k(votes, rho, symbols, deficits, where, m, dmax, unlisted, flags, counts, t):
     """Apply the rho votes of one symbol to its list at once. Slot 0 holds the
     decision. `where` maps a symbol to its slot or -1 and is kept up to date."""
 
@@ -174,7 +182,8 @@ def update_k(votes, rho, symbols, deficits, where, m, dmax, unlisted, displace, 
         for other in range(rho):
             if votes[other] == votes[k]:
                 same += 1
-        if same > candidate_votes or (same == candidate_votes and votes[k] < candidate):
+        if same > candidate_votes or (same == candidate_votes and
+                                      (votes[k] > candidate if flags & 8 else votes[k] < candidate)):
             candidate_votes = same
             candidate = votes[k]
 
@@ -188,14 +197,14 @@ def update_k(votes, rho, symbols, deficits, where, m, dmax, unlisted, displace, 
             fill = deficits[slot]
 
     # Displace the entry of largest deficit, the highest slot on a tie
-    if candidate >= 0 and displace and m > 1:
+    if candidate >= 0 and flags & 1 and m > 1:
         victim = 1
         for slot in range(2, m):
-            if t[slot] >= t[victim]:
+            if t[slot] > t[victim] or (t[slot] == t[victim] and not flags & 4):
                 victim = slot
         start = min(fill + unlisted, dmax)
         t_candidate = start + decision_votes - candidate_votes
-        if t_candidate < t[victim]:
+        if t_candidate < t[victim] or (t_candidate == t[victim] and flags & 2):
             where[symbols[victim]] = -1
             symbols[victim] = candidate
             where[candidate] = victim
@@ -205,7 +214,7 @@ def update_k(votes, rho, symbols, deficits, where, m, dmax, unlisted, displace, 
     low = t[0]
     best = 0
     for slot in range(1, m):
-        if t[slot] < low:
+        if t[slot] < low or (t[slot] == low and low < 0 and flags & 16):
             low = t[slot]
             best = slot
     for slot in range(m):
@@ -223,7 +232,7 @@ def update_k(votes, rho, symbols, deficits, where, m, dmax, unlisted, displace, 
 
 @njit(cache=True)
 def vote_pass_k(z, syndrome, kinds, cols, exps, n, rho, poly_of, index_of, order, symbols, deficits, where,
-                m, dmax, unlisted, displace, votes, counts, t):
+                m, dmax, unlisted, flags, votes, counts, t):
     for j in range(n):
         if kinds[j] == KIND_SHORTENED:
             continue
@@ -231,12 +240,12 @@ def vote_pass_k(z, syndrome, kinds, cols, exps, n, rho, poly_of, index_of, order
             i = (j - cols[0, k]) % n
             s = syndrome[i]
             votes[k] = z[j] if s == 0 else z[j] ^ mul_poly(s, order - exps[i, k], poly_of, index_of, order)
-        update_k(votes, rho, symbols[j], deficits[j], where[j], m, dmax, unlisted, displace, counts, t)
+        update_k(votes, rho, symbols[j], deficits[j], where[j], m, dmax, unlisted, flags, counts, t)
         z[j] = symbols[j, 0]
 
 
 @njit(cache=True)
-def run_k(z, symbols, deficits, kinds, cols, exps, n, rho, q, poly_of, index_of, m, dmax, unlisted, displace,
+def run_k(z, symbols, deficits, kinds, cols, exps, n, rho, q, poly_of, index_of, m, dmax, unlisted, flags,
           max_iter, et, trace, tr_synd, tr_dec, tr_sym, tr_def):
     """Iterations from an initialized state. Returns status and vote passes run."""
     order = q - 1
@@ -259,7 +268,7 @@ def run_k(z, symbols, deficits, kinds, cols, exps, n, rho, q, poly_of, index_of,
         if et and zero:
             return STATUS_OK, it
         vote_pass_k(z, syndrome, kinds, cols, exps, n, rho, poly_of, index_of, order, symbols, deficits,
-                    where, m, dmax, unlisted, displace, votes, counts, t)
+                    where, m, dmax, unlisted, flags, votes, counts, t)
         if trace:
             tr_dec[it + 1] = z
             tr_sym[it + 1] = symbols
@@ -323,7 +332,7 @@ def decode(code, staged, max_iter=10, et=True, short_syms=0, params=None, trace=
     tr_sym = np.zeros((rows, n, m if trace else 1), np.int64)
     tr_def = np.zeros((rows, n, m if trace else 1), deficits.dtype)
     status, iterations = run_k(z, symbols, deficits, kinds, cols, exps, n, code.rho, code.q, gf.poly_of,
-                               gf.index_of, m, dmax, params.unlisted, params.displace, max_iter,
+                               gf.index_of, m, dmax, params.unlisted, params.flags(), max_iter,
                                1 if et else 0, trace, tr_synd, tr_dec, tr_sym, tr_def)
     first, last = n - code.k, n - short_syms
     result = Result(int(status), int(iterations),

@@ -162,7 +162,7 @@ def update(entries, votes, params=None):
     where = -np.ones(q, np.int64)
     where[symbols] = np.arange(len(entries))
     mlgd.update_k(np.array(votes, np.int64), len(votes), symbols, deficits, where, len(entries), params.dmax(),
-                  params.unlisted, params.displace, np.zeros(len(entries), np.int64),
+                  params.unlisted, params.flags(), np.zeros(len(entries), np.int64),
                   np.zeros(len(entries), np.int64))
     for slot, symbol in enumerate(symbols):
         assert where[symbol] == slot
@@ -298,6 +298,7 @@ def test_reference_models_parse():
     assert full.list_length(256) == 256 and full.width == 0
     assert mlgd.parse("mlgd_real").real
     assert mlgd.parse("mlgd:nm=8,width=6,unlisted=3").nm == 8
+    assert mlgd.parse("mlgd:ties=5").flags() == 11 and mlgd.Params().flags() == 1
     with pytest.raises(ValueError):
         mlgd.parse("mlgd:size=3")
 
