@@ -1743,8 +1743,11 @@ On a cyclic code ``accuracy`` takes these models:
        row, reported beside the others
    * - any of the first three, then ``:`` and options
      - ``nm=``, ``width=`` (0 for unbounded), ``mul=``, ``shift=``,
-       ``round=1``, ``unlisted=`` (U_OFF) and ``displace=0`` change one
-       choice, for example ``mlgd:nm=4,width=3``
+       ``round=1``, ``unlisted=`` (U_OFF), ``displace=0`` and ``ties=``
+       change one choice, for example ``mlgd:nm=4,width=3``. ``ties`` takes
+       the sum of 1 (displace on an equal deficit), 2 (victim in the lowest
+       slot of a tie), 4 (the largest of tied candidates) and 8 (the new
+       decision in the highest slot of a tie)
 
 A frame is in error when any information symbol is wrong. The summary
 judges ``mlgd`` and its variants against ``mlgd_full`` with the 0.3 dB
@@ -1864,6 +1867,54 @@ runs, with 3 to 10 % more iterations, and 2 was kept. The scale 3/8 is the
 best of those tried on eg255 and as good as 1/2 on eg63. The deficit of one
 bit is then 12 at most, so only the deficits of masks of two or more bits
 saturate at init.
+
+The tie rules were compared in the same way::
+
+   make accuracy ACC_CODE=eg63 ACC_EBN0="4.25 4.375" ACC_MODELS="mlgd mlgd:ties=1 mlgd:ties=2 mlgd:ties=4 mlgd:ties=8" ACC_PROCESSES=2
+   make accuracy ACC_CODE=eg255 ACC_EBN0="4.5 4.625" ACC_MODELS="mlgd mlgd:ties=1 mlgd:ties=2 mlgd:ties=4 mlgd:ties=8" ACC_PROCESSES=2
+
+.. list-table::
+   :header-rows: 1
+
+   * - tie rule (the others as specified)
+     - eg63 4.25 dB
+     - eg63 4.375 dB
+     - eg255 4.5 dB
+     - eg255 4.625 dB
+   * - the specification
+     - 109
+     - 58
+     - 140
+     - 34
+   * - displace when the candidate equals the victim
+     - 166
+     - 91
+     - 275
+     - 97
+   * - victim in the lowest slot of a tie
+     - 109
+     - 58
+     - 140
+     - 34
+   * - the largest of tied candidates
+     - 111
+     - 57
+     - 140
+     - 34
+   * - new decision in the highest slot of a tie
+     - 113
+     - 60
+     - 143
+     - 35
+
+The errors are of 5,000 frames per point, and the runs took 61 s and 242 s.
+A candidate must beat the victim strictly, because displacing on an equal
+deficit doubles the errors. The other tie rules make no difference that
+these runs can see. They were chosen so that the hardware takes the victim
+and the decision with priority encoders over the slots and the candidate by
+its count and value, independent of the order of the votes. The decision
+never changes on a tie at 0, so that a symbol whose votes balance keeps its
+decision.
 
 Accuracy
 ~~~~~~~~
@@ -2018,7 +2069,11 @@ majority-logic decoder is therefore 1.35 dB behind Min-max on eg63 and
 node. These gaps are reported and have no target.
 
 The fixed point meets the 0.3 dB target on both codes, 0.117 dB on eg63 and
-0.021 dB on eg255. The closure repeats the two runs of the target with
+0.021 dB on eg255. A second pair of runs on other frames
+(``ACC_MODELS="mlgd mlgd_full" ACC_OPTIONS="--seed 12"``, 67 s and 142 s)
+gave gaps of 0.074 dB (4.394 against 4.319 dB) and 0.040 dB (4.633 against
+4.593 dB), so the gaps move by about 0.04 dB from one set of 5,000 frames to
+the next. The closure repeats the two runs of the target with
 5,000 frames per point, and the RTL must match the model bit for bit on every
 test frame.
 
