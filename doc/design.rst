@@ -846,10 +846,10 @@ Both passes take F = min(floor(16/rho), 4) checks or symbols a cycle, from
 a table of 16 entries indexed by rho, because the RTL has no divide on
 signals. F is 4, 2 and 1 at rho = 4, 8 and 16, so a pass of those codes
 handles 16 edges a cycle. F is held at 4 below rho = 4. A symbol of the vote
-pass reads and writes its whole list (44 bits at CFG_ML, 52 at
+pass reads and writes its whole list (30 bits at CFG_ML, 36 at
 CFG_GF256_ML), and four symbols a cycle is what one word of the list RAM of
-CFG_GF256_ML delivers (64 words of 208 bits on four register-file macros).
-Sixteen would take thirteen macros, and at CFG_ML a window of 16 lists over
+CFG_GF256_ML delivers (64 words of 144 bits on three register-file macros).
+Sixteen would take nine macros, and at CFG_ML a window of 16 lists over
 flops would need a read and write network larger than the whole area budget
 of the engine. No reference code has rho below 4, and for every rho of 4 or
 more F equals floor(16/rho).
@@ -898,13 +898,15 @@ table per edge. A decision that changes is converted to power order once, on
 its way to the decisions array.
 
 The vote stages take the rho votes of a symbol together. They compare every
-vote with the listed symbols, count the votes for each entry, for the
-decision and for symbols not in the list, and then update the list once, in
-two stages at rho = 16. This needs the rules of "Majority-logic decoding" to
-give the same list for every order of the votes of one symbol. A rule that
-depends on that order would make the update a chain of rho steps, about four
-stages more at rho = 16, and the fill of a pass would exceed 8 cycles. The
-two chapters must agree on this point before the RTL is written.
+vote with the listed symbols and count the votes for each entry. A vote that
+matches no entry competes for a place in the list, and the candidate is the
+value with the most such votes, so the votes are also compared with each
+other (120 comparisons at rho = 16). The stages then update the list once,
+in two stages at rho = 16. The rules of "Majority-logic decoding" give the
+same list for every order of the votes of one symbol, which this depends on.
+A rule that depended on that order would make the update a chain of rho
+steps, about four stages more at rho = 16, and the fill of a pass would
+exceed 8 cycles.
 
 The lists are read and written once per symbol and vote pass, in address
 order, a word of four symbols at a time. At F = 3 a word holds symbols of two
@@ -1358,15 +1360,15 @@ state:
      - the loaded entries, which you can read back
 
 A cyclic decode clocks ``nbl_mlgd`` and the units that are not gated. By count
-the engine holds about 5,500 flop bits at CFG_ML: 4,142 in its arrays and the
+the engine holds about 4,600 flop bits at CFG_ML: 3,246 in its arrays and the
 c_t and e_t of its taps, about 500 in the other tap registers and offsets,
 and about 900 in its pipeline registers, pointers and counters.
 ``nbl_host`` outside its tables, ``nbl_dma``, ``nbl_symllr``, ``nbl_enc``,
 ``nbl_ratemat`` and ``nbl_out`` hold about 11,900 flop bits by the synthesis
 of section "Whole block", less the vector datapath of ``nbl_symllr``, which
 is now gated, and part of the glue of ``nbl_top`` comes on top. The LFSR is
-gated as well. The ungated flops are therefore about twice the
-engine and the main risk to the energy budget (section "Budgets"). The DMA
+gated as well. The ungated flops are therefore between two and three times
+the engine and the main risk to the energy budget (section "Budgets"). The DMA
 client buffers, which idle through a decode, are the next to be gated if
 ``make power`` misses the budget.
 
@@ -1429,8 +1431,8 @@ does not check.
 Memories of the majority-logic builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-ML_NM and the deficit width are fixed by the algorithm chapter. The figures
-below use ML_NM = 4 and a deficit of 5 bits, and they change with them.
+The algorithm chapter fixes ML_NM at 3 and the deficit width at 4 bits
+(section "Majority-logic decoding"), and the figures below use them.
 
 .. list-table::
    :header-rows: 1
@@ -1448,8 +1450,8 @@ below use ML_NM = 4 and a deficit of 5 bits, and they change with them.
      - 378 bits, flops
      - 2,040 bits, flops
    * - lists
-     - 16 words x 4 x 4 x (6 + 5) = 2,816 bits, flops
-     - 64 words x 4 x 4 x (8 + 5) = 13,312 bits, RAM (1R1W, four
+     - 16 words x 4 x 3 x (6 + 4) = 1,920 bits, flops
+     - 64 words x 4 x 3 x (8 + 4) = 9,216 bits, RAM (1R1W, three
        ``fakeregfile_64x64``)
    * - taps
      - 16 x (6 + 6) = 192 bits, and about 500 in the row-exponent, vote and
@@ -1460,7 +1462,7 @@ below use ML_NM = 4 and a deficit of 5 bits, and they change with them.
      - 95 x (8 + 8) = 1,520 bits, flops
    * - SRAM of the build
      - 374,592 bits, as the default build
-     - 788,312 + 13,312 = 801,624 bits
+     - 788,312 + 9,216 = 797,528 bits
 
 The slot storage keeps its 20-bit entries at CFG_ML, because a tap position
 of 64 or more is stored as 63 (interface chapter, section "Cyclic codes").
@@ -1536,7 +1538,7 @@ reports the idle block with every gate closed, which is that floor, as a
 share of the Min-max power before it reports the two modes.
 
 The area budget of ``nbl_mlgd`` was rechecked by count, not by synthesis. The
-engine holds about 5,500 flop bits. Its 16 decision read ports and 16 syndrome
+engine holds about 4,600 flop bits. Its 16 decision read ports and 16 syndrome
 read ports select among 63 entries of 6 bits, about 11,900 2:1 multiplexers,
 beside 32 antilog and log tables of 64 entries and the network of the 16 list
 words. ``nbl_host_table`` measured 7,048 um2 for 7,720 flop bits, their hold

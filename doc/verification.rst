@@ -894,7 +894,7 @@ rows:
        leakage, against a tenth
      - 121
    * - ``make synth SYN_TOP=nbl_mlgd`` on CFG_ML
-     - flop bits against the count of about 5,500, area against 8,000 um2
+     - flop bits against the count of about 4,600, area against 8,000 um2
      - 123
    * - ``make lint`` and ``make elab`` of both builds
      - no UNOPTFLAT or combinational loop in ``nbl_clock_gate``, and one
