@@ -873,7 +873,7 @@ which tests fail today.
    * - 123
      - The engine was given about 4,300 flop bits. Arrays and taps are 4,142, the other tap registers about 400 more, and pointers and about 7 pipeline stages several hundred, about 5,000 to 6,000, so the ungated flops are about twice the engine, not nearly three times.
      - low
-     - The chapter now counts about 5,500 flop bits at ML_NM 4 and 5-bit deficits, and about 4,600 at the ML_NM 3 and 4-bit deficits that the algorithm chapter fixed, between two and three times fewer than the ungated flops, and rechecks the 8,000 um2 budget by count against the measured ``nbl_host_table``: about 6,000 to 7,000 um2 expected, a small margin. No synthesis was run.
+     - The chapter now counts about 5,500 flop bits at ML_NM 4 and 5-bit deficits, and about 4,600 at the ML_NM 3 and 4-bit deficits that the algorithm chapter fixed, so the ungated flops are two to three times the engine, and rechecks the 8,000 um2 budget by count against the measured ``nbl_host_table``: about 6,000 to 7,000 um2 expected, a small margin. No synthesis was run.
      - ``make synth SYN_TOP=nbl_mlgd`` on CFG_ML.
    * - 124
      - At CFG_ML (6 exponent bits) a tap with e_t = 64 would be truncated to 0 and decode another code, where saturation to 63 would be refused with RANGE.
