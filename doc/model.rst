@@ -1764,7 +1764,7 @@ per point, 10 iterations at most and early termination, on two processes of
 a machine that was also running a whole-block synthesis and a layout. The
 seeds of a chunk depend on the point's position in ``ACC_EBN0`` and not on
 the model, so the models of one run decode the same frames. Earlier
-screening runs with a throw-away driver of the same decoder (2,000 to 6,000
+screening runs with a script outside the repository, on the same decoder (2,000 to 6,000
 frames at 4.0 to 4.5 dB) narrowed the choices and are not recorded.
 
 The list length was compared at the points of the accuracy runs below::
