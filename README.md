@@ -29,7 +29,10 @@ flow. Two builds extend it, one with a second decode pipeline
 
 This is release 1.2, and the `ID` register reads 0x4E424C12. The release
 holds the default build, the build with two decode pipelines and the GF(256)
-build.
+build. The majority-logic mode for cyclic codes, the feature of release
+1.3, is specified in the design, interface and algorithm chapters and built
+in the reference model (`make accuracy ACC_CODE=eg63` or `eg255`). None of
+its RTL is in the block yet.
 
 ## Features
 
