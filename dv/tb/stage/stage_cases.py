@@ -205,6 +205,10 @@ def write_list(path, pmax, committed, generated, short):
     for root in (committed, generated):
         for name in sorted(os.listdir(root)):
             directory = os.path.join(root, name)
+
+            # Skip the cyclic cases, which only the majority-logic engine runs
+            if name.startswith("ml_"):
+                continue
             if os.path.isfile(os.path.join(directory, "jobs.hex")):
                 folders[name] = directory
     usable = {name: d for name, d in folders.items()
