@@ -22,5 +22,16 @@ set_input_delay -min $io_min -clock core_clock -reference_pin $clock_pin $data_i
 set_output_delay -max $io_max -clock core_clock -reference_pin $clock_pin [all_outputs]
 set_output_delay -min $io_min -clock core_clock -reference_pin $clock_pin [all_outputs]
 
-# Reset is asynchronous and released through the synchronizer
-set_false_path -from [get_ports rst_n]
+# Reset-tree budget. The synchronized reset leaves the last flop of nbl_sync_reset on the clock and reaches the
+# rst_n port of every unit between these two times after the clock at a register of that unit.
+set reset_max 800
+set reset_min 50
+
+# Take rst_n of the top as a false path, because it reaches only nbl_sync_reset, which releases it on the clock.
+# The rst_n of a unit is that synchronized reset, so its release is timed by the recovery and removal checks.
+if {$::env(DESIGN_NAME) eq "nbl_top"} {
+  set_false_path -from [get_ports rst_n]
+} else {
+  set_input_delay -max $reset_max -clock core_clock -reference_pin $clock_pin [get_ports rst_n]
+  set_input_delay -min $reset_min -clock core_clock -reference_pin $clock_pin [get_ports rst_n]
+}
