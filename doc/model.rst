@@ -381,6 +381,13 @@ points and decoders, and ``ACC_OPTIONS`` for any other option of the
 ``accuracy`` command (``--punct 1``, ``--short 40``, ``--out FILE``). The
 result of a chunk does not depend on the number of processes.
 
+The command judges the gap of every fixed-point model to float at FER 1e-2
+(on a cyclic code, of ``mlgd`` to ``mlgd_full``) and exits with 1 when a gap
+exceeds 0.3 dB, when the points run do not bracket FER 1e-2 for a judged
+model or its reference, or when no pair is judged, as in a run of one model
+alone. Such a run still prints its points, so the split runs below give
+their figures and fail.
+
 The points were planned from the time per frame measured on a free core
 (0.74 s for float and 0.29 s for the fixed point at 3.75 dB), with the fixed
 point at 3.75 and 3.875 dB and float at 3.6875 and 3.8125 dB. Both runs were

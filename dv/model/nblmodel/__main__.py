@@ -97,7 +97,10 @@ def main(argv=None):
     elif args.command == "accuracy":
         from . import accuracy as accuracy_module
 
-        accuracy_module.run(args, log)
+        _, _, passed = accuracy_module.run(args, log)
+        if not passed:
+            log(f"done in {time.time() - start:.1f} s")
+            return 1
     log(f"done in {time.time() - start:.1f} s")
     return 0
 

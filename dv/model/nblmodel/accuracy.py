@@ -217,20 +217,37 @@ def run(args, log=print):
     # Hold the majority-logic fixed point to its full-list reference and report the rest
     cyclic_code = cyclic.is_cyclic(args.code)
     judged_reference = "mlgd_full" if cyclic_code else "float"
+    failures = []
     for model, value in crossing.items():
         for reference_name in ("mlgd_full", "mlgd_real", "float"):
             reference = crossing.get(reference_name)
-            if model == reference_name or value is None or reference is None:
+            if model == reference_name or reference_name not in crossing:
                 continue
             if reference_name != "float" and not model.startswith("mlgd"):
                 continue
-            gap = value - reference
             judged = reference_name == judged_reference and (not cyclic_code or model.split(":")[0] == "mlgd")
+            if value is None or reference is None:
+                if judged:
+                    failures.append(f"{model} against {reference_name} is not bracketed")
+                continue
+            gap = value - reference
             verdict = (", meets" if gap <= TARGET_GAP_DB else ", misses") + f" the {TARGET_GAP_DB} dB target"
             log(f"{model}: gap {gap:.3f} dB to {reference_name}{verdict if judged else ''}")
+            if judged and gap > TARGET_GAP_DB:
+                failures.append(f"{model} misses the target by {gap - TARGET_GAP_DB:.3f} dB")
+    judged_models = [model for model in crossing if model != judged_reference
+                     and (not cyclic_code or model.split(":")[0] == "mlgd")]
+    if judged_reference not in crossing or not judged_models:
+        failures.append(f"no model is judged against {judged_reference}")
     if args.out:
         with open(args.out, "w") as handle:
             handle.write("model,ebn0,frames,errors,fer,iterations\n")
             for row in rows:
                 handle.write(f"{row[0]},{row[1]},{row[2]},{row[3]},{row[4]},{row[5]}\n")
-    return rows, crossing
+
+    # Fail on a miss or on a crossing that the points do not bracket
+    for failure in failures:
+        log(f"accuracy: FAILED, {failure}")
+    if not failures:
+        log(f"accuracy: every judged gap meets the {TARGET_GAP_DB} dB target")
+    return rows, crossing, not failures

@@ -334,9 +334,11 @@ def test_frames_and_accuracy_commands(tmp_path, capsys):
     for name in ("code.hex", "geom.hex", "staged.hex", "llr.hex", "expect.hex", "out.hex", "tx_info.hex",
                  "ml_list.hex"):
         assert os.path.exists(tmp_path / name)
+    # No frame error at 5 dB leaves FER 1e-2 unbracketed, so the command fails
     assert cli.main(["accuracy", "--code", "eg15", "--ebn0", "3", "5", "--frames", "50", "--processes", "1",
-                     "--models", "mlgd", "mlgd_full"]) == 0
-    assert "eg15" in capsys.readouterr().out
+                     "--models", "mlgd", "mlgd_full"]) == 1
+    out = capsys.readouterr().out
+    assert "eg15" in out and "accuracy: FAILED, mlgd against mlgd_full is not bracketed" in out
 
 
 # Plain implementation of the chapter, with galois arithmetic

@@ -607,3 +607,25 @@ def test_punctured_options_decode_clean_frames(variant):
         assert result.status == fixed.STATUS_OK
         assert encoder.is_codeword(code, result.decisions[-1])
         assert np.array_equal(result.output, info)
+
+
+# Exit status of the accuracy command on given points
+
+@pytest.mark.parametrize("fixed_fers, status", [
+    ((0.1, 0.002), 0),
+    ((0.9, 0.5), 1),
+    ((0.2, 0.0), 1),
+])
+def test_accuracy_command_fails_on_a_miss(monkeypatch, capsys, fixed_fers, status):
+    from nblmodel import __main__ as cli
+
+    points = {"float": (0.1, 0.001), "fixed": fixed_fers}
+
+    def fake_run_all(pool, args, scale, log):
+        return [(model, ebn0, 100, round(fer * 100), fer, 1.0)
+                for model in args.models for ebn0, fer in zip(args.ebn0, points[model])]
+
+    monkeypatch.setattr(accuracy, "run_all", fake_run_all)
+    assert cli.main(["accuracy", "--ebn0", "3", "4", "--frames", "100", "--processes", "1"]) == status
+    out = capsys.readouterr().out
+    assert ("accuracy: FAILED" in out) == (status != 0)
