@@ -60,7 +60,7 @@ The top module is ``nbl_top``. Every port belongs to the clock ``clk``.
    * - ``CFG``
      - ``nbl_pkg::CFG_DEFAULT``
      - configuration struct ``nbl_pkg::cfg_t`` (LANES, NM, GF_PMAX, SLOTS,
-       SLOT_ENTRIES, PIPES, MLGD and the bus widths)
+       SLOT_ENTRIES, PIPES and the bus widths)
    * - ``lite_req_t``, ``lite_rsp_t``
      - ``nbl_pkg::lite_req_t``, ``nbl_pkg::lite_rsp_t``
      - AXI4-Lite structs, 12-bit address and 32-bit data
@@ -80,8 +80,9 @@ what such a build cannot hold is refused as described under Code loading and
 Validation and status. The field order of the structs is given in the shared
 package ``nbl_pkg``.
 
-A build with MLGD = 1 also decodes and encodes cyclic codes (section Cyclic
-codes). Its builds are ``CFG_ML`` (LANES = 8, NM = 16, GF_PMAX = 6,
+The majority-logic mode, which release 1.2 does not build, adds the field
+MLGD to the configuration struct. A build with MLGD = 1 also decodes and
+encodes cyclic codes (section Cyclic codes). Its builds are ``CFG_ML`` (LANES = 8, NM = 16, GF_PMAX = 6,
 PIPES = 1, MLGD = 1) and ``CFG_GF256_ML`` (the GF(256) build with
 MLGD = 1). MLGD = 1 is not offered with two decode pipelines, and every other
 build has MLGD = 0.
@@ -264,7 +265,7 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - ``CODE_COMMIT``
      - WO
      - 0
-     - commit the shadow table into a slot
+     - commit the shadow table into a slot, reads 0
    * - 0x054
      - ``LOAD_STATUS``
      - RO
@@ -274,7 +275,8 @@ All registers are 32 bits wide. Bits not listed read 0 and ignore writes.
      - ``CODE_STEP``
      - RW
      - 0
-     - step exponent of a cyclic shadow table (builds with MLGD = 1 only)
+     - step exponent of a cyclic shadow table (majority-logic mode only,
+       not in release 1.2)
    * - 0x05C
      - ``SLOT_ENTRIES``
      - RO
@@ -437,7 +439,8 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 30
      - ``CYCLIC``
      - the table holds a cyclic code, and bits 23:8 hold n and k (section
-       Cyclic codes). Every build holds this bit
+       Cyclic codes). The bit comes with the majority-logic mode. Release
+       1.2 does not hold ``CYCLIC``, which reads 0
    * - ``SLOT_GEOM[s]``
      - 31
      - ``VALID``
@@ -473,7 +476,8 @@ and ``MAJOR`` and accept any ``MINOR``.
      - 24
      - ``MLGD``
      - 1 when the build takes cyclic codes and decodes them by majority
-       logic, 0 otherwise
+       logic, 0 otherwise. Release 1.2 does not build the mode, and the bit
+       reads 0
    * - ``CODE_ENTRIES``
      - 6:0
      - ``COUNT``
@@ -518,7 +522,8 @@ and ``MAJOR`` and accept any ``MINOR``.
    * -
      - 7:4
      - ``REASON``
-     - why the last commit was refused (table below), 0 when it was not
+     - why the last commit was refused (table below), 0 while BUSY and
+       when the commit was not refused
    * -
      - 9:8
      - ``SLOT``
@@ -526,7 +531,8 @@ and ``MAJOR`` and accept any ``MINOR``.
    * -
      - 22:16
      - ``INDEX``
-     - entry (or block row for DIAGONAL) at which the refusal was found
+     - entry (or block row for DIAGONAL) at which a refusal for reasons 9
+       to 13 was found, 0 for other reasons, while BUSY and after OK
 
 Writes that are refused
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -709,7 +715,9 @@ Completion ring
 ~~~~~~~~~~~~~~~
 
 The block writes the record of each job at ``CQ_TAIL`` and advances
-``CQ_TAIL`` once the write has received an OKAY response. Each record carries the
+``CQ_TAIL`` once the write has received an OKAY response. ``CQ_TAIL``
+advances, and the job leaves ``STATUS.JOBS``, 3 cycles after the handshake
+of the record's B response. Each record carries the
 phase bit of ``CQ_TAIL.PHASE``, which is 1 on the first pass through the ring
 after a reset or a ``CQ_SIZE`` write and toggles every time ``CQ_TAIL`` wraps
 to 0. If you clear the ring memory before you enable the block, the record at
@@ -948,7 +956,7 @@ has finished and see the new code if the commit succeeded.
      - an entry's row is below the row of the entry before it
    * - 11
      - DUPLICATE
-     - two entries of one block row have the same column
+     - an entry has the column of an earlier entry of its block row
    * - 12
      - PARITY
      - parity column cols - rows + i has an entry in a row above i, or its
@@ -969,6 +977,12 @@ its reasons. Reason 13 reports the block row in ``LOAD_STATUS.INDEX``.
 
 Cyclic codes
 ~~~~~~~~~~~~
+
+Cyclic codes, ``CODE_GEOM.CYCLIC``, ``CODE_STEP``, ``BUILD.MLGD`` and reason
+15 come with the majority-logic mode, which release 1.2 does not build.
+Release 1.2 does not hold ``CYCLIC``, which reads 0. Every table is taken as
+a QC table, and reason 15 is never reported. ``CODE_STEP`` is not in its
+register map, so an access to 0x058 reads 0 and is answered with SLVERR.
 
 A build with MLGD = 1 (``BUILD.MLGD`` reads 1) also takes cyclic codes,
 which it decodes by majority logic as "Decoding algorithm" defines (section
@@ -1065,8 +1079,8 @@ QC entry, so below GF_PMAX 8 an exponent of 64 or more is stored as 63,
 reads back as 63 and is refused with reason RANGE in every field of the
 build. ``ZERO`` is held in the storage bit of ``COLUMN`` bit 0.
 
-A build with MLGD = 0 holds ``CODE_GEOM.CYCLIC`` only so that its commit can
-refuse a cyclic table. ``CODE_STEP`` is not in its register map, so an
+In a release with the mode, a build with MLGD = 0 holds
+``CODE_GEOM.CYCLIC`` only so that its commit can refuse a cyclic table. ``CODE_STEP`` is not in its register map, so an
 access to 0x058 reads 0 and is answered with SLVERR. Such a build keeps the
 behaviour of release 1.0 bit for bit on every QC table and on every register
 access that writes ``CYCLIC`` as 0, apart from the revision in ``ID`` and
@@ -1175,6 +1189,8 @@ or a B response with SLVERR or DECERR) as cycle 0:
 The completion record of the failed job is written after the responses of
 all its write bursts, as for every job. A failed job keeps its place in the
 job order. While a bit of ``ERR_STATUS`` is set, ``STATUS.HALTED`` reads 1.
+At most one descriptor is read after the response that sets an
+``ERR_STATUS`` bit, and it is accepted.
 Clearing one error bit leaves fetching stopped while the other is set.
 
 Interrupt
@@ -1184,8 +1200,11 @@ Interrupt
 the status or enable changes. ``INT_STATUS.COMPLETION`` is set for every
 record written, ``ERROR`` for every bit of ``ERR_STATUS`` that is set, and
 ``LOAD`` for every commit that finishes. You clear a bit by writing 1 to it.
-When the block sets a bit in the same cycle as you clear it, the bit stays
-set. To avoid losing a completion, clear ``INT_STATUS.COMPLETION`` before you
+``COMPLETION`` is set one cycle after ``CQ_TAIL`` advances. An
+``ERR_STATUS`` bit, its ``ERR_POSITION`` field and ``ERROR`` are set within
+8 cycles of the failed response (the last R beat of a descriptor, the B of a
+record). When the block sets a bit in the same cycle as you clear it, the bit
+stays set. To avoid losing a completion, clear ``INT_STATUS.COMPLETION`` before you
 read the completion ring, not after.
 
 Requests that meet
@@ -1230,7 +1249,9 @@ Requests that meet
    * - ring registers written while the block is enabled or busy
      - refused with SLVERR
    * - ``CTRL.ENABLE`` cleared during a fetch
-     - the descriptor being fetched is still accepted, then fetching stops
+     - the descriptor being fetched is still accepted, then fetching stops.
+       At most one descriptor is read after the ``CTRL`` write is answered,
+       and it is accepted
    * - AXI4-Lite write and read in the same cycle
      - the write is performed first
    * - the block sets an ``INT_STATUS`` bit that you clear in the same cycle
@@ -1303,4 +1324,8 @@ and if it is new, take it and write ``CQ_HEAD`` + 1 (mod SIZE), toggling the
 expected phase when the index wraps to 0. To load a code, follow Code
 loading and poll for completions while ``LOAD_STATUS`` reads BUSY. To
 recover from an error, read ``ERR_STATUS`` and ``ERR_POSITION``, fix the
-cause (for example the ring address) and write the bits back.
+cause and write the bits back. After a descriptor-fetch error you can move
+the submission ring once the block is idle. The completion ring cannot be
+moved while a record waits for it, so after a completion-write error you fix
+the memory at that record's address and write the bit back, or reset the
+block.
