@@ -893,9 +893,12 @@ does not change any result. The shadow table keeps its contents after a
 commit, so you can commit it again into another slot.
 
 The commit samples ``SQ_TAIL`` and ``LOAD_STATUS`` reads BUSY until the
-block has fetched every descriptor before the sampled index. The block then
-refuses the commit with reason SLOT_IN_USE if any job in the job table that
-passed validation names the slot. Otherwise it checks the whole shadow table
+block has fetched every descriptor before the sampled index, which is the
+fetch point of the commit. The block then refuses the commit with reason
+SLOT_IN_USE if a job that passed validation names the slot and was in the job
+table at any time from the commit to the fetch point. This includes a job
+that entered the table and completed while the commit waited. A job that
+failed validation never holds a slot. Otherwise it checks the whole shadow table
 and, if the table passes, copies it into the slot, makes it the active code of
 the slot in one step and then prepares its edge orders. ``SLOT_GEOM[s]`` reads
 the old geometry until that step. ``LOAD_STATUS`` reads OK once the code can
@@ -914,7 +917,9 @@ has finished and see the new code if the commit succeeded.
      - refused when
    * - 1
      - SLOT_IN_USE
-     - a job in the job table names the slot
+     - a job that passed validation names the slot and was in the job table
+       at the commit or entered it before the fetch point, even if its
+       completion record has been written since
    * - 2
      - FIELD
      - p, read from all four bits of ``CODE_GEOM.P``, is below 4 or above
@@ -1073,8 +1078,8 @@ access that writes ``CYCLIC`` as 0, apart from the revision in ``ID`` and
 the registers that later releases added.
 
 The commit of a cyclic table samples ``SQ_TAIL``, waits for the fetch point
-and refuses a slot that a job in the job table names (SLOT_IN_USE), exactly
-as for a QC table, whatever kind of code the slot holds. It then checks the
+and refuses a slot that a job holds (SLOT_IN_USE) by the same rule as for a
+QC table, whatever kind of code the slot holds. It then checks the
 table and, if the table passes, copies it into the slot and makes it the
 active code in one step. A cyclic code has no edge orders to prepare, so
 ``LOAD_STATUS`` reads OK when the copy ends. A refused commit leaves the

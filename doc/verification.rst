@@ -1298,9 +1298,10 @@ that was loaded. They leave alone only the slot that a commit is writing.
 After every commit that succeeds, every port reads the whole slot in the same
 cycles. A run prints its reads and fails below 1,000 a port (averaged over
 the code ports) or 500 on every port at once. At seed 1 the one-core builds
-read 7,574 to 7,821 entries a port and 3,823 to 3,923 on both ports at once,
-and the two-core build 13,220 on its two code ports, 6,551 on the encoder
-port and 1,670 on all three at once. The reset test asserts reset with reads
+read 9,877 to 11,052 entries a port and 5,022 to 5,564 on both ports at once.
+The two-core builds with two slots and with four slots read 19,365 and 20,397
+on their two code ports, 9,497 and 10,160 on the encoder port and 2,426 and
+2,555 on all three at once. The reset test asserts reset with reads
 in flight, and every request must be answered or ended by the reset.
 
 A model of each decode core and one of ``nbl_out`` take the place of the
@@ -1322,7 +1323,7 @@ is empty or ``nbl_out`` is reading its rows, and only then, to the lowest
 empty core or else to the core being read. The testbench reads
 ``exec_runs`` of ``nbl_host_jobs`` to know that a decode waits, because it
 does not model the stage and bubble timing ahead of execute. At seed 1 the
-offer was checked in 2,975 to 5,369 cycles a build. Before this check, the
+offer was checked in 3,841 to 6,156 cycles a build. Before this check, the
 two-pipeline builds passed with M50, which holds a decode back from the core
 being read.
 
@@ -1335,8 +1336,9 @@ The test fails unless a decode went to a core whose output was being read and
 a core finished while ``nbl_out`` still wrote the previous output of that
 core. At PIPES = 2 it also fails unless a core finished before a core with an
 older decode and a decode went to an empty core while ``nbl_out`` read the
-other. At seed 1 the two-core build saw 10 decodes finish before an older one
-and 2 dispatches to an empty core beside an output read.
+other. At seed 1 the two-core builds with two slots and with four slots saw 20
+and 25 decodes finish before an older one and 5 and 6 dispatches to an empty
+core beside an output read.
 
 Every build of ``make test_host`` also commits a good GF(16) table with each
 p from GF_PMAX + 1 to 15 into slots 0 and 1, which hold codes, and into the
@@ -1364,6 +1366,16 @@ for the codes that the other builds refuse with EDGES or CHECK_ROWS),
 ``SLOT_GEOM`` of the slots that are not built. Descriptors that name slot 2
 complete with BAD_CODE in every build. ``make lint`` lints the same build
 (8-16-6-2-48) through the wrapper of the top.
+
+Every build of ``make test_host`` also commits into slot 0 while a job on
+slot 0 is queued with ``CONFIG.JOBS`` decodes on slot 1 behind it, so that
+the job completes before the commit reaches its fetch point. The commit is written while
+``CTRL.ENABLE`` is 0, and fetching is then enabled. With an ENCODE that is
+still in the ring at the commit, and again with one already in the job table,
+``LOAD_STATUS`` must read 0x00000013 (BAD_CODE, SLOT_IN_USE, slot 0) and slot
+0 must keep its code. With a descriptor that fails validation in place of the
+ENCODE the commit must succeed. The submission ring holds 2 x
+``CONFIG.JOBS`` descriptors so that the job and a full table of decodes fit.
 
 ``make test_core`` and ``make test_stage`` answer the code port and the
 encoder port from a table of the testbench, with the registered address and

@@ -147,6 +147,7 @@ module nbl_host_slots #(
   logic        [      CIRC_W-1:0] fail_index;
   logic        [      SLOT_W-1:0] target_slot;
   logic        [      RING_W-1:0] sampled_tail;
+  logic                           target_in_use;
 
   // Geometry checks
   logic        [     GROUP_W-1:0] z_rounded;
@@ -271,6 +272,7 @@ module nbl_host_slots #(
       fail_index <= '0;
       target_slot <= '0;
       sampled_tail <= '0;
+      target_in_use <= 1'b0;
       z_rounded <= '0;
       code_length <= '0;
       check_rows <= '0;
@@ -294,6 +296,7 @@ module nbl_host_slots #(
           if (code_commit_we) begin
             target_slot <= code_wdata[SLOT_W-1:0];
             sampled_tail <= sq_tail;
+            target_in_use <= slot_in_use[code_wdata[SLOT_W-1:0]];
             result <= RESULT_BUSY;
             reason <= REASON_NONE;
             fail_index <= '0;
@@ -301,8 +304,10 @@ module nbl_host_slots #(
           end
         end
 
-        // Wait until every descriptor before the sampled index is in the table
+        // Wait until every descriptor before the sampled index is in the table. Remember every job on
+        // the slot seen meanwhile, so that one that completes before the fetch point still refuses.
         LOAD_WAIT: begin
+          if (slot_in_use[target_slot]) target_in_use <= 1'b1;
           if (fetch_idle && sq_head == sampled_tail) state <= LOAD_CHECK;
         end
 
@@ -312,7 +317,7 @@ module nbl_host_slots #(
             result <= RESULT_BAD_CODE;
             load_event <= 1'b1;
             state <= LOAD_IDLE;
-          end else if (slot_in_use[target_slot]) begin
+          end else if (target_in_use) begin
             reason <= REASON_SLOT_IN_USE;
             result <= RESULT_BAD_CODE;
             load_event <= 1'b1;
@@ -495,6 +500,10 @@ module nbl_host_slots #(
   else $error("nbl_host_slots: shadow written during a commit");
   assert property (@(posedge clk) disable iff (!rst_n) code_data_we |-> code_index < CIRC_W'(ENTRIES))
   else $error("nbl_host_slots: shadow entry index out of range");
+
+  // Count at the check every job on the slot still in the table
+  assert property (@(posedge clk) disable iff (!rst_n) state == LOAD_CHECK && slot_in_use[target_slot] |-> target_in_use)
+  else $error("nbl_host_slots: job on slot %0d missed by the commit", target_slot);
 
   // Switch a slot only when no job in the table uses it
   assert property (@(posedge clk) disable iff (!rst_n) state == LOAD_ACTIVATE |-> !slot_in_use[target_slot] && fetch_idle)

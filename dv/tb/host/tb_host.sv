@@ -60,7 +60,8 @@ module tb_host #(
 
   localparam logic [31:0] SQ_ADDR = 32'h0001_0000;
   localparam logic [31:0] CQ_ADDR = 32'h0002_0000;
-  localparam int unsigned SQ_ENTRIES = 8;
+  // Hold an encode and a full job table of decodes behind it
+  localparam int unsigned SQ_ENTRIES = 2 * JOBS;
   localparam int unsigned CQ_ENTRIES = 4;
 
   localparam int unsigned LOAD_BUSY = 1;
@@ -1034,7 +1035,8 @@ module tb_host #(
   task automatic submit(input logic [7:0] op, input logic [1:0] slot, input logic [15:0] tag,
                         input logic [7:0] max_iter = 8'd10, input logic combine = 1'b0,
                         input logic [31:0] harq = 32'h0, input logic [7:0] punct = 8'd0,
-                        input logic [15:0] short_syms = 16'd0, input bit advance = 1);
+                        input logic [15:0] short_syms = 16'd0, input bit advance = 1,
+                        input logic et = 1'b1);
     logic [255:0] desc;
     logic [31:0] address;
     expect_t want;
@@ -1045,7 +1047,7 @@ module tb_host #(
     desc[7:0] = op;
     desc[9:8] = slot;
     desc[10] = combine;
-    desc[11] = 1'b1;
+    desc[11] = et;
     desc[23:16] = max_iter;
     desc[31:24] = punct;
     desc[47:32] = tag;
@@ -1627,6 +1629,97 @@ module tb_host #(
     wait_idle();
   endtask
 
+  // Commit into slot 0 while a job on slot 0 is queued, with a full table of decodes on slot 1
+  // behind it, so that the job completes before the commit reaches its fetch point. A job that
+  // passed validation refuses the commit with BAD_CODE, reason SLOT_IN_USE, slot 0, and one that
+  // failed validation does not.
+  task automatic commit_behind_completed(input logic [7:0] op, input bit in_table,
+                                         input logic [15:0] tag, input logic [31:0] want_status);
+    logic [31:0] entries[$];
+    logic [31:0] status;
+    logic [31:0] geom_before;
+    geom_t port_before;
+    string place;
+    place = "in the ring";
+    if (in_table) place = "in the table";
+    entries = {entry(0, 0, 3, 1), entry(0, 1, 0, 2), entry(0, 2, 3, 0)};
+    read_reg(SLOT_GEOM, geom_before);
+    port_before = slot_geom[0];
+
+    // Queue the job on slot 0, fetched into the table at once or left in the ring
+    if (in_table) begin
+      hold_stage = 1;
+      submit(op, 0, tag);
+      repeat (100) @(posedge clk);
+      expect_reg(SQ_HEAD, 32'(sq_tail_model));
+      write_ok(CTRL, 32'h0);
+    end else begin
+      write_ok(CTRL, 32'h0);
+      submit(op, 0, tag);
+    end
+
+    // Queue a full table of decodes on slot 1 behind it, twelve iterations without early stop
+    for (int i = 0; i < JOBS; i++)
+      submit(8'd0, 1, tag + 16'(i + 1), 8'd12, 1'b0, 32'h0, 8'd0, 16'd0, 1, 1'b0);
+
+    // Commit while fetching is off, then let fetching run to the fetch point
+    write_ok(CODE_GEOM, {2'b0, 6'd3, 4'b0, 4'd1, 2'b0, 6'd12, 5'b0, 3'd5});
+    write_ok(CODE_ENTRIES, 32'd3);
+    write_ok(CODE_INDEX, 32'h0);
+    foreach (entries[i]) write_ok(CODE_DATA, entries[i]);
+    slot_readable[0] = 0;
+    write_ok(CODE_COMMIT, 32'h0);
+    repeat (50) @(posedge clk);
+    expect_reg(LOAD_STATUS, LOAD_BUSY, 32'h3);
+    hold_stage = 0;
+    write_ok(CTRL, 32'h1);
+    wait_load(status);
+    check(status == want_status, $sformatf(
+          "commit into slot 0 behind tag 0x%04x (op %0d, %s): load status 0x%08x, expected 0x%08x",
+          tag,
+          op,
+          place,
+          status,
+          want_status
+          ));
+
+    // Check the slot against the outcome the rule gives
+    if (want_status[1:0] == LOAD_OK) begin
+      slot_code[0]  = '{valid: 1'b1, p: 4'd5, z: 6'd12, rows: 4'd1, cols: 6'd3};
+      slot_words[0] = entries;
+    end else begin
+      expect_reg(SLOT_GEOM, geom_before);
+      check(slot_geom[0] == port_before, "refused commit leaves the geometry of slot 0 as it was");
+    end
+    slot_readable[0] = 1;
+    sweep_slot(0);
+    drain();
+    wait_idle();
+    write_ok(INT_STATUS, 32'h4);
+  endtask
+
+  task automatic test_commit_completed_jobs();
+    code_t old_code;
+    logic [31:0] old_words[$];
+    $display("tb_host: commit against jobs on its slot that complete before the fetch point");
+    old_code  = slot_code[0];
+    old_words = slot_words[0];
+    check(old_code.valid && slot_code[1].valid, "slots 0 and 1 hold codes");
+
+    // An encode that enters and leaves the table while the commit waits
+    commit_behind_completed(8'd1, 0, 16'h0440, 32'h0000_0013);
+
+    // An encode already in the table at the commit
+    commit_behind_completed(8'd1, 1, 16'h0450, 32'h0000_0013);
+
+    // A job that fails validation does not hold the slot
+    commit_behind_completed(8'd2, 0, 16'h0460, 32'h0000_0002);
+
+    // Put the earlier code of slot 0 back for the tests that follow
+    load_code(0, old_code.p, old_code.z, old_code.rows, old_code.cols, old_words, LOAD_OK);
+    write_ok(INT_STATUS, 32'h4);
+  endtask
+
   task automatic test_ring_errors();
     logic [31:0] data;
     $display("tb_host: descriptor fetch and completion write errors");
@@ -1764,6 +1857,7 @@ module tb_host #(
     test_job_errors();
     test_field_bits();
     test_commit_rules();
+    test_commit_completed_jobs();
     test_ring_errors();
     test_cores();
     test_order_logs();
