@@ -154,8 +154,9 @@ transfers, its outstanding read data is absorbed, every write burst whose
 address was accepted still gets all its data beats (with WSTRB = 0 after the
 error, except for the beats already queued for W), and it releases the
 staging RAM at once. It then passes execute as a bubble and retires in order
-with its status. An error on the output write of job k never blocks the init
-of job k+1.
+with its status. The rate matcher also ends its walk in the cycle of the
+error, so nothing of the failed walk is left when the next job is set up. An
+error on the output write of job k never blocks the init of job k+1.
 
 Second decoder pipeline
 -----------------------

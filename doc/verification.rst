@@ -1444,6 +1444,15 @@ write-back of every decode of both kinds is compared with the model's
 ``harq_out.hex``. In the other cases two decodes in three write back to a
 buffer of their own, which must hold their staged LLRs.
 
+A line can also join case folders with ``+``. The cases then run back to back
+in one run, each on its own slot, and they must share their NM but not their
+field. The runs of the HARQ pairs ``pair_g64_z8_r1`` and ``pair_g32_z8_r2``
+fail the second attempt on its HARQ read or on its HARQ write-back, and the
+pair of ``pair_g16_z8_r1`` follows on the narrower field. Anything that the
+failed staging leaves behind then shows in the assertions of ``nbl_ratemat``
+or in the staged LLRs and write-backs of the GF(16) pair, which are compared
+with the model.
+
 The committed cases of NM 24 that have no ``app0.hex`` (the four of 1,512
 symbols and ``nm24_harq_g256_z21``) are copied into ``build/stage/cases``
 with the channel vectors of every decode in the layout of the GF(256) build.

@@ -406,7 +406,8 @@ module nbl_ratemat #(
     assembly_next[symbol[0]][bit_index] = combined;
   end
 
-  // Walk the mother codeword
+  // Walk the mother codeword. Clear walking at the first error, because failed clears when the next
+  // job is taken, and a walk left set would then run in its first SETUP cycle against its geometry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walking <= 1'b0;
@@ -418,6 +419,8 @@ module nbl_ratemat #(
       symbol <= '0;
       bit_index <= '0;
       assembly <= '0;
+    end else if (abort) begin
+      walking <= 1'b0;
     end else if (advance) begin
       if (last_byte) walking <= 1'b0;
       if (last_bit) begin
@@ -631,6 +634,10 @@ module nbl_ratemat #(
   // same cycle, and the staging RAM is free in the next
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> !advance && !fill_we)
   else $error("nbl_ratemat: walk goes on after an error");
+  assert property (@(posedge clk) disable iff (!rst_n) walking |-> state == RUN && !failed)
+  else $error("nbl_ratemat: walk outside a running job");
+  assert property (@(posedge clk) disable iff (!rst_n) finish_ok |-> !wb_full)
+  else $error("nbl_ratemat: write-back beat left at the end of a job");
   assert property (@(posedge clk) disable iff (!rst_n) abort
       |-> (llr_cancel || !llr_open || llr_pending) && (harq_cancel || !harq_open || harq_pending)
       && (wb_cancel || !wb_open || wb_pending))

@@ -4,8 +4,10 @@
 The cases use the layout of dv/tests/cases and add harq.hex, the HARQ buffer
 before the first job, and harq_out.hex, the buffer after each DECODE. Every
 DECODE of a case shares that buffer, so each job combines with the LLRs that
-the job before it wrote back. The combined LLRs, write-back, channel vectors,
-outputs and counts all come from the reference model.
+the job before it wrote back. The pair cases have no harq.hex, so the
+testbench pairs their attempts, the second combining with the write-back of
+the first. The combined LLRs, write-back, channel vectors, outputs and counts
+all come from the reference model.
 
 Cases of NM 24 run on the GF_PMAX 8 builds only, and their app0.hex holds
 the vectors of a build with Q = 256. A committed case of NM 24 without
@@ -71,6 +73,13 @@ SPECS = [
         dict(combine=1, ebn0=10.0, punct_cols=1),
         dict(combine=1, ebn0=10.0, zero_fraction=0.5),
     ]),
+]
+
+# HARQ attempt pairs on small codes of three fields at NM 16: case, code, seed
+PAIR_SPECS = [
+    ("pair_g64_z8_r1", "g64_z8_r1", 803),
+    ("pair_g32_z8_r2", "g32_z8_r2", 804),
+    ("pair_g16_z8_r1", "g16_z8_r1", 805),
 ]
 
 # HARQ chains of the GF_PMAX 8 builds, all at NM = 24
@@ -164,6 +173,15 @@ MEASURE_RUNS = ["awgn_g64_r56_4p0", "enc_g64_r56", "core_g16_c32", "enc_small",
 # Cases that run only in the measurement without stalls
 MEASURE_ONLY = ("init_g256_r56", "enc_g256_r56")
 
+# Runs in which the second attempt of a pair fails on its HARQ read or write-back, and the pair of
+# a code of a narrower field follows on the next slot: folders, stall percent, job, kind
+ABORT_RUNS = [
+    (("pair_g64_z8_r1", "pair_g16_z8_r1"), 30, 1, ERR_HARQ_RD),
+    (("pair_g64_z8_r1", "pair_g16_z8_r1"), 30, 1, ERR_HARQ_WR),
+    (("pair_g32_z8_r2", "pair_g16_z8_r1"), 30, 1, ERR_HARQ_RD),
+    (("pair_g32_z8_r2", "pair_g16_z8_r1"), 30, 1, ERR_HARQ_WR),
+]
+
 # Runs of cases back to back, each shorter code after a longer one, whose output it must not
 # overtake: folders, stall percent
 PAIR_RUNS = [(("core_g64_z21", "core_g64_z8_r1", "core_g64_z21", "core_g64_z8_r1"), 30),
@@ -223,6 +241,8 @@ def write_list(path, pmax, committed, generated, short):
     lines += [f"{usable[name]} 0 -1 {ERR_NONE}" for name in MEASURE_RUNS if name in usable]
     lines += [f"{'+'.join(usable[name] for name in names)} {stall} -1 {ERR_NONE}"
               for names, stall in PAIR_RUNS if all(name in usable for name in names)]
+    lines += [f"{'+'.join(usable[name] for name in names)} {stall} {job} {kind}"
+              for names, stall, job, kind in ABORT_RUNS if all(name in usable for name in names)]
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print(f"stage_cases: {path} lists {len(lines) - 1} runs for GF_PMAX={pmax}"
@@ -288,6 +308,13 @@ def copy_with_vectors(committed, out):
               "decodes", flush=True)
 
 
+def pair_frames(code, rng, nm):
+    """A first HARQ attempt and a second that combines with its write-back."""
+    first = cases.make_harq_frame(code, cases.Job(combine=0), rng, None, nm)
+    second = cases.make_harq_frame(code, cases.Job(combine=1), rng, first, nm)
+    return [first, second]
+
+
 def frames_of(code, jobs, rng, nm):
     """Frames of jobs without HARQ, each checked against H c = 0 by the model."""
     return [cases.make_frame(code, job, rng, nm) for job in jobs]
@@ -317,6 +344,11 @@ def main():
         harq.write(initial.reshape(-1) & 0x3F)
         harq.close()
         print(f"stage_cases: {name} on {code_name}, NM={nm}: {cases.summarize(frames)}", flush=True)
+    for name, code_name, seed in PAIR_SPECS:
+        code = codes.by_name(code_name)
+        frames = pair_frames(code, np.random.default_rng(seed), 16)
+        cases.write_case(os.path.join(args.out, name), code, frames, 16, trace=len(frames))
+        print(f"stage_cases: {name} on {code_name}, NM=16: {cases.summarize(frames)}", flush=True)
     for name, code_name, seed, job_list in (WIDE_FRAMES if wide else []):
         code = codes.by_name(code_name)
         jobs = [cases.Job(**settings) for settings in job_list]

@@ -647,11 +647,9 @@ module tb_stage #(
     int unsigned harq_out_base;
     int unsigned first_job;
     int unsigned decodes = 0;
-    int unsigned last_p;
     int unsigned last_nm;
     bit harq_pairs;
     logic [31:0] attempt_addr;
-    last_p  = code_p;
     last_nm = case_nm;
     if (!append) begin
       expect_words = {};
@@ -707,8 +705,8 @@ module tb_stage #(
     case_nm = int'(nm_words[0]);
     case_slot = number % SLOTS;
     if (append) begin
-      check(code_p == last_p && case_nm == last_nm, $sformatf(
-            "%s: a following case has the field and NM of the case before it", dir));
+      check(case_nm == last_nm, $sformatf(
+            "%s: a following case has the NM of the case before it", dir));
     end
 
     // Fill every slot on the first case, then the case code into its own
@@ -808,7 +806,19 @@ module tb_stage #(
         $sformatf("%s: one HARQ buffer per DECODE", dir));
   endtask
 
-  // Length and information length of a job's code
+  // Field, length and information length of a job's code
+  function automatic int unsigned job_p(int unsigned j);
+    return int'(jobs[j].p);
+  endfunction
+
+  function automatic int unsigned widest_field();
+    int unsigned widest = 0;
+    for (int unsigned j = 0; j < job_count; j++) begin
+      if (job_p(j) > widest) widest = job_p(j);
+    end
+    return widest;
+  endfunction
+
   function automatic int unsigned job_n(int unsigned j);
     return int'(jobs[j].cols) * int'(jobs[j].z);
   endfunction
@@ -824,6 +834,7 @@ module tb_stage #(
   int core_done_timer;
   logic [P-1:0] row_chdec[ROWS_MAX][LANES];
   logic [P-1:0] row_dec[ROWS_MAX][LANES];
+  int unsigned row_field[ROWS_MAX];
   bit row_unread[ROWS_MAX];
   vec_t got_vec[N_MAX];
   logic [P-1:0] got_chdec[N_MAX];
@@ -844,8 +855,8 @@ module tb_stage #(
     return 0;
   endfunction
 
-  function automatic logic [P-1:0] power_of(logic [P-1:0] poly);
-    return nbl_pkg::to_index(FIELD_W'(code_p), poly);
+  function automatic logic [P-1:0] power_of(int unsigned field, logic [P-1:0] poly);
+    return nbl_pkg::to_index(FIELD_W'(field), poly);
   endfunction
 
   // Decisions that the stand-in reports for a symbol of a job
@@ -900,6 +911,7 @@ module tb_stage #(
       end
       if (row_fire) begin
         if (row_unread[row]) overwrites++;
+        row_field[row] = job_p(core_job_index);
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           int unsigned s;
           s = row * LANES + lane;
@@ -984,7 +996,8 @@ module tb_stage #(
           rsp_valid_next = 1'b1;
           for (int unsigned lane = 0; lane < LANES; lane++) begin
             poly[lane] = row_dec[answer][lane];
-            changed[lane] = (power_of(row_dec[answer][lane]) != row_chdec[answer][lane]);
+            changed[lane] = (power_of(row_field[answer], row_dec[answer][lane]) !=
+                             row_chdec[answer][lane]);
           end
         end
 
@@ -1023,8 +1036,8 @@ module tb_stage #(
         model = app0_words[app0_at[j]+s];
         mask = Q'(model >> (6 * (NM - 1) + dec_w));
         position = int'((model >> (6 * (NM - 1))) & ((1 << dec_w) - 1));
-        same = (got_vec[s].mask == (mask & ((Q'(1) << (1 << code_p)) - Q'(1))))
-            && (int'(got_vec[s].dec) == position);
+        same = (got_vec[s].mask == (mask & ((Q'(1) << (1 << job_p(j))) - Q'(1)))) &&
+            (int'(got_vec[s].dec) == position);
         for (int unsigned i = 0; i < NM - 1; i++) begin
           if (got_vec[s].llr[i] != model[6*i+:6]) same = 0;
         end
@@ -1048,10 +1061,10 @@ module tb_stage #(
   task automatic check_staging(int unsigned j);
     int unsigned errors = 0;
     for (int unsigned s = 0; s < job_n(j); s++) begin
-      for (int unsigned b = 0; b < code_p; b++) begin
+      for (int unsigned b = 0; b < job_p(j); b++) begin
         logic [5:0] got;
         got = u_ratemat.u_stage_ram.mem[s/2][(s%2)*P*6+b*6+:6];
-        if (got != staged_bytes[staged_at[j]+s*code_p+b][5:0]) errors++;
+        if (got != staged_bytes[staged_at[j]+s*job_p(j)+b][5:0]) errors++;
       end
     end
     check(errors == 0, $sformatf("job %0d: %0d staged LLRs differ from the model", j, errors));
@@ -1086,9 +1099,9 @@ module tb_stage #(
       return;
     end
     case (err_kind)
-      ERR_LLR: u_dma.rd_err_beat[0] = $urandom_range((tx_syms[j] * code_p - 1) / 16);
+      ERR_LLR: u_dma.rd_err_beat[0] = $urandom_range((tx_syms[j] * job_p(j) - 1) / 16);
       ERR_INFO: u_dma.rd_err_beat[0] = $urandom_range((job_k(j) - jobs[j].short_syms - 1) / 16);
-      ERR_HARQ_RD: u_dma.rd_err_beat[1] = $urandom_range((job_n(j) * code_p - 1) / 16);
+      ERR_HARQ_RD: u_dma.rd_err_beat[1] = $urandom_range((job_n(j) * job_p(j) - 1) / 16);
       ERR_HARQ_WR: u_dma.wr_err_req[0] = int'(u_dma.wr_requests[0]);
       ERR_CW: u_dma.wr_err_req[2] = int'(u_dma.wr_requests[2]);
       default: ;
@@ -1220,10 +1233,10 @@ module tb_stage #(
           // Take the write-back from the model's HARQ buffer where the case has one, else from the staged LLRs
           if (harq_out_at[j] >= 0)
             check_bytes($sformatf("job %0d HARQ write-back", j), jobs[j].harq_addr, harq_out_bytes,
-                        harq_out_at[j], job_n(j) * code_p, 0);
+                        harq_out_at[j], job_n(j) * job_p(j), 0);
           else
             check_bytes($sformatf("job %0d HARQ write-back", j), jobs[j].harq_addr, staged_bytes,
-                        staged_at[j], job_n(j) * code_p, 1);
+                        staged_at[j], job_n(j) * job_p(j), 1);
         end
         exec_queue.push_back(j);
       end else begin
@@ -1289,7 +1302,7 @@ module tb_stage #(
       // next init reaches rows not yet read
       if (stall != 0 && $urandom_range(2) == 0) begin
         repeat ($urandom_range(
-            2 * job_n(j) * code_p
+            2 * job_n(j) * job_p(j)
         )) begin
           @(posedge clk);
           if (epoch != my_epoch) return;
@@ -1367,8 +1380,8 @@ module tb_stage #(
       u_dma.clear();
       u_dma.stall_percent = stall;
       load_parts(dir, number);
-      if (code_p > PMAX) begin
-        check(0, $sformatf("%s: field GF(2^%0d) is outside this build", dir, code_p));
+      if (widest_field() > PMAX) begin
+        check(0, $sformatf("%s: field GF(2^%0d) is outside this build", dir, widest_field()));
         return;
       end
       case_name = dir;
@@ -1472,7 +1485,7 @@ module tb_stage #(
       run_case(dir, number);
       for (int unsigned j = 0; j < job_count; j++) begin
         if (jobs[j].op == nbl_pkg::OP_DECODE && !job_failed[j]) begin
-          $display("stage: job %0d staging of %0d bit LLRs in %0d cycles", j, job_n(j) * code_p,
+          $display("stage: job %0d staging of %0d bit LLRs in %0d cycles", j, job_n(j) * job_p(j),
                    rm_end[j] - rm_start[j]);
         end
         if (jobs[j].op == nbl_pkg::OP_DECODE && !job_failed[j] && init_end[j] > init_start[j]) begin
