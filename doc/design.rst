@@ -2246,11 +2246,15 @@ marks finds the new y_n.
 write of the same cycle, and asserts in simulation that the two never meet.
 
 A check node holds its new state at its output until the first phase-2
-vector of its group takes it. The core then keeps it in a hold register for
-the other phase-2 vectors of the group, so the next group's state waits in
-the check node. A group starts phase 1 only while the check nodes hold fewer
-than two rows, which bounds the lead of phase 1 over phase 2, with or
-without early termination.
+vector of its group takes it on entering the lanes. The core then keeps it
+in a hold register for the other phase-2 vectors of the group, so the next
+group's state waits in the check node. A group starts phase 1 only while
+fewer than two rows are held by the check nodes and not yet claimed. A row
+is claimed when the first phase-2 vector of its group issues, and it leaves
+its check node four cycles later. A group that starts phase 1 after the
+claim issues at least two cycles after it, and its first vector reaches the
+check node P1 cycles after that. The count bounds the lead of phase 1 over
+phase 2, with or without early termination.
 
 The same count throttles phase 1 when a row gives the basis constructor
 fewer cycles than it is busy, that is when 4 x dc is below its 37 cycles at
@@ -2355,13 +2359,18 @@ Phase 1 is decided in cycle 3 of the slot before its issue. It issues if the
 marks of its variables are clear at the start of that cycle and its
 in-flight queue has room. On the first edge of a group the mark of the
 check-state word must be clear as well, and the check nodes must hold fewer
-than two rows. An APP mark is
-cleared at the end of the cycle in which its run is written (cycle 0 or 1),
-and a check-state mark at the end of cycle 2, in which the word is written.
+than two unclaimed rows (section "Check state and edge memories"). An APP
+mark is cleared at the end of the cycle in which its run is written (cycle 0
+or 1), and a check-state mark at the end of cycle 2, in which the word is
+written.
 A mark cleared in a slot therefore lets phase 1 issue in the next cycle 0 at
 the earliest. Phase 2 is decided in cycle 1 for its issue in cycle 2. The
 first phase-2 vector of a group issues only when the check node of every
-active lane holds its new state.
+active lane holds its new state and the first phase-2 vector of the previous
+group has entered the lanes. A check node hands a state over only as that
+vector enters, four cycles after its issue, and until then it still shows
+the previous group's state. After a group of one edge, the next group
+therefore issues phase 2 two slots later at the earliest.
 
 Termination
 ~~~~~~~~~~~

@@ -1068,7 +1068,7 @@ and over all runs.
      - every test that decodes
    * - ``phase1_held_by_check_nodes``
      - a phase-1 group start held only because the check nodes hold two
-       rows (``nbl_ctrl_issue``)
+       unclaimed rows (``nbl_ctrl_issue``)
      - ``small_codes``, ``init_lengths``, ``short_after_long``
    * - ``bubble_during_output``
      - a failed job or an encode that passes execute while ``nbl_out``

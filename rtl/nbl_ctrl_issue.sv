@@ -196,6 +196,7 @@ module nbl_ctrl_issue #(
   logic go1;
   logic go2;
   logic [CHECK_W-1:0] cnu_checks;
+  logic state_claimed;
 
   // Issued windows
   logic cur1_valid;
@@ -237,13 +238,24 @@ module nbl_ctrl_issue #(
     end
   end
 
-  // Decide phase 2 in cycle 1: a new group needs its check state from every active lane
+  // Mark a phase-2 group start on its way to the VNU input. The CNUs hand over its state only
+  // there, DELAY cycles after the issue, and show that state to the decisions until then.
+  always_comb begin
+    state_claimed = 1'b0;
+    for (int unsigned stage = 0; stage < DELAY; stage++) begin
+      if (delay_line[stage].valid && delay_line[stage].phase2 && delay_line[stage].group_first)
+        state_claimed = 1'b1;
+    end
+  end
+
+  // Decide phase 2 in cycle 1: a new group needs its own check state in every active lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       go2 <= 1'b0;
     end else if (slot_cycle == SLOT_CYCLE_W'(1)) begin
       go2 <= running && w2_valid &&
-          (!w2_group_first || ((cnu_out_valid | ~lane_mask(w2_count1 + w2_count2)) == '1)) &&
+          (!w2_group_first || (!state_claimed &&
+          ((cnu_out_valid | ~lane_mask(w2_count1 + w2_count2)) == '1))) &&
           (flight2_count < FIFO_COUNT_W'(INFLIGHT));
     end else begin
       go2 <= 1'b0;
@@ -253,8 +265,10 @@ module nbl_ctrl_issue #(
   assign issue1 = go1 && (slot_cycle == SLOT_CYCLE_W'(0)) && running;
   assign issue2 = go2 && (slot_cycle == SLOT_CYCLE_W'(2)) && running;
 
-  // Count check nodes held by the CNUs. A group starts only while they hold fewer than two,
-  // because the VNU output cannot wait and a CNU with both trellis buffers taken would stall it.
+  // Count the rows that the CNUs hold and no phase-2 group start has claimed. A group starts only
+  // while fewer than two are unclaimed, because the VNU output cannot wait and a CNU with both
+  // trellis buffers taken would stall it. A claimed row leaves its CNU DELAY cycles after the
+  // claim, well before the first vector of a group issued later reaches the CNU.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cnu_checks <= '0;
     else if (flush) cnu_checks <= '0;
@@ -433,8 +447,10 @@ module nbl_ctrl_issue #(
       perm_rd_out_valid == vnu_in.valid && (!vnu_in.valid || perm_rd_out_side[PERM_SIDE_W-1] == vnu_in.phase2))
   else $error("nbl_ctrl_issue: permutation output out of step with the slot schedule");
 
-  // Never hold more check nodes than the CNUs can
+  // Never hold more check nodes than the CNUs can, and claim only a row that they hold
   assert property (@(posedge clk) disable iff (!rst_n) 32'(cnu_checks) <= CNU_CHECKS);
+  assert property (@(posedge clk) disable iff (!rst_n) issue2 && w2_group_first |-> cnu_checks != '0)
+  else $error("nbl_ctrl_issue: phase 2 of a group issued with no row held by the CNUs");
 
   // Keep RAM accesses apart
   assert property (@(posedge clk) disable iff (!rst_n) !(ram_read.valid && state_written))
