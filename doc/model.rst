@@ -191,6 +191,32 @@ order, except in the two codes marked as shuffled.
      - 2 x 8
      - 15
      - small GF(128) code
+   * - g64_z8_deg1_last
+     - GF(64)
+     - 8
+     - 2 x 5
+     - 5
+     - second block row of degree 1
+   * - g64_z8_deg1_first
+     - GF(64)
+     - 8
+     - 2 x 5
+     - 6
+     - first block row of degree 1
+   * - g64_z8_deg1_only
+     - GF(64)
+     - 8
+     - 1 x 2
+     - 1
+     - one block row, of degree 1, and an information column in no check
+
+The last three codes are not drawn. Their entries are listed in ``LISTED``
+of ``codes``, because the generator places an information column in every
+block row, so none of its rows has degree 1. The commit takes such a row like any other, and the check node of a row
+with one edge recovers 0 for the zero symbol and SAT for every other symbol,
+so the decoder drives the symbols of that row to zero. The information column
+of ``g64_z8_deg1_only`` is in no check, so its output is the channel
+decisions.
 
 The GF(128) and GF(256) codes come from the same generator as the default
 code, each with its own draw of shifts and coefficients. Their table words
@@ -328,7 +354,7 @@ The model checks every encoded word and every decoder success (OK status)
 with an H c^T computed by galois, independently of its own field tables. The
 tests compare the decoder with a second, plain implementation written from the
 same chapter in the check domain, which agrees bit for bit on every frame
-tried, and they recompute four committed cases. Hand-checked cases cover a
+tried, and they recompute six committed cases. Hand-checked cases cover a
 check row of rank below p, ties on min1, own-edge exclusion, an edge that owns
 two basis elements, ties at 0 in the variable domain, the fill value and the
 saturation-aware subtraction. The HARQ tests check saturation, the high bits
@@ -339,6 +365,15 @@ attempt fails alone and the combined second attempt ends OK on the
 transmitted word, checked with galois. One more test compares the second values on
 random rows at GF(16), GF(32) and GF(64) with the plain search over every
 delta that the model ran for this rule while it was an option.
+
+The tests of the three codes with a block row of degree 1
+(``dv/model/tests/test_degree_one.py``) check by hand the state and recovery
+of a check row with one edge, compare the decoder with the plain
+implementation at NM = 16 and NM = 8, with and without early termination,
+and check every OK with galois. On ``g64_z8_deg1_only`` they also check that
+the information symbols keep their channel decisions and that the parity
+symbols decode to zero. The committed cases of the two two-row codes must
+hold both OK and MAX_ITER decodes.
 
 The galois check of H c^T runs at p = 7 and 8 wherever it runs at p <= 6:
 on every word that ``encoder.encode`` returns to a case writer, on every OK

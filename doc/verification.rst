@@ -219,18 +219,18 @@ Tests
 The top-level tests run on two builds of ``tb_top``. ``make test_top`` runs
 every test of the first table below on the release build (PIPES = 1).
 ``make test_top2`` compiles a second build with ``-GPIPES=2`` in
-``build/top2`` and runs on it every test of both tables below, the 28 of the
+``build/top2`` and runs on it every test of both tables below, the 29 of the
 first and the ten of the second, written for two pipelines
 (``TOPTB2_TESTS`` in ``dv/mk/top.mk``). It uses the streams of
 ``make top_cases``, which fails when the model's schedule output holds no
 two-core figure. Known issues of this build go in ``TOPTB2_KNOWN`` and are
 reported as those of ``make test_top``, and its summary lines begin with
-``test_top2``. CI runs 18 of the 38 on this build with ``make test_top2_ci``
+``test_top2``. CI runs 19 of the 39 on this build with ``make test_top2_ci``
 and leaves the other 20 to ``make test_top2_long`` (section Continuous
 integration). The build of CI collects no line coverage, because line
 coverage more than doubled the run time of each test of this build (168 s
 against 57 s of CPU for ``small_codes``), and ``make coverage_top2`` runs all
-38 on a build with line coverage in ``build/top2_cov``.
+39 on a build with line coverage in ``build/top2_cov``.
 
 Tests that depend on the depth of the job table take it from the build.
 ``commit_behind_full`` fills the table with as many jobs as it holds (4, or 8
@@ -418,6 +418,18 @@ at PIPES = 2), ``load_cpl_full`` submits that many and four more, and
        layer is still writing, so under the interlock rule its phase 1 waits
        at every layer boundary
      - 2
+   * - ``degree_one_rows``
+     - the three codes of the model with a block row of degree 1 (the
+       second row, the first row, and the one row of a 1 x 2 code whose
+       information column is in no check) committed into slots 0 to 2
+       through the registers, and the one-layer GF(64) code with dc = 12
+       into slot 3. Every commit must read OK. The jobs of each code (five
+       decodes with ``max_iter`` 4, ending OK or MAX_ITER, and one encode)
+       run behind one doorbell, with two decodes of slot 3 queued behind
+       those of the one-row code, and then the first decode of every slot
+       runs in a random order. Every record, output and codeword matches
+       the model
+     -
    * - ``early_stop_next``
      - 32 jobs, 24 of them with ``et`` set and ending OK after 1 to 13
        iterations, on the default code, the one-layer GF(64) code and the
@@ -1105,7 +1117,7 @@ of that name, which the test also checks itself. At seeds 3 and 5 that run
 counts 5. When you run a subset of the tests, a point none of whose tests is
 in the subset is printed as not checked and does not fail the summary. ``make
 test_top2_ci`` runs its summary with ``--all-cover``, so there such a point
-fails, and every point of the list must be hit by the 18 tests of CI alone.
+fails, and every point of the list must be hit by the 19 tests of CI alone.
 The summary of ``make test_top2`` also fails when ``throughput2`` passes
 without printing its figure.
 
@@ -1473,7 +1485,7 @@ name, so the report fails when any of them has left no coverage file, and a
 long run of ``make test_top256`` left in the same folder is not counted.
 Nothing is excluded. The build with two pipelines of CI has no line
 coverage, so ``make coverage_top2``, outside CI, builds it with line coverage
-in ``build/top2_cov``, runs all 38 tests there and reports them into
+in ``build/top2_cov``, runs all 39 tests there and reports them into
 ``build/coverage2/report.txt`` against the same 90%.
 
 Each build gets its own report rather than one merged figure. The builds
@@ -1489,10 +1501,12 @@ as executed, so each figure is kept to the RTL that its own runs measure.
    * - build and runs
      - lines
      - branches
-   * - default build, the 28 runs of ``make test_top``
+   * - default build, the runs of ``make test_top`` other than
+       ``degree_one_rows``
      - 97.6% (3,464 of 3,549)
      - 96.1% (1,315 of 1,369)
-   * - two pipelines, the 38 runs of ``make coverage_top2``
+   * - two pipelines, the runs of ``make coverage_top2`` other than
+       ``degree_one_rows``
      - 97.7% (3,487 of 3,570)
      - 96.1% (1,323 of 1,376)
    * - GF(256) build, the 7 runs of ``make test_top256_ci``
@@ -2568,9 +2582,9 @@ Continuous integration
 turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
 and it fails when any step fails. The test step runs every target of ``make
 test``, which includes ``make test_top2_ci`` and ``make test_top256_ci``
-beside ``make test_top``, so CI runs the 28 tests of the suite on the
-release build, 18 tests on the build with two pipelines (the ten written for
-it and eight of the suite, on a build without line coverage) and the seven
+beside ``make test_top``, so CI runs the 29 tests of the suite on the
+release build, 19 tests on the build with two pipelines (the ten written for
+it and nine of the suite, on a build without line coverage) and the seven
 short tests of the GF(256) build. The
 three top-level suites come first in ``make test``, so that their builds,
 the longest jobs of the step, start first. Make then starts the unit tests,
@@ -2679,9 +2693,10 @@ on a shared machine.
      - ``make test_core_long``
      - a build at half the lanes that no shipped figure uses, with a decode of
        ``g256_r56``
-   * - core test of the default build at 8-16-6, its 26 cases
+   * - core test of the default build at 8-16-6, its 29 cases
      - ``make test_core_long``
-     - 468 s of CPU. The 28 top-level tests of CI run the same core at that
+     - 468 s of CPU for the 26 cases other than ``deg1_last``, ``deg1_first``
+       and ``deg1_only``. The 29 top-level tests of CI run the same core at that
        build and compare every decode with the model, and the builds 4-16-5,
        2-8-6, 8-12-5 and 2-24-8 of CI keep the core test's checks of every
        iteration. The decode-only cycles and the depths of the default build
@@ -2707,12 +2722,13 @@ on a shared machine.
        ``short_after_long``, ``axi_err_llr``, ``axi_err_out``,
        ``axi_err_aw``, ``harq``, ``bad_code`` and ``gf256_refused`` on the
        build with two pipelines
-     - ``make test_top2_long`` (``make test_top2`` runs all 38)
+     - ``make test_top2_long`` (``make test_top2`` runs all 39)
      - 1,305 s of CPU on a build with line coverage. CI runs each on the
        release build. Each point of ``EXPECTED_COVER_PIPES2`` is hit in CI by
-       one of the 18 tests left, which are the ten written for two pipelines
-       and ``small_codes``, ``read_limit``, ``fetch_err``, ``cpl_err``,
-       ``axi_err_wstrb``, ``handover_bubble``, ``load_cpl_full`` and ``regs``
+       one of the 19 tests left, which are the ten written for two pipelines
+       and ``small_codes``, ``read_limit``, ``degree_one_rows``,
+       ``fetch_err``, ``cpl_err``, ``axi_err_wstrb``, ``handover_bubble``,
+       ``load_cpl_full`` and ``regs``
    * - line and branch coverage of the build with two pipelines
      - ``make coverage_top2``
      - line coverage more than doubled the run time of every test of that

@@ -30,10 +30,10 @@ CORE_CASES_8-16-6 := core_g16_z8_r1:0 core_g64_z8_r1:0 core_g32_z8_r2:0 core_g64
 	core_g32_z31:0 core_g64_z21:0 core_g32_r8:0 core_g16_c32:2 punct_g64_z21:0 short_g32_z31:0 \
 	tie_g64_z21:0 tie_g16_z8_r1:0 tie_g32_z8_r2:0 et1_g64_z21:3 et1_g64_z8_r1:0 mixed_g64_z21:0 \
 	et_g64_r56:0 et_g32_z31:0 et_g16_z15:0 et_g64_z21:0 et_g32_r8:0 et_g64_z8_r2:0 \
-	punct_g64_r56:1 et1_g64_r56:1 awgn_g64_r56_3p5:2
+	punct_g64_r56:1 et1_g64_r56:1 awgn_g64_r56_3p5:2 deg1_last:0 deg1_first:0 deg1_only:0
 CORE_CASES_4-16-5 := core_g32_z31:0 core_g16_z15:0 core_g32_z8_r2:0 short_g32_z31:0 tie_g32_z8_r2:0 \
 	et_g32_z31:0
-CORE_CASES_2-8-6 := nm8_g64_z21:0 nm8_g16_z15:0
+CORE_CASES_2-8-6 := nm8_g64_z21:0 nm8_g16_z15:0 nm8_deg1_last:0 nm8_deg1_first:0 nm8_deg1_only:0
 CORE_CASES_8-12-5 := nm12_g32_z31:0
 CORE_CASES_8-24-8 := nm24_g256_z8_r1:0 nm24_g256_z21:0 nm24_g128_z21:0 nm24p_g256_z21:0 nm24_g64_z21:0 \
 	nm24_g32_z31:0 nm24_g16_z15:0 nm24_g256_r56:0 nm24_g64_r56:0
@@ -52,6 +52,10 @@ CORE_KNOWN ?=
 # Special runs: cycle measurement on the default code at each NM, reset in mid-decode with max_iter 0
 CORE_THROUGHPUT_CASES := awgn_g64_r56_3p5 nm24_g256_r56 nm24_g64_r56
 CORE_RESET_CASE := core_g64_z21
+
+# Cases that decode on one slot only (+alternate=0). A table of one entry gives the walk one read a layer, too few
+# for the derivation of a second commit to be sure of meeting it on the code port.
+CORE_ONE_SLOT_CASES := deg1_only nm8_deg1_only
 
 # Frames with early termination that converge, made by the model at test time as code:Eb/N0
 CORE_FRAMES := g64_r56:6 g32_z31:6 g16_z15:6 g64_z21:8 g32_r8:8 g64_z8_r2:8
@@ -123,6 +127,7 @@ $(CORE_RUNS): test_core_%: test_core_cases
 	  [ "$$jobs" != 0 ] && extra="+jobs=$$jobs"; \
 	  case " $(CORE_THROUGHPUT_CASES) " in *" $$case "*) extra="$$extra +throughput=1";; esac; \
 	  [ "$$case" = "$(CORE_RESET_CASE)" ] && extra="$$extra +reset_after=300 +zero_iter=1"; \
+	  case " $(CORE_ONE_SLOT_CASES) " in *" $$case "*) extra="$$extra +alternate=0";; esac; \
 	  log=$(CORE_BUILD)/$(*).$$case.log; \
 	  $(CORE_BUILD)/obj_$(*)/tb_core +case=$(CORE_BUILD)/cases/$$case +name=$$case $(CORE_PLUSARGS) $$extra 2>&1 \
 	    | sed -u "s/^/[$(*)] /" > $$log; \

@@ -307,8 +307,28 @@ def case_specs():
                           [Job(ebn0=4.0), Job(op=OP_ENCODE), Job(ebn0=4.0, punct_cols=1, short_syms=10),
                            Job(op=OP_ENCODE, punct_cols=1, short_syms=10), Job(ebn0=4.0, et=1)],
                           seed=700, description="DECODE, ENCODE, DECODE, ENCODE, DECODE"))
+    specs += degree_one_specs()
     specs += gf256_build_specs()
     specs += majority_logic_specs()
+    return specs
+
+
+def degree_one_specs():
+    """Cases on the codes with a block row of degree 1, at NM 16 and NM 8. The same seed gives
+    the same frames at both NM."""
+    specs = []
+    listed = [
+        ("last", "g64_z8_deg1_last", "second block row of degree 1"),
+        ("first", "g64_z8_deg1_first", "first block row of degree 1"),
+        ("only", "g64_z8_deg1_only", "one block row, of degree 1"),
+    ]
+    for index, (tag, code, text) in enumerate(listed):
+        jobs = _repeat(3, ebn0=4.5, et=1, max_iter=4) + [Job(ebn0=4.5, max_iter=4), Job(ebn0=7.0, et=1, max_iter=4),
+                                                          Job(op=OP_ENCODE)]
+        for nm, prefix in ((fixed.NM_DEFAULT, ""), (8, "nm8_")):
+            specs.append(CaseSpec(f"{prefix}deg1_{tag}", code, jobs, nm=nm, seed=1300 + index,
+                                  description=f"{text}, GF(64), Z=8, max_iter 4, et=1 and et=0"
+                                              + (", NM=8 build" if prefix else "")))
     return specs
 
 

@@ -301,6 +301,19 @@ def generate(spec, seed=GENERATOR_SEED):
     return code
 
 
+# Codes given entry by entry as (row, column, shift, exponent), each with a block row of degree 1
+LISTED = [
+    Code("g64_z8_deg1_last", 6, 8, 2, 5,
+         [Entry(0, 0, 1, 3), Entry(0, 1, 2, 4), Entry(0, 2, 5, 7), Entry(0, 3, 0, 1), Entry(1, 4, 0, 2)],
+         "second block row of degree 1"),
+    Code("g64_z8_deg1_first", 6, 8, 2, 5,
+         [Entry(0, 3, 0, 1), Entry(1, 0, 1, 3), Entry(1, 1, 2, 4), Entry(1, 2, 5, 7), Entry(1, 3, 6, 5),
+          Entry(1, 4, 0, 2)],
+         "first block row of degree 1"),
+    Code("g64_z8_deg1_only", 6, 8, 1, 2, [Entry(0, 1, 0, 1)],
+         "one block row of degree 1, information column in no check"),
+]
+
 _CACHE = {}
 
 
@@ -311,9 +324,15 @@ def by_name(name):
                 _CACHE[name] = generate(spec)
                 break
         else:
-            raise KeyError(f"unknown code {name}")
+            for listed in LISTED:
+                if listed.name == name:
+                    listed.validate()
+                    _CACHE[name] = listed
+                    break
+            else:
+                raise KeyError(f"unknown code {name}")
     return _CACHE[name]
 
 
 def family():
-    return [by_name(spec.name) for spec in FAMILY]
+    return [by_name(spec.name) for spec in FAMILY] + [by_name(code.name) for code in LISTED]

@@ -43,6 +43,9 @@ def test_power_order_matches_galois(p):
 def test_encoder_words_pass_galois(code):
     rng = np.random.default_rng(5)
     for punct, short in ((0, 0), (1, 0), (0, 7), (1, 7)):
+        # Leave out the pair that validation refuses on a code with K = Z (punct_cols x Z + short_syms above K)
+        if punct * code.z + short > code.k:
+            continue
         info = rng.integers(0, code.q, code.k - short)
         sent, word = encoder.encode(code, info, punct, short)
         assert encoder.is_codeword(code, word)
@@ -323,7 +326,8 @@ def _read(path):
     return codes.read_hex_words(path)
 
 
-@pytest.mark.parametrize("case", ["core_g32_z8_r2", "tie_g16_z8_r1", "mixed_g64_z21", "enc_small"])
+@pytest.mark.parametrize("case", ["core_g32_z8_r2", "tie_g16_z8_r1", "mixed_g64_z21", "enc_small", "deg1_first",
+                                  "nm8_deg1_only"])
 def test_committed_case_matches_model(case):
     directory = os.path.join(CASES, case)
     if not os.path.isdir(directory):

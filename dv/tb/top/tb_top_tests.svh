@@ -1303,6 +1303,57 @@ task automatic test_layer_hazard();
   end_checks();
 endtask
 
+// Codes with a block row of degree 1, which the commit takes like any other, in slots 0 to 2
+task automatic test_degree_one_rows();
+  string names[3];
+  int c[4];
+  int unsigned jobs[$];
+  int unsigned slots[$];
+  int unsigned order[$];
+  int unsigned mixed_jobs[$];
+  int unsigned mixed_slots[$];
+  expect_t launched[$];
+  nbl_init();
+  names = '{"deg1_last", "deg1_first", "deg1_only"};
+
+  // Load the three codes and a one-layer GF(64) code through the registers
+  foreach (names[s]) begin
+    c[s] = committed(names[s]);
+    if (!case_fits(c[s])) return;
+    load_case_code(c[s], s);
+  end
+  c[3] = committed("core_g64_z8_r1");
+  if (!case_fits(c[3])) return;
+  load_case_code(c[3], 3);
+
+  // Run the jobs of each code behind one doorbell, with two decodes of slot 3 queued behind the one-row code
+  for (int unsigned s = 0; s < 3; s++) begin
+    jobs.delete();
+    slots.delete();
+    case_jobs(c[s], 0, jobs, slots, s);
+    if (s == 2) case_jobs(c[3], 2, jobs, slots, 3);
+    note($sformatf("%s on slot %0d: %0d jobs", names[s], s, jobs.size()));
+    run_batches(jobs, slots, 8, launched);
+  end
+
+  // Interleave the first decode of every slot in a random order
+  jobs.delete();
+  slots.delete();
+  for (int unsigned s = 0; s < 4; s++) begin
+    jobs.push_back(sb.job_of(c[s], 0));
+    slots.push_back(s);
+  end
+  foreach (jobs[i]) order.push_back(i);
+  order.shuffle();
+  foreach (order[i]) begin
+    mixed_jobs.push_back(jobs[order[i]]);
+    mixed_slots.push_back(slots[order[i]]);
+  end
+  note($sformatf("%0d jobs of the four slots interleaved", mixed_jobs.size()));
+  run_batches(mixed_jobs, mixed_slots, 8, launched);
+  end_checks();
+endtask
+
 // Early termination with the next iteration started, followed at once by another job
 task automatic test_early_stop_next();
   int hi_default;
@@ -1719,6 +1770,7 @@ task automatic run_test(input string name);
     "short_after_long": test_short_after_long();
     "fetch_err": test_fetch_err();
     "layer_hazard": test_layer_hazard();
+    "degree_one_rows": test_degree_one_rows();
     "early_stop_next": test_early_stop_next();
     "init_lengths": test_init_lengths();
     "mixed_fields": test_mixed_fields();
