@@ -2724,19 +2724,22 @@ Synthesis results
 -----------------
 
 You run synthesis and static timing with ``make synth``, which needs the
-OpenROAD flow with its ASAP7 platform in ``FLOW_HOME`` and OpenSTA (``sta``).
+OpenROAD flow with its ASAP7 platform in ``FLOW_HOME`` and ``openroad``.
 The flow's own Yosys step reads the design with ``read_slang`` and maps it to
-the RVT cells of the slow-corner NLDM libraries (0.63 V, 100 C). OpenSTA then
-times the netlist at the 2.5 ns clock of ``syn/constraint.sdc`` with 100 ps of
-setup uncertainty. ``SYN_TOP`` selects the top (``nbl_top`` by default), and
-any unit can be synthesized alone. The target fails on a missing flow,
-library, tool, report or unparsed result, and on a path with negative slack.
+the RVT cells of the slow-corner NLDM libraries (0.63 V, 100 C). OpenROAD
+then builds the reset trees and times the netlist with its OpenSTA at the
+2.5 ns clock of ``syn/constraint.sdc`` with 100 ps of setup uncertainty.
+``SYN_TOP`` selects the top (``nbl_top`` by default), and any unit can be
+synthesized alone. The target fails on a missing flow, library, tool, report
+or unparsed result, on negative setup, recovery or removal slack, and on a
+unit port where the reset arrives outside its budget.
 
 Every RAM wrapper is a black box. Each size is timed as a macro with the
 timing of the platform's fakeram7 macros: read data is valid 218 ps after the
-clock edge, and every input has 50 ps of setup and hold time. RAM area is not
-counted in the figures below. Reset recovery is not timed before placement,
-because the reset net is not yet buffered.
+clock edge, and every input has 50 ps of setup and hold time. OpenROAD links
+only cells with a LEF view, so ``syn/ram_lib.py`` writes an abstract of each
+wrapper beside its Liberty model. RAM area is not counted in the figures
+below.
 
 The figures below were measured by ``make synth`` unit by unit, with each unit
 as the top. Section "Whole block" below gives ``nbl_top``. Unit ports carry 500 ps of input and output delay, so only
@@ -2962,6 +2965,109 @@ moved into shared modules and before the abort change, and the row of
 ``nbl_ctrl_verdict``. Their figures inside the block (section "Whole block")
 are current. The sum adds the rows as listed, each measured alone.
 
+Reset timing
+~~~~~~~~~~~~
+
+The release of the synchronized reset is timed by the recovery and removal
+checks of every reset flop. The one timing exception of
+``syn/constraint.sdc`` is a false path from ``rst_n`` of ``nbl_top``, because
+that port reaches only the two flops of ``nbl_sync_reset``, which release the
+reset on ``clk``. The ``rst_n`` of every unit is the synchronized reset. When
+a unit is the top, the constraints give that port a reset-tree budget: the
+reset arrives between 50 and 800 ps after the clock at a register of the
+unit, counted from the same clock pin as the data ports. The unit layouts
+rely on this budget, and ``make synth`` on ``nbl_top`` checks it.
+
+The synthesized netlist has no reset tree. One inverter after
+``nbl_sync_reset`` drives the reset pins of all 11,838 flops with a reset, so
+the timing step builds the tree that a layout would build, with the OpenROAD
+resizer on the unplaced netlist:
+
+* Every unit instance gets a buffer at its ``rst_n``, as the layout of a unit
+  places one at each input port. The input of that buffer is the unit port
+  whose arrival is checked against the budget.
+* ``repair_design -pre_placement`` buffers the reset nets to a fanout of at
+  most 16. Every other net is marked don't-touch, so the data paths are timed
+  as synthesized.
+
+The tree has no wire load, because nothing is placed, and the fanout limit
+stands in for it. Its delays are therefore lower than those of a placed
+tree. Clocks are ideal. ``repair_design -pre_placement`` leaves its own delay estimate in
+place, so the step restores the default delay calculator of OpenSTA before
+it times the design.
+
+The unit figures above were measured before ``make synth`` timed the reset,
+and give no recovery or removal slack. The table gives the reset timing of
+the whole block, all lanes of a unit together, from the timing step of
+``make synth`` on the ``nbl_top`` netlist of ``make synth`` at a640be2. The
+tree has 954 buffers besides the 26 port buffers. The worst recovery slack is
++2.122 ns, in ``nbl_cnu``, and the worst removal slack +0.113 ns, at a flop
+of the glue of ``nbl_core`` behind the inverter and two buffers. The reset
+reaches the unit ports between 0.103 and 0.188 ns after the clock, which
+leaves 0.612 ns of the budget for the wires of a placed tree. The step took 18 minutes at 5.1 GB on a shared machine, of which
+6 minutes built the reset trees. Its worst data paths and their slack are
+those of the table in section "Whole block".
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit in ``nbl_top``
+     - recovery slack (ns)
+     - removal slack (ns)
+     - reset at the port (ns)
+   * - ``nbl_vnu``, 8 lanes
+     - 2.168
+     - 0.142
+     - 0.136 to 0.188
+   * - ``nbl_cnu``, 8 lanes
+     - 2.122
+     - 0.176
+     - 0.136 to 0.151
+   * - ``nbl_perm``
+     - 2.193
+     - 0.153
+     - 0.169 to 0.188
+   * - ``nbl_host``
+     - 2.128
+     - 0.171
+     - 0.103 to 0.112
+   * - ``nbl_dma``
+     - 2.135
+     - 0.166
+     - 0.103 to 0.112
+   * - ``nbl_ctrl``
+     - 2.131
+     - 0.169
+     - 0.103 to 0.112
+   * - ``nbl_code``
+     - 2.154
+     - 0.146
+     - 0.136 to 0.151
+   * - ``nbl_symllr``
+     - 2.131
+     - 0.170
+     - 0.136 to 0.151
+   * - ``nbl_enc``
+     - 2.160
+     - 0.143
+     - 0.103 to 0.112
+   * - ``nbl_ratemat``
+     - 2.133
+     - 0.167
+     - 0.136 to 0.151
+   * - ``nbl_out``
+     - 2.160
+     - 0.143
+     - 0.103 to 0.112
+   * - ``nbl_app``
+     - 2.170
+     - 0.174
+     - 0.169 to 0.188
+   * - glue of ``nbl_core`` and ``nbl_top``
+     - 2.220
+     - 0.113
+     - none
+
 Whole block
 ~~~~~~~~~~~
 
@@ -3142,8 +3248,9 @@ You lay out one unit at a time with ``make pnr PNR_TOP=<unit>``, which runs
 the OpenROAD flow from synthesis to the routed design. It uses the
 configuration of ``make synth`` (``syn/config.mk``) and the same constraints
 (``syn/constraint.sdc``): a 2.5 ns clock with 100 ps of setup and 20 ps of
-hold uncertainty, and 500 ps of maximum and 50 ps of minimum delay on every
-input and output except the clock and reset. Hold keeps a smaller margin
+hold uncertainty, 500 ps of maximum and 50 ps of minimum delay on every
+input and output except the clock and reset, and the reset-tree budget of
+section "Reset timing" on ``rst_n``. Hold keeps a smaller margin
 because it is checked on one clock edge, where jitter does not count. The
 port delays count from the clock pin of the first register of the unit (a
 macro in ``nbl_app``), because the registers beyond the ports hang on the
@@ -3182,16 +3289,33 @@ arrays under random traffic, and ``make pnr`` runs it first.
 The verification chapter (section Layout and gate-level checks) gives the
 rule by which a run passes. ``syn/pnr_report.py`` prints, from the flow's
 reports, the standard cells and macros, the area and utilization, the worst
-and total negative setup and hold slack at each corner, the DRC count, the
-unrouted nets, and the wall time and peak memory summed and taken over the
-flow's steps. It fails when a report, a metric or the log of one of the
+setup, hold, recovery and removal slack and the total negative slack of the
+maximum and minimum checks at each corner, the DRC count, the unrouted nets,
+and the wall time and peak memory summed and taken over the flow's steps.
+OpenSTA puts recovery and removal in path group ``asynchronous``, and
+``syn/corners.tcl`` reports that group apart from the clock's setup and hold.
+The report fails when a report, a figure, a metric or the log of one of the
 flow's steps is missing, or when a line that it reads cannot be parsed. The
-only timing exception is a false path from ``rst_n``, because the reset is
-asynchronous and is released through ``nbl_sync_reset`` at the top.
+``rst_n`` of a unit carries the reset-tree budget of section "Reset timing",
+so the flow times the release of the reset at both corners, and its timing
+repair treats recovery as setup and removal as hold.
 
-The table below gives every finished run of the present set-up, in which
-hold is repaired to 20 ps (see below), and the runs of the GF(256) build that
-were stopped. Each row of a finished run is the output of
+The repair was checked by hand on the result of clock tree synthesis of
+``make pnr PNR_TOP=nbl_out``, with the reset budget changed and
+``repair_timing`` run with the options of the flow's own step. With a
+minimum reset delay of -60 ps instead of 50, removal fell to -79.1 ps at WC,
+and the hold repair inserted 3 buffers at the root of the reset tree, which
+gave +143.4 ps at WC and +28.6 ps at BC. With a maximum of 2,350 ps instead
+of 800, recovery fell to -122.5 ps at WC, and the setup repair sized 51
+cells, cloned 17 and inserted a buffer, which left -16.1 ps. The flow
+therefore repairs a removal violation and reduces a recovery violation, but
+a reset that arrives too late at the port is not closed by the layout.
+
+The table below gives every finished run in which hold is repaired to 20 ps
+(see below), and the runs of the GF(256) build that were stopped. These runs
+were made while the ``rst_n`` of a unit was a false path, so they time no
+recovery or removal. Only ``nbl_out`` has been laid out with the reset
+budget, and its run follows the table. Each row of a finished run is the output of
 ``syn/pnr_report.py`` at the end of ``make pnr PNR_TOP=<unit>``, run with the
 build of the second column and the ``PNR_THREADS`` of the fourth, on the RTL
 of the commit of the third. That commit was not recorded for the older runs.
@@ -3493,6 +3617,33 @@ load average stayed between 8 and 24, so runtimes are long.
      - 8.75 GB
      - passed
 
+``nbl_out`` of the default build was laid out with the reset budget on the
+RTL of a640be2 (``make pnr PNR_TOP=nbl_out PNR_THREADS=2``). It passes with
+2,138 cells, 260.9 um2 and 46.0 % utilization, no DRC violation and no
+unrouted net, in 20.2 minutes and 1.58 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - setup slack (ps)
+     - hold slack (ps)
+     - recovery slack (ps)
+     - removal slack (ps)
+     - TNS max / min (ps)
+   * - WC
+     - +1,200.8
+     - +31.0
+     - +1,410.4
+     - +24.5
+     - 0 / 0
+   * - BC
+     - +1,360.8
+     - +18.4
+     - +1,496.9
+     - +28.0
+     - 0 / 0
+
 ``nbl_vnu`` (one lane) was laid out again on 08069df at the same reduced
 build, because its netlist differs from release 1.1 (section "Units
 unchanged since release 1.1"). It passes with 28,997 cells against 27,847
@@ -3692,10 +3843,8 @@ PNR_SLOT_ENTRIES=48``), the build that ``make test_host`` runs as
 took 107.6 minutes with two threads and 11.11 GB, on 984255e, whose
 ``nbl_host`` is that of the present RTL.
 
-Unit layouts leave two things untimed. The reset of a unit is a false path at
-its port, so the recovery and removal of the synchronized reset across the
-block is not checked. The ports are constrained by the same 500 ps and 50 ps
-on every unit, which is not yet a budget split between neighbouring units.
+The ports are constrained by the same 500 ps and 50 ps on every unit, which
+is not yet a budget split between neighbouring units.
 
 Reduced builds
 ~~~~~~~~~~~~~~

@@ -2743,8 +2743,8 @@ Gate-level simulation) describes the set-up and gives the results.
    * - layout of one unit
      - ``make pnr PNR_TOP=<unit>``
      - every signal net is routed, the detailed router reports no DRC
-       violation, and the worst setup and hold slack are zero or more at both
-       WC and BC
+       violation, and the worst setup, hold, recovery and removal slack are
+       zero or more at both WC and BC
    * - unit netlist unchanged since release 1.1, instead of a new layout
      - ``make eqy_release EQY_TOP=<unit>``
      - eqy proves every partition of the default build equal to that of
@@ -2774,8 +2774,10 @@ Gate-level simulation) describes the set-up and gives the results.
        case ``nm24_g256_z8_r1`` (code ``g256_z8_r1``) on the same netlist
 
 ``syn/pnr_report.py`` decides the layout check from the flow's reports. It
-fails when a report, the log of a flow step, a metric, a corner, a slack or
-the unrouted-net count is missing or when a line cannot be parsed. A run that the flow itself stops (an
+fails when a report, the log of a flow step, a metric, a corner, a slack of
+any of the four checks or the unrouted-net count is missing or when a line
+cannot be parsed. A unit without a reset flop would therefore fail for want
+of a recovery path, and every unit has one. A run that the flow itself stops (an
 unrouted net, a failed step) fails as well. ``make gatesim`` runs the two
 gate-level checks in turn on the netlist of ``make synth`` and fails when
 the netlist, the RAM list, a cell model or a simulator is missing. The data

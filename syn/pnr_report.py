@@ -58,7 +58,7 @@ def metric(path, key, kind=float):
     return kind(value)
 
 
-CHECKS = ("setup", "setup_tns", "hold", "hold_tns")
+CHECKS = ("setup", "hold", "recovery", "removal", "max_tns", "min_tns")
 
 
 def number(text, path, line):
@@ -215,8 +215,11 @@ def main():
     print(f"area         {area:.1f} um2")
     print(f"utilization  {utilization * 100:.1f} %")
     for corner in corners:
-        print(f"{corner} setup     {slack[corner, 'setup']:.1f} ps, TNS {slack[corner, 'setup_tns']:.1f} ps")
-        print(f"{corner} hold      {slack[corner, 'hold']:.1f} ps, TNS {slack[corner, 'hold_tns']:.1f} ps")
+        print(f"{corner} setup     {slack[corner, 'setup']:.1f} ps")
+        print(f"{corner} hold      {slack[corner, 'hold']:.1f} ps")
+        print(f"{corner} recovery  {slack[corner, 'recovery']:.1f} ps")
+        print(f"{corner} removal   {slack[corner, 'removal']:.1f} ps")
+        print(f"{corner} TNS       {slack[corner, 'max_tns']:.1f} ps max, {slack[corner, 'min_tns']:.1f} ps min")
     print(f"DRC          {drc}")
     print(f"unrouted     {unrouted}")
     print(f"runtime      {seconds / 60:.1f} min over {steps} steps")

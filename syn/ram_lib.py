@@ -12,6 +12,12 @@ HOLD_PS = 50.0
 INPUT_CAPACITANCE_FF = 1.0
 OUTPUT_TRANSITION_PS = 20.0
 
+# Abstract of the RAM cells for OpenROAD
+LEF_PIN_LAYER = "M4"
+LEF_PIN_PITCH_UM = 0.048
+LEF_PIN_SIZE_UM = 0.024
+LEF_WIDTH_UM = 10.0
+
 HEADER = """library (nbl_rams) {
   delay_model : table_lookup;
   time_unit : "1ps";
@@ -97,10 +103,35 @@ def cell(name, ports):
     return "".join(text)
 
 
+# Write one LEF macro per RAM cell, because OpenROAD links only cells with a LEF master. The pins are stacked on
+# one edge at the pin pitch, as the netlist is timed unplaced and the geometry is never used.
+def lef_macro(name, ports):
+    pins = []
+    for port, info in ports.items():
+        width = len(info["bits"])
+        bits = [port] if width == 1 else [f"{port}[{bit}]" for bit in range(width)]
+        pins.extend((pin, info["direction"].upper()) for pin in bits)
+    height = (len(pins) + 1) * LEF_PIN_PITCH_UM
+    text = [
+        f"MACRO {name}\n  CLASS BLOCK ;\n  ORIGIN 0 0 ;\n",
+        f"  SIZE {LEF_WIDTH_UM:.3f} BY {height:.3f} ;\n",
+    ]
+    for index, (pin, direction) in enumerate(pins):
+        bottom = index * LEF_PIN_PITCH_UM
+        text.append(
+            f"  PIN {pin}\n    DIRECTION {direction} ;\n    USE SIGNAL ;\n    PORT\n      LAYER {LEF_PIN_LAYER} ;\n"
+            f"        RECT 0 {bottom:.3f} {LEF_PIN_SIZE_UM:.3f} {bottom + LEF_PIN_SIZE_UM:.3f} ;\n"
+            f"    END\n  END {pin}\n"
+        )
+    text.append(f"END {name}\n")
+    return "".join(text)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("netlist", help="Yosys JSON of the black-boxed RAM wrappers")
     parser.add_argument("liberty", help="Liberty file to write")
+    parser.add_argument("lef", nargs="?", help="LEF file to write")
     args = parser.parse_args()
 
     with open(args.netlist) as handle:
@@ -120,6 +151,14 @@ def main():
 
     with open(args.liberty, "w") as handle:
         handle.write("".join(text))
+
+    if args.lef:
+        text = ['VERSION 5.8 ;\nBUSBITCHARS "[]" ;\nDIVIDERCHAR "/" ;\n']
+        text.extend(lef_macro(name, rams[name]["ports"]) for name in sorted(rams))
+        text.append("END LIBRARY\n")
+        with open(args.lef, "w") as handle:
+            handle.write("".join(text))
+        print(f"ram_lib: {len(rams)} LEF macros written to {args.lef}")
 
     # Sum the bits of the arrays, one per wrapper, as each wrapper of the netlist has one instance
     bits = 0

@@ -134,6 +134,45 @@ def read_path(path):
     }
 
 
+# Read the reset budget, the reset nets, the recovery and removal slack of every unit and the release at every port
+def read_reset(path, units, top):
+    if not path.exists():
+        fail(f"{path} missing")
+    budget = None
+    nets = []
+    slack = {}
+    ports = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        try:
+            if fields[0] == "budget" and len(fields) == 3:
+                budget = (float(fields[1]), float(fields[2]))
+            elif fields[0] == "net" and len(fields) == 4 and fields[1] in ("port", "cell"):
+                nets.append((fields[1], int(fields[2]), fields[3]))
+            elif fields[0] in ("recovery", "removal") and len(fields) == 3 and fields[1] in units:
+                slack[fields[1], fields[0]] = None if fields[2] == "none" else float(fields[2])
+            elif fields[0] == "port" and len(fields) == 5 and fields[1] in units:
+                ports.setdefault(fields[1], []).append((float(fields[3]), float(fields[4])))
+            else:
+                fail(f"unparsed line in {path}: {line}")
+        except (IndexError, ValueError):
+            fail(f"unparsed line in {path}: {line}")
+    if budget is None:
+        fail(f"no reset budget in {path}")
+    if not nets:
+        fail(f"no reset net in {path}")
+    for unit in units:
+        for check in ("recovery", "removal"):
+            if (unit, check) not in slack:
+                fail(f"no {check} slack of {unit} in {path}")
+    # A reset from a cell is the synchronized one, which must reach every unit port
+    if any(source == "cell" for source, _, _ in nets):
+        for unit in units:
+            if unit != top and unit not in ports:
+                fail(f"no reset port of {unit} in {path}")
+    return budget, nets, slack, ports
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--top", required=True)
@@ -169,6 +208,9 @@ def main():
             reports[fields[1]] = Path(fields[2])
         else:
             fail(f"unparsed line in {units_file}: {line}")
+    # Reset
+    budget, nets, reset_slack, ports = read_reset(args.reports / "reset.txt", units, args.top)
+
     # One row per unit
     rows = []
     passed = 0
@@ -178,23 +220,30 @@ def main():
         size = sizes[unit]
         module = f"{size['modules']} modules"
         worst = read_path(reports[unit]) if unit in reports else None
-        if worst is None:
+        recovery = reset_slack[unit, "recovery"]
+        removal = reset_slack[unit, "removal"]
+        reset_failed = any(value is not None and value < 0 for value in (recovery, removal))
+        if worst is None and not reset_failed:
             verdict = "no register-to-register path"
-        elif worst["slack"] < 0:
+        elif (worst and worst["slack"] < 0) or reset_failed:
             verdict = "FAIL"
             failed += 1
         else:
             verdict = "ok" if worst["logic"] <= LOGIC_BUDGET_PS else "ok, logic over 1.6 ns"
             passed += 1
-        rows.append((unit, module or "-", size, worst, verdict))
+        rows.append((unit, module or "-", size, worst, recovery, removal, verdict))
 
     # Print the table
     header = (
         f"{'unit':34} {'cells':>8} {'area um2':>10} {'flops':>7} {'rams':>5} "
-        f"{'arrival':>8} {'logic':>7} {'slack':>7}  verdict, worst path"
+        f"{'arrival':>8} {'logic':>7} {'slack':>7} {'recovery':>8} {'removal':>7}  verdict, worst path"
     )
+
+    def ns(value, width):
+        return f"{'-':>{width}}" if value is None else f"{value / 1000:{width}.3f}"
+
     lines = [header]
-    for unit, module, size, worst, verdict in rows:
+    for unit, module, size, worst, recovery, removal, verdict in rows:
         timing = (
             f"{worst['arrival'] / 1000:8.3f} {worst['logic'] / 1000:7.3f} {worst['slack'] / 1000:7.3f}"
             if worst
@@ -202,23 +251,47 @@ def main():
         )
         lines.append(
             f"{unit:34} {size['cells']:8d} {size['area']:10.1f} {size['flops']:7d} {size['rams']:5d} "
-            f"{timing}  {verdict}"
+            f"{timing} {ns(recovery, 8)} {ns(removal, 7)}  {verdict}"
         )
         if worst:
             lines.append(f"{'':34}   from {worst['start']}")
             lines.append(f"{'':34}   to   {worst['end']}")
     whole = totals[args.top]
+    worst_recovery = min((v for (_, c), v in reset_slack.items() if c == "recovery" and v is not None), default=None)
+    worst_removal = min((v for (_, c), v in reset_slack.items() if c == "removal" and v is not None), default=None)
     lines.append(
         f"{'total ' + args.top:34} {whole['cells']:8d} {whole['area']:10.1f} {whole['flops']:7d} "
-        f"{whole['rams']:5d}"
+        f"{whole['rams']:5d} {'':8} {'':7} {'':7} {ns(worst_recovery, 8)} {ns(worst_removal, 7)}"
     )
+
+    # Release of the reset at each unit port, all lanes and cores of a unit together
+    if ports:
+        lines.append("")
+        lines.append(f"{'reset at the unit port':34} {'ports':>8} {'earliest':>10} {'latest':>7}  verdict")
+        for unit in units:
+            if unit not in ports:
+                continue
+            early = min(low for low, _ in ports[unit])
+            late = max(high for _, high in ports[unit])
+            inside = budget[0] <= early and late <= budget[1]
+            lines.append(
+                f"{unit:34} {len(ports[unit]):8d} {early / 1000:10.3f} {late / 1000:7.3f}  "
+                f"{'ok' if inside else 'FAIL, outside the budget'}"
+            )
+            if inside:
+                passed += 1
+            else:
+                failed += 1
+        lines.append(f"synth: reset budget at a unit port {budget[0] / 1000:.3f} to {budget[1] / 1000:.3f} ns")
+    for source, loads, net in nets:
+        lines.append(f"synth: reset net {net} from a {source}, {loads} pins before buffering")
     if whole["latches"]:
         lines.append(f"synth: {whole['latches']} latches in the netlist")
         failed += 1
     summary = "\n".join(lines)
     (args.reports / "summary.txt").write_text(summary + "\n")
     print(summary)
-    print("synth: times in ns at the slow corner, area of standard cells only, RAMs as macros")
+    print("synth: times in ns at the slow corner, area of standard cells only, RAMs as macros, reset trees built")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

@@ -33,6 +33,9 @@ SYN_ENVELOPE := $(if $(filter 7 8,$(SYN_GF_PMAX)),$(SYN_GF_PMAX),6)
 SYN_ENV := $(if $(SYN_DEFAULT_BUILD),,VERILOG_TOP_PARAMS="CFG $(SYN_CFG)") \
 	$(if $(filter-out 6,$(SYN_ENVELOPE)),VERILOG_DEFINES="-D NBL_GF_PMAX=$(SYN_ENVELOPE)")
 
+# One variable of the flow's configuration
+SYN_FLOW_VARIABLE = $$($(MAKE) $(SYN_FLOW_ARGS) print-$(1) | sed -n 's/^$(1): *//p')
+
 .PHONY: synth synth_check
 
 # Fail at once on a missing flow, library or tool
@@ -41,8 +44,8 @@ synth_check:
 	@test -f $(FLOW_HOME)/platforms/asap7/config.mk \
 	  || { echo "synth: no asap7 platform under FLOW_HOME"; exit 1; }
 	@command -v yosys > /dev/null || { echo "synth: yosys not found"; exit 1; }
-	@command -v sta > /dev/null || { echo "synth: sta not found"; exit 1; }
-	@libs="$$($(MAKE) $(SYN_FLOW_ARGS) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')"; \
+	@command -v openroad > /dev/null || { echo "synth: openroad not found"; exit 1; }
+	@libs="$(call SYN_FLOW_VARIABLE,LIB_FILES)"; \
 	[ -n "$$libs" ] || { echo "synth: the flow names no libraries"; exit 1; }; \
 	for lib in $$libs; do \
 	  case $$lib in *_SS_*) ;; *) echo "synth: $$lib is not a slow-corner library"; exit 1;; esac; \
@@ -50,7 +53,7 @@ synth_check:
 	done; \
 	echo "synth: $$(echo $$libs | wc -w) slow-corner libraries found"
 
-# Synthesize with the flow's own Yosys step, then time with OpenSTA
+# Synthesize with the flow's own Yosys step, then build the reset trees and time in OpenROAD
 synth: synth_check
 	@mkdir -p $(SYN_REPORTS)
 	@echo "synth: yosys on $(SYN_TOP), log in $(SYN_WORK)/logs"
@@ -60,15 +63,20 @@ synth: synth_check
 	  || { tail -n 20 $(SYN_WORK)/flow.log; echo "synth: yosys failed"; exit 1; }; \
 	echo "synth: netlist ready after $$(( $$(date +%s) - start )) s"
 	@test -f $(SYN_OBJECTS)/rams.json || { echo "synth: RAM port list missing"; exit 1; }
-	@$(PYTHON) syn/ram_lib.py $(SYN_OBJECTS)/rams.json $(SYN_REPORTS)/rams.lib | tail -n 1
+	@$(PYTHON) syn/ram_lib.py $(SYN_OBJECTS)/rams.json $(SYN_REPORTS)/rams.lib $(SYN_REPORTS)/rams.lef | tail -n 1
 	@echo "synth: cell statistics"
 	@SYN_NETLIST=$(SYN_NETLIST) SYN_TOP=$(SYN_TOP) SYN_REPORTS=$(SYN_REPORTS) \
-	  SYN_LIBS="$$($(MAKE) $(SYN_FLOW_ARGS) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')" \
+	  SYN_LIBS="$(call SYN_FLOW_VARIABLE,LIB_FILES)" \
 	  TMPDIR=/tmp yosys -q -l $(SYN_REPORTS)/stat.log -c syn/stat.tcl
-	@echo "synth: OpenSTA at the slow corner"
-	@SYN_NETLIST=$(SYN_NETLIST) SYN_TOP=$(SYN_TOP) SYN_REPORTS=$(SYN_REPORTS) \
+	@echo "synth: reset trees and timing at the slow corner in OpenROAD, log in $(SYN_REPORTS)/timing.log"
+	@set -o pipefail; start=$$(date +%s); \
+	SYN_NETLIST=$(SYN_NETLIST) SYN_TOP=$(SYN_TOP) SYN_REPORTS=$(SYN_REPORTS) \
 	  SYN_UNITS="$(SYN_UNITS)" SYN_SDC=$(CURDIR)/syn/constraint.sdc \
-	  SYN_LIBS="$$($(MAKE) $(SYN_FLOW_ARGS) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')" \
-	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYN_REPORTS)/sta.log 2>&1 \
-	  || { tail -n 20 $(SYN_REPORTS)/sta.log; echo "synth: sta failed"; exit 1; }
+	  SYN_LIBS="$(call SYN_FLOW_VARIABLE,LIB_FILES)" \
+	  SYN_TECH_LEF="$(call SYN_FLOW_VARIABLE,TECH_LEF)" SYN_CELL_LEF="$(call SYN_FLOW_VARIABLE,SC_LEF)" \
+	  SYN_DONT_USE="$(call SYN_FLOW_VARIABLE,DONT_USE_CELLS)" \
+	  SYN_BUFFER="$(call SYN_FLOW_VARIABLE,MIN_BUF_CELL_AND_PORTS)" \
+	  openroad -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYN_REPORTS)/timing.log | grep --line-buffered "^timing: " \
+	  || { tail -n 20 $(SYN_REPORTS)/timing.log; echo "synth: timing failed"; exit 1; }; \
+	echo "synth: timing done after $$(( $$(date +%s) - start )) s"
 	@$(PYTHON) syn/report.py --top $(SYN_TOP) --reports $(SYN_REPORTS)

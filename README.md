@@ -65,7 +65,7 @@ its RTL is in the block yet.
 You need Verilator 5.052, slang, Verible, Yosys with `read_slang`,
 SymbiYosys with Yices and Bitwuzla, and Python 3.11 with the packages of
 `dv/model/requirements.txt` (ccache shortens the mutant builds). `make synth`
-and `make pnr` need the OpenROAD flow with ASAP7 in `FLOW_HOME` and OpenSTA,
+and `make pnr` need the OpenROAD flow with ASAP7 in `FLOW_HOME` and `openroad`,
 and `make gate_reset` needs Icarus Verilog. CI runs `.ci/run`, which calls
 `make ci`. Synthesis, layout, gate level, accuracy, replays and the `_long`
 targets run outside CI. Builds are written as LANES-NM-GF_PMAX.
@@ -110,7 +110,7 @@ targets run outside CI. Builds are written as LANES-NM-GF_PMAX.
 | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` | replays frames that the model makes and prints the frames bit-exact, the FER and the undetected errors |
 | `make accuracy` | fixed point against floating point, 5,000 frames per point, on `ACC_CODE` |
 | `make cases` | regenerates `dv/tests/cases` from the model |
-| `make synth` | synthesis to ASAP7 and OpenSTA at the slow corner (`SYN_TOP`, `SYN_PIPES`, `SYN_LANES`, `SYN_NM`, `SYN_GF_PMAX`) |
+| `make synth` | synthesis to ASAP7, then reset trees and timing at the slow corner in OpenROAD (`SYN_TOP`, `SYN_PIPES`, `SYN_LANES`, `SYN_NM`, `SYN_GF_PMAX`) |
 | `make pnr PNR_TOP=<unit>` | layout of one unit at the WC and BC corners (`PNR_` variables set a reduced build) |
 | `make pnr_synth PNR_TOP=<unit>` | the synthesis step of `make pnr` alone, which prints the cells of a layout build |
 | `make pnr_report` | reads the reports of a layout again |
@@ -142,9 +142,11 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6):
 | DMA on a bus without stalls | 0.95 beats per cycle or more each way for all clients, 0.45 or more for one write client with a one-burst buffer | | `make test_dma` |
 | reads outstanding at the AXI port | 8, reached in a combining decode | at most 8, and 8 reachable | `read_limit` in `make test_top` |
 | whole block at 400 MHz, slow corner | 894,034 cells, 112,561 um2, 91,910 flop bits, 12 RAM macros, slack +0.673 ns, longest stage 1.629 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
+| reset release in the whole block, slow corner | recovery slack +2.122 ns (`nbl_cnu`), removal slack +0.113 ns (glue), reset at the unit ports 0.103 to 0.188 ns after the clock | slack 0 or more, ports within the reset budget | `make synth` |
 | one `nbl_vnu` lane | 51,436 cells, 6,298 um2, 3,360 flop bits, slack +0.822 ns | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
 | area by unit inside the block | `nbl_vnu` 44,746 um2 (8 lanes), `nbl_cnu` 29,394 (8 lanes), `nbl_host` 10,519, `nbl_perm` 9,468, `nbl_dma` 6,250, glue 4,242, `nbl_ctrl` 2,760, `nbl_code` 2,382, `nbl_symllr` 1,265, `nbl_enc` 816, `nbl_ratemat` 447, `nbl_out` 230, `nbl_app` 45 | least area | `make synth` |
 | layout of every unit, WC and BC | all pass with 0 DRC and 0 unrouted nets, worst setup +348.6 ps (`nbl_vnu`), worst hold +10.0 ps; `nbl_host` and `nbl_vnu` on the present RTL, the others on release 1.0 RTL (`nbl_cnu` on earlier RTL) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| layout of `nbl_out` with the reset budget, WC and BC | passes with 0 DRC and 0 unrouted nets, recovery +1,410.4 / +1,496.9 ps, removal +24.5 / +28.0 ps | every net routed, no DRC violation, setup, hold, recovery and removal slack 0 or more | `make pnr PNR_TOP=nbl_out` |
 | default-build netlists of the other ten laid-out units | equal to release 1.1, every partition proved | equal, or laid out again | `make eqy_release EQY_TOP=<unit>` |
 | netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset` |
 | netlist decode and encode of `g16_z8_r1` | both match the model, 1,941 cycles, the same 32 lines as the RTL | jobs as in RTL | `make gate_test` |
@@ -219,6 +221,9 @@ pending marks, FIFOs and DMA buffers are flops (design chapter).
 
 Each line is a missed target, a skipped or weakened check, or a weakness.
 
+- Only `nbl_out` has been laid out since the `rst_n` of a unit has a reset-tree budget instead of a false path. The other layouts time no recovery or removal.
+- The reset tree of the whole-block timing is built on the unplaced netlist, without wire load, so its delays are lower than those of a placed tree.
+- The timing step of `make synth` with its reset trees has not been run on the two-pipeline or GF(256) block, whose memory in OpenROAD is not known.
 - The GF(256) block has +0.567 ns of slack, 33 ps short of the +0.6 ns it must carry, because three `nbl_vnu` stages lack a register each.
 - The full `nbl_app` array at GF_PMAX 8 has no layout, because its detailed routing outgrew the machine. It is laid out at LANES 2.
 - `nbl_vnu`, `nbl_cnu` and `nbl_perm` are not laid out at GF_PMAX 8, because they are past what a 24 GB machine routes.
