@@ -2305,7 +2305,8 @@ node per 4 x dc cycles is still sustained for every dc of 12 or more.
 Rows of degree 8 or less give the constructor fewer than its 37 busy cycles,
 so a row waits, which the specification allows. ``make test_core`` measures
 up to 57 cycles on such codes (``core_g32_z8_r2`` at LANES = 4 and the
-Z = 21 cases), and up to 85 at GF(256) (``g256_z21``).
+Z = 21 cases), up to 65 on the codes with a block row of degree 1
+(``nm8_deg1_last`` at LANES = 2), and up to 85 at GF(256) (``g256_z21``).
 
 ``nbl_core`` holds the read latency of ``nbl_perm`` in its own
 ``PERM_RD_LAT`` and hands it to ``nbl_ctrl``, because neither Verilator nor

@@ -255,7 +255,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The `nbl_cnu` layout ran at an unrecorded commit before the code-slot, DMA and width changes, and not on release 1.0 RTL.
 - Only one decode and one encode of the smallest code run at gate level.
 - With one punctured block column the default code is 0.260 dB from floating point, 0.04 dB inside the target. A model option reaching 0.12 dB needs RTL changes.
-- The basis latency reaches 57 cycles on rows of degree 8 or less, where the specification lets the lane stall.
+- The basis latency reaches 57 cycles on rows of degree 8 or less and 65 on rows of degree 1, where the specification lets the lane stall.
 - No code of the model's family has an init row of a single symbol, and a layer-hazard stall cannot be seen at the ports.
 - M17 is waived as equivalent by reasoning, because neither eqy nor `dv/mutants/equiv.sh` decided it.
 - The proofs of mutants M57 and M60 are too slow for CI and run only with `MUTANT_PROOFS=all`.
