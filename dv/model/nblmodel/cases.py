@@ -307,6 +307,15 @@ def case_specs():
                           [Job(ebn0=4.0), Job(op=OP_ENCODE), Job(ebn0=4.0, punct_cols=1, short_syms=10),
                            Job(op=OP_ENCODE, punct_cols=1, short_syms=10), Job(ebn0=4.0, et=1)],
                           seed=700, description="DECODE, ENCODE, DECODE, ENCODE, DECODE"))
+
+    # One-layer codes with fixed tables, for jobs that follow a failed staging
+    specs.append(CaseSpec("harq_g64_z9_r1", "g64_z9_r1",
+                          [Job(ebn0=3.0, et=1), Job(ebn0=3.0, et=1, combine=1)], seed=800, trace=0, harq=True,
+                          description="a pair of HARQ attempts, the second combining the first's write-back"))
+    specs.append(CaseSpec("iter12_g32_z10_r1", "g32_z10_r1", _repeat(4, ebn0=4.5, max_iter=12), seed=801,
+                          description="et=0 with max_iter 12"))
+    specs.append(CaseSpec("et1_hi_g32_z10_r1", "g32_z10_r1", _repeat(4, ebn0=7.0, et=1), seed=802,
+                          description="et=1 at high Eb/N0, early OK"))
     specs += gf256_build_specs()
     specs += majority_logic_specs()
     return specs

@@ -214,6 +214,7 @@ class Spec:
     info_per_row: int = 0  # 0: every information column in every row
     shuffle: bool = False  # table order within a row differs from column order
     note: str = ""
+    table: tuple = ()  # fixed entries as (row, column, shift, exponent), in table order
 
 
 FAMILY = [
@@ -234,6 +235,11 @@ FAMILY = [
     Spec("g256_z21", 8, 21, 2, 8, note="small GF(256) code"),
     Spec("g128_z8_r1", 7, 8, 1, 8, note="one layer, Z equal to LANES, dc 8, GF(128)"),
     Spec("g128_z21", 7, 21, 2, 8, note="small GF(128) code"),
+    Spec("g64_z9_r1", 6, 9, 1, 4, note="one layer, Z=9, dc 4, fixed table",
+         table=((0, 0, 4, 44), (0, 1, 2, 11), (0, 2, 4, 32), (0, 3, 0, 35))),
+    Spec("g32_z10_r1", 5, 10, 1, 7, note="one layer, Z=10, dc 7, fixed table",
+         table=((0, 0, 4, 14), (0, 1, 0, 0), (0, 2, 6, 5), (0, 3, 8, 19), (0, 4, 4, 27), (0, 5, 9, 18),
+                (0, 6, 0, 20))),
 ]
 
 
@@ -266,6 +272,8 @@ def _choose_shifts(spec, cells, rng, attempts=400):
 
 
 def generate(spec, seed=GENERATOR_SEED):
+    if spec.table:
+        return fixed_table(spec)
     rng = np.random.default_rng([seed, sum(ord(c) << (8 * (i % 4)) for i, c in enumerate(spec.name))])
     info_cols = spec.cols - spec.rows
     q = 1 << spec.p
@@ -295,6 +303,15 @@ def generate(spec, seed=GENERATOR_SEED):
         for col in columns:
             entries.append(Entry(row=row, col=int(col), shift=int(shifts[(row, col)]),
                                  exp=int(rng.integers(q - 1))))
+    code = Code(spec.name, spec.p, spec.z, spec.rows, spec.cols, entries, spec.note)
+    code.validate()
+    code.note = f"{spec.note}, {code.four_cycles()} lifted 4-cycles"
+    return code
+
+
+def fixed_table(spec):
+    """A code whose table is given entry by entry rather than drawn."""
+    entries = [Entry(row=row, col=col, shift=shift, exp=exp) for row, col, shift, exp in spec.table]
     code = Code(spec.name, spec.p, spec.z, spec.rows, spec.cols, entries, spec.note)
     code.validate()
     code.note = f"{spec.note}, {code.four_cycles()} lifted 4-cycles"
