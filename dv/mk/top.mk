@@ -36,7 +36,7 @@ TOPTB_SIM_OPT ?= -O2
 TOPTB_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_codes awgn_decode back_to_back \
 	early_stop_next throughput commit_behind_full dec_enc_dec encode short_after_long reset_mid axi_err_llr \
 	axi_err_wstrb axi_err_out handover_bubble bubble_field_change load_cpl_full fetch_err cpl_err read_limit \
-	axi_err_aw bad_code gf256_refused harq regs
+	axi_err_aw bad_code gf256_refused harq commit_after_leave axi_err_stage_next regs
 TOPTB_RUNS := $(TOPTB_TESTS:%=top_run_%)
 
 # Tests that fail on the design for a listed reason: they run and are reported, and their failure does not fail
@@ -180,7 +180,7 @@ TOPTB2_TESTS := mixed_fields init_slow_output init_lengths layer_hazard small_co
 	throughput2 et_alternate axi_err_out_cores commit_behind_full commit_unused commit_core1 dec_enc_dec_dec \
 	early_stop_next throughput encode short_after_long stage_err_busy dec_enc_dec reset_busy fields_cpl_full \
 	axi_err_wstrb bubble_field_change axi_err_llr dispatch_beside_output handover_bubble axi_err_out reset_mid \
-	load_cpl_full fetch_err cpl_err read_limit bad_code gf256_refused axi_err_aw harq regs
+	load_cpl_full fetch_err cpl_err read_limit bad_code gf256_refused axi_err_aw harq commit_after_leave regs
 TOPTB2_RUNS := $(TOPTB2_TESTS:%=top2_run_%)
 TOPTB2_KNOWN ?=
 

@@ -237,20 +237,31 @@ task automatic nbl_drain(input int unsigned wait_cycles = 300);
   end
 endtask
 
-// Commit a base matrix and wait for the result while consuming completions
-task automatic nbl_load_table(input int unsigned slot, input logic [31:0] geom,
-                              input logic [31:0] entries[$], input int unsigned count,
-                              output logic [31:0] load_status);
-  bit got;
-  int unsigned tag;
-  int unsigned status;
-  int unsigned iterations;
-  int unsigned changed;
+// Fill the shadow table and commit it into a slot
+task automatic nbl_commit_table(input int unsigned slot, input logic [31:0] geom,
+                                input logic [31:0] entries[$], input int unsigned count);
   reg_write(REG_CODE_GEOM, geom);
   reg_write(REG_CODE_ENTRIES, count);
   reg_write(REG_CODE_INDEX, 0);
   foreach (entries[i]) reg_write(REG_CODE_DATA, entries[i]);
   reg_write(REG_CODE_COMMIT, slot);
+endtask
+
+// Commit a base matrix and wait for the result while consuming completions
+task automatic nbl_load_table(input int unsigned slot, input logic [31:0] geom,
+                              input logic [31:0] entries[$], input int unsigned count,
+                              output logic [31:0] load_status);
+  nbl_commit_table(slot, geom, entries, count);
+  nbl_load_wait(load_status);
+endtask
+
+// Read LOAD_STATUS until the commit resolves, consuming completions meanwhile
+task automatic nbl_load_wait(output logic [31:0] load_status);
+  bit got;
+  int unsigned tag;
+  int unsigned status;
+  int unsigned iterations;
+  int unsigned changed;
   load_busy_reads = 0;
   forever begin
     reg_read(REG_LOAD_STATUS, load_status);

@@ -440,6 +440,81 @@ task automatic test_commit_behind_full();
   end_checks();
 endtask
 
+// Commit into a slot whose only queued job retires before the commit reaches its fetch point
+task automatic test_commit_after_leave();
+  int encodes;
+  int decodes;
+  int new_case;
+  int unsigned depth;
+  expect_t batch[$];
+  logic [31:0] entries[$];
+  logic [31:0] value;
+  logic [31:0] head;
+  logic [31:0] load_status;
+  logic [31:0] geom_before;
+  logic [31:0] last_descriptor;
+  longint encode_done;
+  longint last_fetch;
+  nbl_init();
+  encodes  = committed("enc_g16_z8_r1");
+  decodes  = committed("iter12_g32_z10_r1");
+  new_case = committed("core_g64_z21");
+  if (!case_fits(encodes) || !case_fits(decodes) || !case_fits(new_case)) return;
+  load_case_code(encodes, 0);
+  load_case_code(decodes, 1);
+  reg_read(REG_SLOT_GEOM, geom_before);
+  reg_read(REG_CONFIG, value);
+  depth = value[31:24];
+  check(depth > 0 && depth + 1 < sq_size, $sformatf("CONFIG.JOBS reads %0d", depth));
+  if (depth == 0 || depth + 1 >= sq_size) return;
+
+  // Queue one ENCODE on slot 0 and a table's worth of DECODEs on slot 1 with fetching stopped
+  reg_write(REG_CTRL, 0);
+  batch.push_back(sb.prepare_job(sb.job_of(encodes, 0), 0));
+  for (int unsigned j = 0; j < depth; j++)
+    batch.push_back(sb.prepare_job(sb.job_of(decodes, j % sb.cases[decodes].jobs), 1));
+  note($sformatf("one ENCODE on slot 0 and %0d DECODEs on slot 1 queued with CTRL.ENABLE at 0", depth));
+  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+
+  // Commit another code into slot 0 while its ENCODE waits unfetched
+  for (int unsigned i = 0; i < sb.cases[new_case].table_count; i++)
+    entries.push_back(sb.table_words[sb.cases[new_case].table_at+i]);
+  note($sformatf("commit of %s into slot 0", sb.cases[new_case].dir));
+  nbl_commit_table(0, sb.cases[new_case].geom, entries, entries.size());
+  repeat (200) @(posedge clk);
+  reg_read(REG_LOAD_STATUS, load_status);
+  reg_read(REG_SQ_HEAD, head);
+  check(load_status[1:0] == LOAD_BUSY && head == 0, $sformatf(
+        "LOAD_STATUS reads BUSY while nothing is fetched (%h, SQ_HEAD %0d)", load_status, head));
+
+  // Enable fetching, so the last DECODE enters the table only once the ENCODE has retired
+  note("fetching enabled");
+  reg_write(REG_CTRL, 1);
+  nbl_load_wait(load_status);
+  note($sformatf("LOAD_STATUS %h after %0d BUSY reads", load_status, load_busy_reads));
+  check(load_status == 32'h0000_0013, $sformatf(
+        "commit refused with BAD_CODE, SLOT_IN_USE, slot 0 (LOAD_STATUS %h, expected 00000013)",
+        load_status));
+  reg_read(REG_SLOT_GEOM, value);
+  check(value == geom_before, $sformatf("slot 0 keeps its code (%h, was %h)", value, geom_before));
+  nbl_drain();
+
+  // Confirm that the ENCODE's record came before the fetch of the last descriptor
+  last_descriptor = SQ_ADDR + 32'(32 * depth);
+  last_fetch = mem.store.last_read_done(last_descriptor, last_descriptor + 31);
+  encode_done = sb.finished[sb.finished.size()-batch.size()].done_cycle;
+  note($sformatf("ENCODE record written in cycle %0d, last descriptor fetched in cycle %0d", encode_done,
+                 last_fetch));
+  check(encode_done > 0 && last_fetch > encode_done,
+        "the last DECODE entered the job table after the ENCODE retired");
+
+  // A later ENCODE on slot 0 still uses the old code
+  note("ENCODE on slot 0 after the refused commit");
+  launch(sb.prepare_job(sb.job_of(encodes, 1), 0));
+  nbl_drain();
+  end_checks();
+endtask
+
 // SLVERR in the middle of an LLR fetch with jobs queued, DECERR at the start of another
 task automatic test_axi_err_llr(input string long_name = "awgn_g64_r56_3p5",
                                 input string quick_name = "et1_hi_g64_r56");
@@ -480,6 +555,91 @@ task automatic test_axi_err_llr(input string long_name = "awgn_g64_r56_3p5",
   check(mem.store.last_read_done(batch[1].in_addr, batch[1].in_addr + batch[1].in_bytes - 1
         ) <= error_done + 2000, "the failed job stops reading its LLRs");
   mem.store.clear_faults();
+  end_checks();
+endtask
+
+// Whether SLVERR was sent for an address: on its R beat, or on the B of the write burst that holds it
+function automatic bit fault_answered(logic [31:0] addr, bit on_write);
+  foreach (mem.store.events[i]) begin
+    nbl_bfm_pkg::log_t entry;
+    entry = mem.store.events[i];
+    if (!on_write && entry.kind == nbl_bfm_pkg::EVENT_R_ERROR && entry.resp == RESP_SLVERR &&
+        entry.low <= addr && addr <= entry.high)
+      return 1'b1;
+    if (on_write && entry.kind == nbl_bfm_pkg::EVENT_AW && entry.resp == RESP_SLVERR &&
+        entry.low <= addr && addr <= entry.high &&
+        errors_sent(nbl_bfm_pkg::EVENT_B_ERROR, RESP_SLVERR, entry.low, entry.low + 15) > 0)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Combining decodes that fail at points across their staging, each followed by a decode of another code
+task automatic test_axi_err_stage_next();
+  int attempts;
+  int decodes;
+  int unsigned first_attempt;
+  int unsigned round;
+  string kinds[3];
+  int unsigned points[4];
+  nbl_init();
+  attempts = committed("harq_g64_z9_r1");
+  decodes  = committed("et1_hi_g32_z10_r1");
+  if (!case_fits(attempts) || !case_fits(decodes)) return;
+  first_attempt = sb.job_of(attempts, 0);
+  if (sb.job_harq_out_at[first_attempt] < 0) begin
+    check(1'b0, "harq_g64_z9_r1 holds no HARQ write-back of its first attempt");
+    return;
+  end
+  load_case_code(attempts, 0);
+  load_case_code(decodes, 1);
+  mem.set_stalls(1'b0);
+
+  // Fail the LLR read, the HARQ read or the HARQ write-back at a beat of the buffer. The first point of each
+  // kind is the second beat of a read and the first write-back burst, the others spread over the buffer.
+  kinds  = '{"LLR read", "HARQ read", "HARQ write-back"};
+  points = '{1, 5, 9, 13};
+  round  = 0;
+  foreach (points[point]) begin
+    for (int unsigned kind = 0; kind < 3; kind++) begin
+      expect_t failed;
+      expect_t next;
+      int unsigned beat;
+      logic [31:0] fault_at;
+      bit on_write;
+      longint error_cycle;
+      beat = kind == 2 && point == 0 ? 0 : points[point];
+      on_write = kind == 2;
+
+      // Give the combining attempt the write-back of the first attempt as its HARQ buffer
+      failed = sb.prepare_job(sb.job_of(attempts, 1), 0, 1'b1);
+      for (int unsigned i = 0; i < failed.harq_bytes; i++)
+        mem.store.write_byte(failed.harq_addr + i, sb.harq_out_pool[sb.job_harq_out_at[first_attempt]+i]);
+      failed.status = AXI_ERR;
+      next = sb.prepare_job(sb.job_of(decodes, round % sb.cases[decodes].jobs), 1);
+
+      // Plant SLVERR on the beat, then queue both jobs behind one doorbell
+      fault_at = (kind == 0 ? failed.in_addr : failed.harq_addr) + 32'(16 * beat);
+      mem.store.add_fault(fault_at, fault_at, RESP_SLVERR, on_write);
+      note($sformatf("round %0d: SLVERR on beat %0d of the %s of a combining DECODE on slot 0", round, beat,
+                     kinds[kind]));
+      note($sformatf("round %0d: LLR at %h, HARQ at %h, then a DECODE on slot 1 with LLRs at %h", round,
+                     failed.in_addr, failed.harq_addr, next.in_addr));
+      launch(failed, 1'b0);
+      launch(next);
+      nbl_drain();
+      mem.store.clear_faults();
+
+      // Check that the planted error was answered
+      check(fault_answered(fault_at, on_write), $sformatf(
+            "round %0d: SLVERR on beat %0d of the %s was answered", round, beat, kinds[kind]));
+      error_cycle = first_error_taken(failed, 0);
+      note($sformatf("round %0d: error taken in cycle %0d, next LLR read from cycle %0d", round, error_cycle,
+                     mem.store.first_read(next.in_addr, next.in_addr + next.in_bytes - 1)));
+      round++;
+    end
+  end
+  mem.set_stalls(stalls);
   end_checks();
 endtask
 
@@ -1706,7 +1866,9 @@ task automatic run_test(input string name);
     "encode": test_encode();
     "dec_enc_dec": test_dec_enc_dec();
     "commit_behind_full": test_commit_behind_full();
+    "commit_after_leave": test_commit_after_leave();
     "axi_err_llr": test_axi_err_llr();
+    "axi_err_stage_next": test_axi_err_stage_next();
     "axi_err_out": test_axi_err_out();
     "axi_err_aw": test_axi_err_aw();
     "reset_mid": test_reset_mid();
