@@ -214,6 +214,7 @@ class Spec:
     info_per_row: int = 0  # 0: every information column in every row
     shuffle: bool = False  # table order within a row differs from column order
     note: str = ""
+    table: tuple = ()  # fixed entries as (row, column, shift, exponent), in table order
 
 
 FAMILY = [
@@ -234,6 +235,17 @@ FAMILY = [
     Spec("g256_z21", 8, 21, 2, 8, note="small GF(256) code"),
     Spec("g128_z8_r1", 7, 8, 1, 8, note="one layer, Z equal to LANES, dc 8, GF(128)"),
     Spec("g128_z21", 7, 21, 2, 8, note="small GF(128) code"),
+    Spec("g64_z9_r1", 6, 9, 1, 4, note="one layer, Z=9, dc 4, fixed table",
+         table=((0, 0, 4, 44), (0, 1, 2, 11), (0, 2, 4, 32), (0, 3, 0, 35))),
+    Spec("g32_z10_r1", 5, 10, 1, 7, note="one layer, Z=10, dc 7, fixed table",
+         table=((0, 0, 4, 14), (0, 1, 0, 0), (0, 2, 6, 5), (0, 3, 8, 19), (0, 4, 4, 27), (0, 5, 9, 18),
+                (0, 6, 0, 20))),
+    Spec("g64_z8_deg1_last", 6, 8, 2, 5, note="second block row of degree 1",
+         table=((0, 0, 1, 3), (0, 1, 2, 4), (0, 2, 5, 7), (0, 3, 0, 1), (1, 4, 0, 2))),
+    Spec("g64_z8_deg1_first", 6, 8, 2, 5, note="first block row of degree 1",
+         table=((0, 3, 0, 1), (1, 0, 1, 3), (1, 1, 2, 4), (1, 2, 5, 7), (1, 3, 6, 5), (1, 4, 0, 2))),
+    Spec("g64_z8_deg1_only", 6, 8, 1, 2, note="one block row of degree 1, information column in no check",
+         table=((0, 1, 0, 1),)),
 ]
 
 
@@ -266,6 +278,8 @@ def _choose_shifts(spec, cells, rng, attempts=400):
 
 
 def generate(spec, seed=GENERATOR_SEED):
+    if spec.table:
+        return fixed_table(spec)
     rng = np.random.default_rng([seed, sum(ord(c) << (8 * (i % 4)) for i, c in enumerate(spec.name))])
     info_cols = spec.cols - spec.rows
     q = 1 << spec.p
@@ -301,18 +315,14 @@ def generate(spec, seed=GENERATOR_SEED):
     return code
 
 
-# Codes given entry by entry as (row, column, shift, exponent), each with a block row of degree 1
-LISTED = [
-    Code("g64_z8_deg1_last", 6, 8, 2, 5,
-         [Entry(0, 0, 1, 3), Entry(0, 1, 2, 4), Entry(0, 2, 5, 7), Entry(0, 3, 0, 1), Entry(1, 4, 0, 2)],
-         "second block row of degree 1"),
-    Code("g64_z8_deg1_first", 6, 8, 2, 5,
-         [Entry(0, 3, 0, 1), Entry(1, 0, 1, 3), Entry(1, 1, 2, 4), Entry(1, 2, 5, 7), Entry(1, 3, 6, 5),
-          Entry(1, 4, 0, 2)],
-         "first block row of degree 1"),
-    Code("g64_z8_deg1_only", 6, 8, 1, 2, [Entry(0, 1, 0, 1)],
-         "one block row of degree 1, information column in no check"),
-]
+def fixed_table(spec):
+    """A code whose table is given entry by entry rather than drawn."""
+    entries = [Entry(row=row, col=col, shift=shift, exp=exp) for row, col, shift, exp in spec.table]
+    code = Code(spec.name, spec.p, spec.z, spec.rows, spec.cols, entries, spec.note)
+    code.validate()
+    code.note = f"{spec.note}, {code.four_cycles()} lifted 4-cycles"
+    return code
+
 
 _CACHE = {}
 
@@ -324,15 +334,9 @@ def by_name(name):
                 _CACHE[name] = generate(spec)
                 break
         else:
-            for listed in LISTED:
-                if listed.name == name:
-                    listed.validate()
-                    _CACHE[name] = listed
-                    break
-            else:
-                raise KeyError(f"unknown code {name}")
+            raise KeyError(f"unknown code {name}")
     return _CACHE[name]
 
 
 def family():
-    return [by_name(spec.name) for spec in FAMILY] + [by_name(code.name) for code in LISTED]
+    return [by_name(spec.name) for spec in FAMILY]
