@@ -209,10 +209,24 @@ order, except in the two codes marked as shuffled.
      - 1 x 2
      - 1
      - one block row, of degree 1, and an information column in no check
+   * - g64_z9_r1
+     - GF(64)
+     - 9
+     - 1 x 4
+     - 4
+     - one layer, Z = 9, dc = 4
+   * - g32_z10_r1
+     - GF(32)
+     - 10
+     - 1 x 7
+     - 7
+     - one layer, Z = 10, dc = 7
 
-The last three codes are not drawn. Their entries are listed in ``LISTED``
-of ``codes``, because the generator places an information column in every
-block row, so none of its rows has degree 1. The commit takes such a row like any other, and the check node of a row
+The last five codes are not drawn. Their entries are given in the ``table``
+field of their ``Spec`` in ``codes``. The generator places an information
+column in every block row, so none of its rows has degree 1, and the two
+one-layer codes are the tables of a staging failure that a top-level test
+repeats (``axi_err_stage_next``). The commit takes such a row like any other, and the check node of a row
 with one edge recovers 0 for the zero symbol and SAT for every other symbol,
 so the decoder drives the symbols of that row to zero. The information column
 of ``g64_z8_deg1_only`` is in no check, so its output is the channel

@@ -219,18 +219,18 @@ Tests
 The top-level tests run on two builds of ``tb_top``. ``make test_top`` runs
 every test of the first table below on the release build (PIPES = 1).
 ``make test_top2`` compiles a second build with ``-GPIPES=2`` in
-``build/top2`` and runs on it every test of both tables below, the 29 of the
-first and the ten of the second, written for two pipelines
+``build/top2`` and runs on it every test of both tables below but
+``axi_err_stage_next``, the 30 of the first and the ten of the second, written for two pipelines
 (``TOPTB2_TESTS`` in ``dv/mk/top.mk``). It uses the streams of
 ``make top_cases``, which fails when the model's schedule output holds no
 two-core figure. Known issues of this build go in ``TOPTB2_KNOWN`` and are
 reported as those of ``make test_top``, and its summary lines begin with
-``test_top2``. CI runs 19 of the 39 on this build with ``make test_top2_ci``
+``test_top2``. CI runs 20 of the 40 on this build with ``make test_top2_ci``
 and leaves the other 20 to ``make test_top2_long`` (section Continuous
 integration). The build of CI collects no line coverage, because line
 coverage more than doubled the run time of each test of this build (168 s
 against 57 s of CPU for ``small_codes``), and ``make coverage_top2`` runs all
-39 on a build with line coverage in ``build/top2_cov``.
+40 on a build with line coverage in ``build/top2_cov``.
 
 Tests that depend on the depth of the job table take it from the build.
 ``commit_behind_full`` fills the table with as many jobs as it holds (4, or 8
@@ -303,6 +303,15 @@ at PIPES = 2), ``load_cpl_full`` submits that many and four more, and
        iterations, which a decode with the GF(32) code could not match.
        The same commit then succeeds and a job decodes with the new code
      - 1
+   * - ``commit_after_leave``
+     - with ``CTRL.ENABLE`` at 0, one ENCODE on slot 0 and ``CONFIG.JOBS``
+       DECODEs on slot 1 (12 iterations, ``et`` 0) wait in the ring, and a
+       valid table is committed into slot 0 before fetching is enabled. The
+       ENCODE writes its record and leaves the job table before the last
+       DECODE is fetched, and the commit must still end BAD_CODE with
+       SLOT_IN_USE (``LOAD_STATUS`` 0x00000013). Slot 0 keeps its geometry,
+       and a later ENCODE on it matches the model on the old code
+     -
    * - ``axi_err_llr``
      - SLVERR at beat 300 of the LLR fetch of job 1 while job 0 decodes
        ten iterations, and DECERR at beat 2 of job 3, with jobs queued. The
@@ -310,6 +319,14 @@ at PIPES = 2), ``load_cpl_full`` submits that many and four more, and
        AXI_ERR without an output write, the others complete as the model
        says
      - 3
+   * - ``axi_err_stage_next``
+     - twelve rounds on two one-layer codes with fixed tables (GF(64) with
+       Z = 9 in slot 0, GF(32) with Z = 10 in slot 1). In each, a combining
+       DECODE on slot 0 fails on beat 1, 5, 9 or 13 of its LLR read or of its
+       HARQ read, or on the write-back burst that holds beat 0, 5, 9 or 13,
+       and a DECODE on slot 1 follows. The failed job ends AXI_ERR, the next
+       job matches the model, and no assertion of the design fires
+     -
    * - ``axi_err_out``
      - SLVERR on an output write response and DECERR on a HARQ write-back
        response. The failed jobs end AXI_ERR and the next jobs complete
@@ -1527,7 +1544,7 @@ as executed, so each figure is kept to the RTL that its own runs measure.
      - 97.6% (3,464 of 3,549)
      - 96.1% (1,315 of 1,369)
    * - two pipelines, the runs of ``make coverage_top2`` other than
-       ``degree_one_rows``
+       ``degree_one_rows`` and ``commit_after_leave``
      - 97.7% (3,487 of 3,570)
      - 96.1% (1,323 of 1,376)
    * - GF(256) build, the 7 runs of ``make test_top256_ci``
@@ -2603,9 +2620,9 @@ Continuous integration
 turn and those of ``CI_BACKGROUND`` (``formal lint elab``) alongside them,
 and it fails when any step fails. The test step runs every target of ``make
 test``, which includes ``make test_top2_ci`` and ``make test_top256_ci``
-beside ``make test_top``, so CI runs the 29 tests of the suite on the
-release build, 19 tests on the build with two pipelines (the ten written for
-it and nine of the suite, on a build without line coverage) and the seven
+beside ``make test_top``, so CI runs the 31 tests of the suite on the
+release build, 20 tests on the build with two pipelines (the ten written for
+it and ten of the suite, on a build without line coverage) and the seven
 short tests of the GF(256) build. The
 three top-level suites come first in ``make test``, so that their builds,
 the longest jobs of the step, start first. Make then starts the unit tests,
@@ -2717,7 +2734,7 @@ on a shared machine.
    * - core test of the default build at 8-16-6, its 29 cases
      - ``make test_core_long``
      - 468 s of CPU for the 26 cases other than ``deg1_last``, ``deg1_first``
-       and ``deg1_only``. The 29 top-level tests of CI run the same core at that
+       and ``deg1_only``. The 31 top-level tests of CI run the same core at that
        build and compare every decode with the model, and the builds 4-16-5,
        2-8-6, 8-12-5 and 2-24-8 of CI keep the core test's checks of every
        iteration. The decode-only cycles and the depths of the default build
@@ -2743,11 +2760,12 @@ on a shared machine.
        ``short_after_long``, ``axi_err_llr``, ``axi_err_out``,
        ``axi_err_aw``, ``harq``, ``bad_code`` and ``gf256_refused`` on the
        build with two pipelines
-     - ``make test_top2_long`` (``make test_top2`` runs all 39)
+     - ``make test_top2_long`` (``make test_top2`` runs all 40)
      - 1,305 s of CPU on a build with line coverage. CI runs each on the
        release build. Each point of ``EXPECTED_COVER_PIPES2`` is hit in CI by
-       one of the 19 tests left, which are the ten written for two pipelines
+       one of the 20 tests left, which are the ten written for two pipelines
        and ``small_codes``, ``read_limit``, ``degree_one_rows``,
+       ``commit_after_leave``,
        ``fetch_err``, ``cpl_err``, ``axi_err_wstrb``, ``handover_bubble``,
        ``load_cpl_full`` and ``regs``
    * - line and branch coverage of the build with two pipelines

@@ -79,9 +79,9 @@ targets run outside CI. Builds are written as LANES-NM-GF_PMAX.
 | `make test` | every test that CI runs: the unit and bus-model tests, `make test_top`, `make test_top2_ci`, `make test_top256_ci` and the model tests |
 | `make test_long` | the tests that CI leaves out, each in a build folder of its own (the five `_long` targets) |
 | `make test_full` | `make test`, then `make test_long` |
-| `make test_top` | the 28 top-level tests of the default build in parallel, with line coverage |
-| `make test_top2` | all 38 top-level tests of the two-pipeline build |
-| `make test_top2_ci` | the 18 of them that CI runs, which must hit every cover point of that build |
+| `make test_top` | the 31 top-level tests of the default build in parallel, with line coverage |
+| `make test_top2` | all 40 top-level tests of the two-pipeline build |
+| `make test_top2_ci` | the 20 of them that CI runs, which must hit every cover point of that build |
 | `make test_top2_long` | the other 20, which CI runs on the default build only |
 | `make test_top256` | all 13 top-level tests of the GF(256) build, with line coverage |
 | `make test_top256_ci` | the 7 short GF(256) tests that CI runs |
@@ -100,7 +100,7 @@ targets run outside CI. Builds are written as LANES-NM-GF_PMAX.
 | `make test_bfm` | self-test of the bus-functional models |
 | `make test_model` | pytest of the reference model |
 | `make coverage` | line and branch coverage of the top-level runs of the default and GF(256) builds, one report each |
-| `make coverage_top2` | the 38 two-pipeline tests on a build with line coverage, and their report |
+| `make coverage_top2` | the 40 two-pipeline tests on a build with line coverage, and their report |
 | `make formal` | every SymbiYosys proof, then `make test_host_fv` |
 | `make formal_basis` | linear independence of the minimum basis at GF(8) |
 | `make formal_dma` | the DMA beat accounting and read limit (bounded) |
