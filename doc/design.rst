@@ -3009,14 +3009,14 @@ it times the design.
 
 The unit figures above were measured before ``make synth`` timed the reset,
 and give no recovery or removal slack. The table gives the reset timing of
-the whole block, all lanes of a unit together, from the timing step of
-``make synth`` on the ``nbl_top`` netlist of ``make synth`` at a640be2. The
+the whole block, all lanes of a unit together, from ``make synth`` on the
+RTL of 0c6d2ce, the present RTL. The
 tree has 954 buffers besides the 26 port buffers. The worst recovery slack is
 +2.122 ns, in ``nbl_cnu``, and the worst removal slack +0.113 ns, at a flop
 of the glue of ``nbl_core`` behind the inverter and two buffers. The reset
 reaches the unit ports between 0.103 and 0.188 ns after the clock, which
-leaves 0.612 ns of the budget for the wires of a placed tree. The step took 18 minutes at 5.1 GB on a shared machine, of which
-6 minutes built the reset trees. Its worst data paths and their slack are
+leaves 0.612 ns of the budget for the wires of a placed tree. The step took 15 minutes on a shared machine (5.1 GB in an
+earlier run of the same step), of which 4 minutes built the reset trees. Its worst data paths and their slack are
 those of the table in section "Whole block".
 
 .. list-table::
@@ -3093,17 +3093,20 @@ reports the worst path that ends in each unit, all lanes together.
 
 The whole block meets 400 MHz at the slow corner. The table gives each unit
 inside the block, every lane counted, with the worst path that ends in it,
-from ``make synth`` on the RTL of 08069df, which is that of release 1.2 but
-for the revision in the ``ID`` register. The run took 20 minutes
-for Yosys at 2.1 GB and 28 minutes in all with OpenSTA at 3.6 GB. Every
-register-to-register path has at least 0.673 ns of slack. The longest stage
-carries 1.629 ns of logic, in ``nbl_perm``, on a path from a read pointer of
-``nbl_ctrl_verdict`` to a multiplier of the write side, 0.029 ns over the
-budget of about 1.6 ns. The same run on the release 1.0 RTL (13584d7) gave
-901,616 cells, 113,219 um2, 91,909 flop bits and +0.669 ns, with 1.617 ns of
-logic on the same path. Between the two runs the GF(256) work changed RTL
-that the default build compiles (section "Units at GF(256)"). The eight
-lanes of ``nbl_vnu`` lost 961 um2 and ``nbl_perm`` gained 63 um2.
+from ``make synth`` on the RTL of 0c6d2ce, the present RTL. On a shared
+machine Yosys took 34 minutes at 2.1 GB and the timing step 15 minutes.
+Every register-to-register path has at least 0.721 ns of slack. The longest
+stage carries 1.584 ns of logic, in ``nbl_perm``, on a path from a read
+pointer of ``nbl_ctrl_verdict`` to a multiplier of the write side, within the
+budget of about 1.6 ns. The run on the RTL of 08069df, which is that of
+release 1.2 but for the revision in the ``ID`` register, gave 894,034 cells,
+112,561 um2, 91,910 flop bits and +0.673 ns, with 1.629 ns of logic on the
+same path. Between the two runs only ``nbl_ctrl_issue``, ``nbl_ratemat`` and
+``nbl_host_slots`` changed, by one flop and a few gates. ``nbl_vnu`` and
+``nbl_perm``, whose RTL did not change, were mapped to other netlists
+(+281 um2 and -95 um2), so the figures vary by that much from run to run.
+The run on the release 1.0 RTL (13584d7) gave 901,616 cells, 113,219 um2,
+91,909 flop bits and +0.669 ns, with 1.617 ns of logic on the same path.
 
 .. list-table::
    :header-rows: 1
@@ -3115,89 +3118,89 @@ lanes of ``nbl_vnu`` lost 961 um2 and ``nbl_perm`` gained 63 um2.
      - logic (ns)
      - slack (ns)
    * - ``nbl_vnu``, 8 lanes
-     - 361,344
-     - 44,746
+     - 366,992
+     - 45,027
      - 27,720
-     - 1.561
-     - 0.726
+     - 1.550
+     - 0.741
    * - ``nbl_cnu``, 8 lanes
      - 226,512
      - 29,394
      - 28,200
-     - 1.058
-     - 1.249
+     - 0.961
+     - 1.345
    * - ``nbl_perm``
-     - 83,840
-     - 9,468
+     - 82,633
+     - 9,373
      - 5,363
-     - 1.629
-     - 0.673
+     - 1.584
+     - 0.721
    * - ``nbl_host``
-     - 83,022
-     - 10,519
-     - 11,376
-     - 1.086
-     - 1.209
+     - 82,986
+     - 10,513
+     - 11,377
+     - 1.054
+     - 1.232
    * - ``nbl_dma``
      - 47,333
      - 6,250
      - 6,632
-     - 0.898
-     - 1.357
+     - 0.929
+     - 1.330
    * - ``nbl_ctrl``
-     - 21,675
-     - 2,760
+     - 21,508
+     - 2,745
      - 2,579
-     - 1.058
-     - 1.236
+     - 0.961
+     - 1.341
    * - ``nbl_code``
-     - 18,320
-     - 2,382
+     - 18,593
+     - 2,397
      - 2,439
-     - 1.418
-     - 0.870
+     - 1.295
+     - 0.993
    * - ``nbl_symllr``
      - 8,585
      - 1,265
      - 1,238
-     - 1.125
-     - 1.191
+     - 0.992
+     - 1.325
    * - ``nbl_enc``
-     - 6,170
-     - 816
+     - 6,166
+     - 811
      - 793
-     - 0.789
-     - 1.374
+     - 0.825
+     - 1.338
    * - ``nbl_ratemat``
-     - 3,421
-     - 447
+     - 3,378
+     - 439
      - 428
-     - 0.858
-     - 1.408
+     - 0.926
+     - 1.342
    * - ``nbl_out``
-     - 1,625
-     - 230
+     - 1,648
+     - 234
      - 267
-     - 0.791
-     - 1.471
+     - 0.817
+     - 1.439
    * - ``nbl_app``
      - 373
      - 45
      - 8
-     - 0.651
-     - 1.592
+     - 0.697
+     - 1.577
    * - glue of ``nbl_core`` and ``nbl_top``
-     - 31,814
-     - 4,242
+     - 31,592
+     - 4,216
      - 4,867
-     - 0.895
-     - 1.268
+     - 0.939
+     - 1.221
    * - ``nbl_top``
-     - 894,034
-     - 112,561
-     - 91,910
-     - 1.629
-     - 0.673
+     - 898,299
+     - 112,708
+     - 91,911
+     - 1.584
+     - 0.721
 
 The code-slot storage and the DMA buffers changed the block as follows. The
 first column is the run of ``make synth`` before both changes, with the same
@@ -3359,18 +3362,18 @@ load average stayed between 8 and 24, so runtimes are long.
      - result
    * - ``nbl_ctrl``
      - LANES 8, NM 16, GF_PMAX 6
-     - 13584d7
-     - 6
-     - 23,763 + 0
-     - 2,905.3
+     - d0d730f
+     - 3
+     - 23,781 + 0
+     - 2,906.4
      - 42.2 %
-     - +928.2 / +1,193.3
+     - +917.7 / +1,205.8
      - 0 / 0
-     - +26.5 / +17.2
+     - +24.8 / +19.4
      - 0
      - 0
-     - 26.2 min
-     - 8.38 GB
+     - 74.6 min
+     - 7.43 GB
      - passed
    * - ``nbl_out``
      - LANES 8, NM 16, GF_PMAX 6
@@ -3404,18 +3407,18 @@ load average stayed between 8 and 24, so runtimes are long.
      - passed
    * - ``nbl_ratemat``
      - LANES 8, NM 16, GF_PMAX 6
-     - 13584d7
-     - 4
-     - 6,519 + 9
-     - 3,809.3
-     - 41.7 %
-     - +832.6 / +1,197.6
+     - 62b2977
+     - 2
+     - 6,338 + 9
+     - 3,798.8
+     - 41.5 %
+     - +790.8 / +1,126.8
      - 0 / 0
-     - +48.6 / +10.0
+     - +42.8 / +9.3
      - 0
      - 0
-     - 10.6 min
-     - 3.77 GB
+     - 55.6 min
+     - 3.48 GB
      - passed
    * - ``nbl_symllr``
      - LANES 8, NM 16, GF_PMAX 6
@@ -3524,18 +3527,18 @@ load average stayed between 8 and 24, so runtimes are long.
      - passed
    * - ``nbl_host``
      - LANES 8, NM 16, GF_PMAX 6, SLOTS 2, SLOT_ENTRIES 48
-     - 08069df
-     - 6
-     - 37,299 + 0
-     - 4,565.3
+     - 359c35f
+     - 3
+     - 37,277 + 0
+     - 4,574.6
      - 42.2 %
-     - +1,038.4 / +1,304.3
+     - +1,019.1 / +1,302.4
      - 0 / 0
-     - +32.9 / +17.9
+     - +27.7 / +18.6
      - 0
      - 0
-     - 72.9 min
-     - 11.35 GB
+     - 136.7 min
+     - 10.51 GB
      - passed
    * - ``nbl_out``
      - LANES 8, NM 24, GF_PMAX 8
@@ -3628,32 +3631,36 @@ load average stayed between 8 and 24, so runtimes are long.
      - 8.75 GB
      - passed
 
-``nbl_out`` of the default build was laid out with the reset budget on the
-RTL of a640be2 (``make pnr PNR_TOP=nbl_out PNR_THREADS=2``). It passes with
-2,138 cells, 260.9 um2 and 46.0 % utilization, no DRC violation and no
-unrouted net, in 20.2 minutes and 1.58 GB.
+The runs of ``nbl_ctrl``, ``nbl_ratemat``, ``nbl_host`` and ``nbl_out``
+of the default build were made with the reset budget of section "Reset
+timing", so they also time the recovery and removal of every reset flop.
+Each was made on the present RTL of its unit. ``nbl_out`` ran on a640be2
+(``make pnr PNR_TOP=nbl_out PNR_THREADS=2``) and passes with 2,138 cells,
+260.9 um2 and 46.0 % utilization, no DRC violation and no unrouted net, in
+20.2 minutes and 1.58 GB, with setup +1,200.8 / +1,360.8 ps and hold
++31.0 / +18.4 ps. The runs shared the machine with CI, a whole-block
+synthesis and the gate-level checks, which lengthened them. Every other run
+of the table was made with a false path on ``rst_n`` and times no recovery or
+removal.
 
 .. list-table::
    :header-rows: 1
 
-   * - corner
-     - setup slack (ps)
-     - hold slack (ps)
-     - recovery slack (ps)
-     - removal slack (ps)
-     - TNS max / min (ps)
-   * - WC
-     - +1,200.8
-     - +31.0
-     - +1,410.4
-     - +24.5
-     - 0 / 0
-   * - BC
-     - +1,360.8
-     - +18.4
-     - +1,496.9
-     - +28.0
-     - 0 / 0
+   * - unit
+     - recovery slack WC / BC (ps)
+     - removal slack WC / BC (ps)
+   * - ``nbl_ctrl``
+     - +1,024.8 / +1,299.8
+     - +32.2 / +31.6
+   * - ``nbl_ratemat``
+     - +1,227.0 / +1,400.9
+     - +71.1 / +46.3
+   * - ``nbl_host``
+     - +1,018.4 / +1,304.3
+     - +25.1 / +24.5
+   * - ``nbl_out``
+     - +1,410.4 / +1,496.9
+     - +24.5 / +28.0
 
 ``nbl_vnu`` (one lane) was laid out again on 08069df at the same reduced
 build, because its netlist differs from release 1.1 (section "Units
@@ -3663,23 +3670,24 @@ on 0921bdb, whose run gave setup +341.0 / +1,324.0 ps and hold
 7,735, 963, 679, 48 and 0 violations, and its run of 54.6 minutes shared
 the machine with a CI run on two cores and a unit build.
 
-``nbl_host`` of the default build was laid out again on 08069df, whose
-``nbl_host`` is that of release 1.2 but for the revision in the ``ID``
-register, because its 4-bit field code changed its netlist (section "Units
-unchanged since release 1.1"). The passes of its detailed router ended with
-8,849, 819, 405, 6, 1 and 0 violations, and the run shared the machine with
-a gate-level build and equivalence checks, which lengthened it. On the
-release 1.0 RTL (13584d7) the same build had 37,150 cells, 4,548.7 um2,
-setup +1,038.6 / +1,325.5 ps and hold +24.4 / +18.0 ps at WC / BC.
+``nbl_host`` of the default build was laid out again on 359c35f, because
+``nbl_host_slots`` changed. On 08069df the same build had 37,299 cells,
+4,565.3 um2, setup +1,038.4 / +1,304.3 ps and hold +32.9 / +17.9 ps at
+WC / BC, and on the release 1.0 RTL (13584d7) 37,150 cells, 4,548.7 um2,
+setup +1,038.6 / +1,325.5 ps and hold +24.4 / +18.0 ps. ``nbl_ctrl`` and
+``nbl_ratemat`` were laid out again because ``nbl_ctrl_issue`` and
+``nbl_ratemat`` changed. On 13584d7 they had 23,763 and 6,519 cells, setup
++928.2 / +1,193.3 and +832.6 / +1,197.6 ps, and hold +26.5 / +17.2 and
++48.6 / +10.0 ps.
 
 ``nbl_enc``, ``nbl_ratemat``, ``nbl_out`` and ``nbl_symllr`` were laid out
-again on the release RTL, with the same set-up, and pass. ``nbl_enc`` has
+again on the release 1.0 RTL, with the same set-up, and passed. ``nbl_enc`` has
 grown with its entry port and row scan (7,686 cells against 5,879 before),
 and ``nbl_ratemat`` with the abort (6,519 against 6,214). ``nbl_out`` and
 ``nbl_symllr`` gave the same cells, area and slack as their runs before the
 width changes, which changed only names in these units. ``nbl_ctrl``,
 split into three modules since its run on adb7579, was laid out again on the
-release RTL as well and passes (23,763 cells against 23,767, and 6,136, 793,
+release 1.0 RTL as well and passed (23,763 cells against 23,767, and 6,136, 793,
 503, 3 and 0 violations in the passes of the detailed router).
 ``nbl_cnu`` (one lane) was laid out before the code-slot, DMA, width and abort
 changes, at a commit that was not recorded, and has not been laid out on the
@@ -4036,9 +4044,12 @@ Every unit with a layout was checked in the default build, on the RTL of
 differ and were laid out again (section Layout). ``nbl_host``
 differs in its 4-bit field code and the ``BUILD`` register, and
 ``nbl_vnu`` in partitions of its select and pack stages (``u_select`` and
-``u_pack``), which the GF(256) work rebuilt. The other ten units are equal
-to release 1.1 in the default build, so the layouts that stood for them in
-release 1.1 stand in release 1.2. Each
+``u_pack``), which the GF(256) work rebuilt. The other ten units were equal
+to release 1.1 in the default build. Since then ``nbl_ctrl_issue``,
+``nbl_ratemat`` and ``nbl_host_slots`` have changed, so ``nbl_ctrl``,
+``nbl_ratemat`` and ``nbl_host`` were laid out again (section Layout). The
+RTL of the other eight units is that of 08069df, so the layouts that stood
+for them in release 1.1 still stand. Each
 run used four eqy jobs beside a synthesis or layout, and ``nbl_perm`` took
 56 minutes, which is why ``EQY_TIMEOUT`` is 5,400 s by default. The reduced
 builds of the layouts were not checked, only the default build.

@@ -141,13 +141,13 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6):
 | APP init, and encode of the default code | 2 symbols per cycle (1,512 in 773 cycles), and 8,616 cycles | at least LANES/4 per cycle | `make test_stage_long` |
 | DMA on a bus without stalls | 0.95 beats per cycle or more each way for all clients, 0.45 or more for one write client with a one-burst buffer | | `make test_dma` |
 | reads outstanding at the AXI port | 8, reached in a combining decode | at most 8, and 8 reachable | `read_limit` in `make test_top` |
-| whole block at 400 MHz, slow corner | 894,034 cells, 112,561 um2, 91,910 flop bits, 12 RAM macros, slack +0.673 ns, longest stage 1.629 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
+| whole block at 400 MHz, slow corner | 898,299 cells, 112,708 um2, 91,911 flop bits, 12 RAM macros, slack +0.721 ns, longest stage 1.584 ns of logic (`nbl_perm`) | slack 0 or more | `make synth` |
 | reset release in the whole block, slow corner | recovery slack +2.122 ns (`nbl_cnu`), removal slack +0.113 ns (glue), reset at the unit ports 0.103 to 0.188 ns after the clock | slack 0 or more, ports within the reset budget | `make synth` |
 | one `nbl_vnu` lane | 51,436 cells, 6,298 um2, 3,360 flop bits, slack +0.822 ns | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
-| area by unit inside the block | `nbl_vnu` 44,746 um2 (8 lanes), `nbl_cnu` 29,394 (8 lanes), `nbl_host` 10,519, `nbl_perm` 9,468, `nbl_dma` 6,250, glue 4,242, `nbl_ctrl` 2,760, `nbl_code` 2,382, `nbl_symllr` 1,265, `nbl_enc` 816, `nbl_ratemat` 447, `nbl_out` 230, `nbl_app` 45 | least area | `make synth` |
+| area by unit inside the block | `nbl_vnu` 45,027 um2 (8 lanes), `nbl_cnu` 29,394 (8 lanes), `nbl_host` 10,513, `nbl_perm` 9,373, `nbl_dma` 6,250, glue 4,216, `nbl_ctrl` 2,745, `nbl_code` 2,397, `nbl_symllr` 1,265, `nbl_enc` 811, `nbl_ratemat` 439, `nbl_out` 234, `nbl_app` 45 | least area | `make synth` |
 | layout of every unit, WC and BC | all pass with 0 DRC and 0 unrouted nets, worst setup +348.6 ps (`nbl_vnu`), worst hold +10.0 ps; `nbl_host` and `nbl_vnu` on the present RTL, the others on release 1.0 RTL (`nbl_cnu` on earlier RTL) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | layout of `nbl_out` with the reset budget, WC and BC | passes with 0 DRC and 0 unrouted nets, recovery +1,410.4 / +1,496.9 ps, removal +24.5 / +28.0 ps | every net routed, no DRC violation, setup, hold, recovery and removal slack 0 or more | `make pnr PNR_TOP=nbl_out` |
-| default-build netlists of the other ten laid-out units | equal to release 1.1, every partition proved | equal, or laid out again | `make eqy_release EQY_TOP=<unit>` |
+| default-build netlists of the other eight laid-out units | equal to release 1.1, every partition proved | equal, or laid out again | `make eqy_release EQY_TOP=<unit>` |
 | netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset` |
 | netlist decode and encode of `g16_z8_r1` | both match the model, 1,941 cycles, the same 32 lines as the RTL | jobs as in RTL | `make gate_test` |
 | SRAM | 374,592 bits in 12 RAM wrappers | at most 380,000 bits | `make synth` (`ram_lib` line) |
@@ -227,7 +227,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The GF(256) block has +0.567 ns of slack, 33 ps short of the +0.6 ns it must carry, because three `nbl_vnu` stages lack a register each.
 - The full `nbl_app` array at GF_PMAX 8 has no layout, because its detailed routing outgrew the machine. It is laid out at LANES 2.
 - `nbl_vnu`, `nbl_cnu` and `nbl_perm` are not laid out at GF_PMAX 8, because they are past what a 24 GB machine routes.
-- With one punctured block column of `g256_r56` the fixed point is 0.338 dB from floating point, a miss of 0.038 dB.
+- With one punctured block column of `g256_r56` the fixed point is 0.338 dB from floating point, a miss of 0.038 dB, so that `make accuracy` command fails.
 - The gate-level checks of the GF(256) build run at LANES 2, because the full netlist outgrows a 24 GB machine in Icarus and Verilator.
 - The two-pipeline and GF(256) builds hold 694,752 and 788,312 bits of SRAM, above the 380,000 bits of the requirements, which apply to the default build.
 - Coverage counts the top-level runs only, at GF(256) the 7 runs of `make test_top256_ci`. Unit tests and the long GF(256) runs are not merged.
@@ -235,7 +235,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The 2-core CI time was measured with 9 GB in swap, and not again after two unit builds joined `make test`.
 - The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
-- The longest stage of the default block (`nbl_perm`, 1.629 ns of logic) exceeds the budget of about 1.6 ns, with positive slack.
+- The mapping of unchanged units varies between whole-block runs by up to 0.6% of their area, so the longest stage of the default block moved from 1.629 to 1.584 ns of logic (`nbl_perm`) with no change to its RTL, around the budget of about 1.6 ns.
 - The two-pipeline layouts and gate-level checks ran on RTL before the GF(256) work, and its `nbl_host` netlist has changed since, because only the default build was measured again.
 - The host proof at PIPES = 2 uses a job table of 4, not 8, because a proof at 8 did not close in 20 minutes.
 - `progress2slow` proves its bound of 47 cycles for one hold time of 10 cycles only, and its counterexample at 46 was not replayed from reset.
