@@ -145,8 +145,8 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6):
 | reset release in the whole block, slow corner | recovery slack +2.122 ns (`nbl_cnu`), removal slack +0.113 ns (glue), reset at the unit ports 0.103 to 0.188 ns after the clock | slack 0 or more, ports within the reset budget | `make synth` |
 | one `nbl_vnu` lane | 51,436 cells, 6,298 um2, 3,360 flop bits, slack +0.822 ns | goal 7,000 um2 | `make synth SYN_TOP=nbl_vnu` |
 | area by unit inside the block | `nbl_vnu` 45,027 um2 (8 lanes), `nbl_cnu` 29,394 (8 lanes), `nbl_host` 10,513, `nbl_perm` 9,373, `nbl_dma` 6,250, glue 4,216, `nbl_ctrl` 2,745, `nbl_code` 2,397, `nbl_symllr` 1,265, `nbl_enc` 811, `nbl_ratemat` 439, `nbl_out` 234, `nbl_app` 45 | least area | `make synth` |
-| layout of every unit, WC and BC | all pass with 0 DRC and 0 unrouted nets, worst setup +348.6 ps (`nbl_vnu`), worst hold +10.0 ps; `nbl_host` and `nbl_vnu` on the present RTL, the others on release 1.0 RTL (`nbl_cnu` on earlier RTL) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
-| layout of `nbl_out` with the reset budget, WC and BC | passes with 0 DRC and 0 unrouted nets, recovery +1,410.4 / +1,496.9 ps, removal +24.5 / +28.0 ps | every net routed, no DRC violation, setup, hold, recovery and removal slack 0 or more | `make pnr PNR_TOP=nbl_out` |
+| layout of every unit, WC and BC | all pass with 0 DRC and 0 unrouted nets, worst setup +348.6 ps (`nbl_vnu`), worst hold +9.3 ps (`nbl_ratemat`); `nbl_ctrl`, `nbl_ratemat`, `nbl_host`, `nbl_out` and `nbl_vnu` on the present RTL, the others on release 1.0 RTL (`nbl_cnu` on earlier RTL) | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit>` |
+| reset release in the layouts with the reset budget, WC and BC | `nbl_ctrl`, `nbl_ratemat`, `nbl_host` and `nbl_out` pass, worst recovery +1,018.4 ps and worst removal +24.5 ps | recovery and removal slack 0 or more | `make pnr PNR_TOP=<unit>` |
 | default-build netlists of the other eight laid-out units | equal to release 1.1, every partition proved | equal, or laid out again | `make eqy_release EQY_TOP=<unit>` |
 | netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset` |
 | netlist decode and encode of `g16_z8_r1` | both match the model, 1,941 cycles, the same 32 lines as the RTL | jobs as in RTL | `make gate_test` |
@@ -221,7 +221,7 @@ pending marks, FIFOs and DMA buffers are flops (design chapter).
 
 Each line is a missed target, a skipped or weakened check, or a weakness.
 
-- Only `nbl_out` has been laid out since the `rst_n` of a unit has a reset-tree budget instead of a false path. The other layouts time no recovery or removal.
+- The layouts of `nbl_app`, `nbl_cnu`, `nbl_code`, `nbl_dma`, `nbl_enc`, `nbl_perm`, `nbl_symllr` and `nbl_vnu` ran with a false path on the `rst_n` of the unit, so they time no recovery or removal.
 - The reset tree of the whole-block timing is built on the unplaced netlist, without wire load, so its delays are lower than those of a placed tree.
 - The timing step of `make synth` with its reset trees has not been run on the two-pipeline or GF(256) block, whose memory in OpenROAD is not known.
 - The GF(256) block has +0.567 ns of slack, 33 ps short of the +0.6 ns it must carry, because three `nbl_vnu` stages lack a register each.
