@@ -50,7 +50,10 @@ codes" of the interface chapter), made on that text and the requirements
 alone before the RTL was written. Where the rule was already in another
 section of the interface chapter, the fix column says so. The tests and runs
 that rows 109 to 129 name are planned and not yet written. The README lists
-which tests fail today.
+which tests fail today. Rows 130 to 134 come from a review of release 1.2
+against the requirements and the interface chapter, with each failing case
+run on the design. Each row's test failed on release 1.2 and passes with its
+fix.
 
 .. list-table::
    :header-rows: 1
@@ -905,3 +908,28 @@ which tests fail today.
      - low
      - The dispatch text and the interface chapter ("Jobs" and "Requests that meet") now state the limit and that interleaving the kinds keeps both engines busy. A cyclic decode does not pass a staged one, because that needs a second staging RAM.
      - ``ml_mixed`` (orders Q, Q, C and Q, C, Q).
+   * - 130
+     - GF(64), Z = 8, a 2 x 5 table whose second block row holds only its diagonal entry, commits with OK. Its DECODE fires "CNU lanes 11111111 have no state for phase 2", and without assertions the output is wrong. A first row of degree 1 does the same, and a 1 x 2 table of one entry hangs its decode and every job behind it.
+     - high
+     - A phase-2 group start also waits while an earlier one is still on its way to the VNU input, because the check nodes show that group's state until it is handed over there. The check-node count holds the rows that no phase-2 group start has claimed, and an assertion checks that a claim always finds a row.
+     - ``degree_one_rows`` at PIPES 1 and 2, the ``nm8_deg1_*`` cases of ``make test_core`` and the ``deg1_*`` cases of ``make test_core_long``.
+   * - 131
+     - A combining DECODE on a GF(64) slot fails on its first HARQ write-back burst (or late in its LLR or HARQ read), and a DECODE on a GF(32) slot follows. The walk of the rate matcher stays set after the abort and fires "walk out of range" in the next job's first SETUP cycle.
+     - medium
+     - The rate matcher ends its walk in the cycle of the error. Assertions check that a walk runs only in a running job and that no write-back beat is left at the end of a job.
+     - ``axi_err_stage_next`` (twelve rounds), and the error runs of joined cases in ``make test_stage``.
+   * - 132
+     - With fetching disabled, an ENCODE on slot 0 and ``CONFIG.JOBS`` DECODEs on slot 1 wait in the ring, and a table is committed into slot 0. The ENCODE completes before the fetch point, and the commit reads OK, where the job was queued at the commit.
+     - high
+     - The commit remembers every job on its slot that is in the job table at the commit or enters it before the fetch point, and refuses with SLOT_IN_USE on any of them.
+     - ``commit_after_leave`` at PIPES 1 and 2, and ``test_commit_completed_jobs`` in ``make test_host``.
+   * - 133
+     - Every unit layout took ``rst_n`` as a false path, where it is the synchronized reset, and ``make synth`` turned recovery and removal off, so no run timed the release of the reset.
+     - medium
+     - The false path stays only on ``rst_n`` of ``nbl_top``. A unit's ``rst_n`` has a reset-tree budget of 50 to 800 ps, and ``make synth`` builds the reset trees and reports recovery, removal and the arrival at every unit port.
+     - ``make synth`` and ``make pnr`` of ``nbl_ctrl``, ``nbl_ratemat``, ``nbl_host`` and ``nbl_out``.
+   * - 134
+     - ``make accuracy`` returned 0 whatever the gap, so a run that missed the 0.3 dB target or did not bracket FER 1e-2 passed.
+     - low
+     - The command exits with 1 on a judged gap above the target, an unbracketed judged crossing, or no judged pair.
+     - ``test_accuracy_command_fails_on_a_miss`` and ``test_frames_and_accuracy_commands`` in ``make test_model``.
