@@ -52,8 +52,8 @@ section of the interface chapter, the fix column says so. The tests and runs
 that rows 109 to 129 name are planned and not yet written. The README lists
 which tests fail today. Rows 130 to 134 come from a review of release 1.2
 against the requirements and the interface chapter, with each failing case
-run on the design. Each row's test failed on release 1.2 and passes with its
-fix.
+run on the design. The tests of rows 130 to 132 and 134 failed on release 1.2
+and pass with the fixes.
 
 .. list-table::
    :header-rows: 1
