@@ -224,6 +224,12 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The layouts of `nbl_app`, `nbl_cnu`, `nbl_code`, `nbl_dma`, `nbl_enc`, `nbl_perm`, `nbl_symllr` and `nbl_vnu` ran with a false path on the `rst_n` of the unit, so they time no recovery or removal.
 - The reset tree of the whole-block timing is built on the unplaced netlist, without wire load, so its delays are lower than those of a placed tree.
 - The timing step of `make synth` with its reset trees has not been run on the two-pipeline or GF(256) block, whose memory in OpenROAD is not known.
+- The flow's repair closes removal but not always recovery: a recovery violation of -122.5 ps made by hand on `nbl_out` was repaired to -16.1 ps only.
+- Block rows of degree 1 are tested at GF(64) on the default, LANES 2 and two-pipeline builds, not on the GF(256) build.
+- The release of a claimed check-node row before its handover relies on DELAY plus the handover being shorter than 2 + P1 cycles, which only a simulation assertion checks.
+- `axi_err_stage_next` caught the stale staging walk at 46 of 48 seeds, so a fault of that kind can pass one seed.
+- The 1 x 2 code of one entry runs on one slot in the core test, because its walk is too short for the test's check that a slot's derivation meets the walk.
+- Three orders of a commit are reasoned about but not tested: a job whose record is written in the commit cycle, a job that enters the table in that cycle, and a reset while a commit waits.
 - The GF(256) block has +0.567 ns of slack, 33 ps short of the +0.6 ns it must carry, because three `nbl_vnu` stages lack a register each.
 - The full `nbl_app` array at GF_PMAX 8 has no layout, because its detailed routing outgrew the machine. It is laid out at LANES 2.
 - `nbl_vnu`, `nbl_cnu` and `nbl_perm` are not laid out at GF_PMAX 8, because they are past what a 24 GB machine routes.
