@@ -160,11 +160,11 @@ Build with two decode pipelines (`CFG.PIPES = 2`), default code:
 | figure | result | target | measured by |
 |---|---|---|---|
 | cycles per codeword | 15,251.5 in steady state, model 15,185 | at most 16,000, within 2% of the model | `throughput2` in `make test_top2` |
-| whole block at 400 MHz, slow corner | 1,665,746 cells, 208,688 um2, 164,733 flop bits, 23 RAM macros, slack +0.730 ns, longest stage 1.560 ns of logic (`nbl_vnu`) | slack 0 or more | `make synth SYN_PIPES=2` |
-| area by unit inside the block | `nbl_vnu` 90,097 um2 (16 lanes), `nbl_cnu` 58,519 (16 lanes), `nbl_perm` 19,093 (2), `nbl_host` 12,639, glue 8,869, `nbl_dma` 6,250, `nbl_ctrl` 5,522 (2), `nbl_code` 4,847 (2), `nbl_symllr` 1,269, `nbl_enc` 807, `nbl_ratemat` 447, `nbl_out` 240, `nbl_app` 91 (2) | least area | `make synth SYN_PIPES=2` |
+| whole block at 400 MHz, slow corner | 1,665,746 cells, 208,688 um2, 164,733 flop bits, 23 RAM macros, slack +0.730 ns, longest stage 1.560 ns of logic (`nbl_vnu`), on release 1.2 RTL | slack 0 or more | `make synth SYN_PIPES=2` |
+| area by unit inside the block | `nbl_vnu` 90,097 um2 (16 lanes), `nbl_cnu` 58,519 (16 lanes), `nbl_perm` 19,093 (2), `nbl_host` 12,639, glue 8,869, `nbl_dma` 6,250, `nbl_ctrl` 5,522 (2), `nbl_code` 4,847 (2), `nbl_symllr` 1,269, `nbl_enc` 807, `nbl_ratemat` 447, `nbl_out` 240, `nbl_app` 91 (2), on release 1.2 RTL | least area | `make synth SYN_PIPES=2` |
 | SRAM | 694,752 bits in 23 RAM wrappers | the 380,000 bits apply to the one-pipeline build | `make synth SYN_PIPES=2` (`ram_lib` line) |
 | top-level tests | 38 of 38 pass | every test passes | `make test_top2` |
-| line and branch coverage of the 38 runs | 97.7% and 96.1% | 90% | `make coverage_top2` |
+| line and branch coverage of the 38 runs of release 1.2 | 97.7% and 96.1%, on release 1.2 RTL | 90% | `make coverage_top2` |
 | job table | 8 jobs, at least PIPES + 3 | | `make test_host` |
 | host proofs with two cores | `order2`, `progress2` and `progress2slow` pass (k-induction at depths 3, 32 and 47) | | `make formal_host` |
 | layouts of `nbl_host` (two slots of 32 entries) and `nbl_out` | both pass, worst setup +865.3 ps, worst hold +17.7 ps, on earlier RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_PIPES=2` |
@@ -181,12 +181,12 @@ GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 | APP init, staging of 12,096 bit LLRs, encode | 2 symbols per cycle (1,512 in 773 to 775 cycles), 12,108 to 12,112 cycles, 8,615 to 8,619 cycles | at least LANES/4 per cycle | `make test_stage` |
 | top-level tests | 13 of 13 pass | every test passes | `make test_top256` |
 | line and branch coverage of the 7 CI runs | 97.9% and 96.9% | 90% | `make coverage` |
-| whole block at 400 MHz, slow corner | 3,253,569 cells, 406,155 um2, 301,363 flop bits, 12 RAM macros, slack +0.567 ns (`nbl_vnu`) | slack 0 or more, and +0.6 ns while its lanes are not laid out | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
-| whole block at LANES 2 | 957,064 cells, 120,160 um2, 95,704 flop bits, slack +0.557 ns | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
+| whole block at 400 MHz, slow corner | 3,253,569 cells, 406,155 um2, 301,363 flop bits, 12 RAM macros, slack +0.567 ns (`nbl_vnu`), on release 1.2 RTL | slack 0 or more, and +0.6 ns while its lanes are not laid out | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
+| whole block at LANES 2 | 957,064 cells, 120,160 um2, 95,704 flop bits, slack +0.557 ns, on release 1.2 RTL | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
 | one `nbl_vnu` lane | 259,034 cells, 31,914 um2, 18,674 flop bits, slack +0.619 ns | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | layouts of the changed units | `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr`, `nbl_ctrl`, `nbl_host` and `nbl_app` pass, worst setup +519.0 ps, worst hold +11.2 ps | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` |
-| LANES 2 netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
-| LANES 2 netlist decode and encode of `g256_z8_r1` | both match the model, 4,725 cycles, the same 43 lines as the RTL | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| LANES 2 netlist from X | every valid, ready and `irq` output known after reset, on release 1.2 RTL | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| LANES 2 netlist decode and encode of `g256_z8_r1` | both match the model, 4,725 cycles, the same 43 lines as the RTL, on release 1.2 RTL | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | SRAM | 788,312 bits in 12 RAM wrappers | the 380,000 bits apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (`ram_lib` line) |
 | Eb/N0 gap to floating point at FER 1e-2 | 0.060 dB on `g256_r56`, 0.053 dB on `g128_r56` | at most 0.3 dB | `make accuracy ACC_CODE=g256_r56`, `make accuracy ACC_CODE=g128_r56` |
 | the same, `g256_r56` with one punctured block column | 0.338 dB | at most 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_OPTIONS="--punct 1"` |
