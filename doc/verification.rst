@@ -1539,23 +1539,22 @@ as executed, so each figure is kept to the RTL that its own runs measure.
    * - build and runs
      - lines
      - branches
-   * - default build, the runs of ``make test_top`` other than
-       ``degree_one_rows``
-     - 97.6% (3,464 of 3,549)
-     - 96.1% (1,315 of 1,369)
+   * - default build, the 31 runs of ``make test_top``
+     - 97.6% (3,480 of 3,565)
+     - 96.1% (1,321 of 1,375)
    * - two pipelines, the runs of ``make coverage_top2`` other than
        ``degree_one_rows`` and ``commit_after_leave``
      - 97.7% (3,487 of 3,570)
      - 96.1% (1,323 of 1,376)
    * - GF(256) build, the 7 runs of ``make test_top256_ci``
-     - 97.9% (3,461 of 3,537)
-     - 96.9% (1,329 of 1,371)
+     - 97.8% (3,520 of 3,600)
+     - 96.9% (1,349 of 1,392)
 
-The figures were measured by ``make coverage`` at seed 3 with the cover
-properties of the GF(256) build in the RTL. The default and two-pipeline
-figures were taken before the register stage of the output reads joined
-``nbl_ctrl_out``, and the GF(256) figures after it. The two-pipeline row
-comes from ``make coverage_top2`` on the RTL of d4f859d, which took 5,750 s
+The default and GF(256) figures were measured by ``make coverage`` at seed 3
+in a ``.ci/run`` on the present RTL (969230e). The two-pipeline figures were
+taken before the register stage of the output reads joined ``nbl_ctrl_out``
+and before the present changes of ``nbl_ctrl_issue``, ``nbl_ratemat`` and
+``nbl_host_slots``. The two-pipeline row comes from ``make coverage_top2`` on the RTL of d4f859d, which took 5,750 s
 of CPU on a loaded machine. The GF(256) report takes
 about 1 s, and the three together about 4 s. The counts of the cover properties, which the same files hold, are
 left out of the line and branch figures. The unit testbenches are not merged

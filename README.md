@@ -153,7 +153,7 @@ Default build (LANES = 8, NM = 16, GF_PMAX = 6):
 | SRAM | 374,592 bits in 12 RAM wrappers | at most 380,000 bits | `make synth` (`ram_lib` line) |
 | Eb/N0 gap to floating point at FER 1e-2 | 0.043 dB, 0.260 dB with one punctured block column, 0.056 dB with 40 shortened symbols | at most 0.3 dB | `make accuracy`, with `ACC_OPTIONS="--punct 1"` or `"--short 40"` |
 | replay of 200 frames at 3.5 dB | all bit-exact with the model, FER 0.68 for both, no undetected error | bit-exact on every frame | `make sim TEST=awgn_decode CODE=g64_r56 EBN0=3.5 FRAMES=200 SEED=7` |
-| line and branch coverage of the 28 runs | 97.6% and 96.1%, on earlier RTL | 90% | `make coverage` |
+| line and branch coverage of the 31 runs | 97.6% and 96.1% | 90% | `make coverage` |
 
 Build with two decode pipelines (`CFG.PIPES = 2`), default code:
 
@@ -180,7 +180,7 @@ GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 | depths P1 and P2, basis latency | 21 and 24 cycles, 60 cycles at GF(256), 49 at GF(128) and 42 at GF(64) | | `make test_core`, `make test_cnu` |
 | APP init, staging of 12,096 bit LLRs, encode | 2 symbols per cycle (1,512 in 773 to 775 cycles), 12,108 to 12,112 cycles, 8,615 to 8,619 cycles | at least LANES/4 per cycle | `make test_stage` |
 | top-level tests | 13 of 13 pass | every test passes | `make test_top256` |
-| line and branch coverage of the 7 CI runs | 97.9% and 96.9% | 90% | `make coverage` |
+| line and branch coverage of the 7 CI runs | 97.8% and 96.9% | 90% | `make coverage` |
 | whole block at 400 MHz, slow corner | 3,253,569 cells, 406,155 um2, 301,363 flop bits, 12 RAM macros, slack +0.567 ns (`nbl_vnu`), on release 1.2 RTL | slack 0 or more, and +0.6 ns while its lanes are not laid out | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | whole block at LANES 2 | 957,064 cells, 120,160 um2, 95,704 flop bits, slack +0.557 ns, on release 1.2 RTL | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
 | one `nbl_vnu` lane | 259,034 cells, 31,914 um2, 18,674 flop bits, slack +0.619 ns | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
