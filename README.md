@@ -163,7 +163,7 @@ Build with two decode pipelines (`CFG.PIPES = 2`), default code:
 | whole block at 400 MHz, slow corner | 1,665,746 cells, 208,688 um2, 164,733 flop bits, 23 RAM macros, slack +0.730 ns, longest stage 1.560 ns of logic (`nbl_vnu`), on release 1.2 RTL | slack 0 or more | `make synth SYN_PIPES=2` |
 | area by unit inside the block | `nbl_vnu` 90,097 um2 (16 lanes), `nbl_cnu` 58,519 (16 lanes), `nbl_perm` 19,093 (2), `nbl_host` 12,639, glue 8,869, `nbl_dma` 6,250, `nbl_ctrl` 5,522 (2), `nbl_code` 4,847 (2), `nbl_symllr` 1,269, `nbl_enc` 807, `nbl_ratemat` 447, `nbl_out` 240, `nbl_app` 91 (2), on release 1.2 RTL | least area | `make synth SYN_PIPES=2` |
 | SRAM | 694,752 bits in 23 RAM wrappers | the 380,000 bits apply to the one-pipeline build | `make synth SYN_PIPES=2` (`ram_lib` line) |
-| top-level tests | 38 of 38 pass | every test passes | `make test_top2` |
+| top-level tests | the 20 of `make test_top2_ci` pass, and the other 20 passed on release 1.2 RTL | every test passes | `make test_top2` |
 | line and branch coverage of the 38 runs of release 1.2 | 97.7% and 96.1%, on release 1.2 RTL | 90% | `make coverage_top2` |
 | job table | 8 jobs, at least PIPES + 3 | | `make test_host` |
 | host proofs with two cores | `order2`, `progress2` and `progress2slow` pass (k-induction at depths 3, 32 and 47) | | `make formal_host` |
@@ -179,7 +179,7 @@ GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 | decode only | 31,354 on `g256_r56`, 30,598 on the default code, 60,125 on `g256_r56` at LANES 4 (earlier RTL) | | `make test_core_long` |
 | depths P1 and P2, basis latency | 21 and 24 cycles, 60 cycles at GF(256), 49 at GF(128) and 42 at GF(64) | | `make test_core`, `make test_cnu` |
 | APP init, staging of 12,096 bit LLRs, encode | 2 symbols per cycle (1,512 in 773 to 775 cycles), 12,108 to 12,112 cycles, 8,615 to 8,619 cycles | at least LANES/4 per cycle | `make test_stage` |
-| top-level tests | 13 of 13 pass | every test passes | `make test_top256` |
+| top-level tests | the 7 of `make test_top256_ci` pass, and the other 6 passed on release 1.2 RTL | every test passes | `make test_top256` |
 | line and branch coverage of the 7 CI runs | 97.8% and 96.9% | 90% | `make coverage` |
 | whole block at 400 MHz, slow corner | 3,253,569 cells, 406,155 um2, 301,363 flop bits, 12 RAM macros, slack +0.567 ns (`nbl_vnu`), on release 1.2 RTL | slack 0 or more, and +0.6 ns while its lanes are not laid out | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | whole block at LANES 2 | 957,064 cells, 120,160 um2, 95,704 flop bits, slack +0.557 ns, on release 1.2 RTL | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
@@ -238,7 +238,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The gate-level checks of the GF(256) build run at LANES 2, because the full netlist outgrows a 24 GB machine in Icarus and Verilator.
 - The two-pipeline and GF(256) builds hold 694,752 and 788,312 bits of SRAM, above the 380,000 bits of the requirements, which apply to the default build.
 - Coverage counts the top-level runs only, at GF(256) the 7 runs of `make test_top256_ci`. Unit tests and the long GF(256) runs are not merged.
-- CI leaves out the tests of `make test_long` to keep its 2-core time. Each passes under its own target.
+- CI leaves out the tests of `make test_long` to keep its 2-core time. Each passed under its own target, and only `make test_core_long` ran again on the present RTL.
 - The 2-core CI time was measured with 9 GB in swap, and not again after two unit builds joined `make test`.
 - The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
