@@ -473,7 +473,8 @@ task automatic test_commit_after_leave();
   batch.push_back(sb.prepare_job(sb.job_of(encodes, 0), 0));
   for (int unsigned j = 0; j < depth; j++)
     batch.push_back(sb.prepare_job(sb.job_of(decodes, j % sb.cases[decodes].jobs), 1));
-  note($sformatf("one ENCODE on slot 0 and %0d DECODEs on slot 1 queued with CTRL.ENABLE at 0", depth));
+  note($sformatf(
+       "one ENCODE on slot 0 and %0d DECODEs on slot 1 queued with CTRL.ENABLE at 0", depth));
   foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
 
   // Commit another code into slot 0 while its ENCODE waits unfetched
@@ -494,7 +495,8 @@ task automatic test_commit_after_leave();
   note($sformatf("LOAD_STATUS %h after %0d BUSY reads", load_status, load_busy_reads));
   check(load_status == 32'h0000_0013, $sformatf(
         "commit refused with BAD_CODE, SLOT_IN_USE, slot 0 (LOAD_STATUS %h, expected 00000013)",
-        load_status));
+        load_status
+        ));
   reg_read(REG_SLOT_GEOM, value);
   check(value == geom_before, $sformatf("slot 0 keeps its code (%h, was %h)", value, geom_before));
   nbl_drain();
@@ -503,8 +505,11 @@ task automatic test_commit_after_leave();
   last_descriptor = SQ_ADDR + 32'(32 * depth);
   last_fetch = mem.store.last_read_done(last_descriptor, last_descriptor + 31);
   encode_done = sb.finished[sb.finished.size()-batch.size()].done_cycle;
-  note($sformatf("ENCODE record written in cycle %0d, last descriptor fetched in cycle %0d", encode_done,
-                 last_fetch));
+  note($sformatf(
+       "ENCODE record written in cycle %0d, last descriptor fetched in cycle %0d",
+       encode_done,
+       last_fetch
+       ));
   check(encode_done > 0 && last_fetch > encode_done,
         "the last DECODE entered the job table after the ENCODE retired");
 
@@ -568,7 +573,9 @@ function automatic bit fault_answered(logic [31:0] addr, bit on_write);
       return 1'b1;
     if (on_write && entry.kind == nbl_bfm_pkg::EVENT_AW && entry.resp == RESP_SLVERR &&
         entry.low <= addr && addr <= entry.high &&
-        errors_sent(nbl_bfm_pkg::EVENT_B_ERROR, RESP_SLVERR, entry.low, entry.low + 15) > 0)
+        errors_sent(
+            nbl_bfm_pkg::EVENT_B_ERROR, RESP_SLVERR, entry.low, entry.low + 15
+        ) > 0)
       return 1'b1;
   end
   return 1'b0;
@@ -614,17 +621,27 @@ task automatic test_axi_err_stage_next();
       // Give the combining attempt the write-back of the first attempt as its HARQ buffer
       failed = sb.prepare_job(sb.job_of(attempts, 1), 0, 1'b1);
       for (int unsigned i = 0; i < failed.harq_bytes; i++)
-        mem.store.write_byte(failed.harq_addr + i, sb.harq_out_pool[sb.job_harq_out_at[first_attempt]+i]);
+      mem.store.write_byte(failed.harq_addr + i,
+                           sb.harq_out_pool[sb.job_harq_out_at[first_attempt]+i]);
       failed.status = AXI_ERR;
       next = sb.prepare_job(sb.job_of(decodes, round % sb.cases[decodes].jobs), 1);
 
       // Plant SLVERR on the beat, then queue both jobs behind one doorbell
       fault_at = (kind == 0 ? failed.in_addr : failed.harq_addr) + 32'(16 * beat);
       mem.store.add_fault(fault_at, fault_at, RESP_SLVERR, on_write);
-      note($sformatf("round %0d: SLVERR on beat %0d of the %s of a combining DECODE on slot 0", round, beat,
-                     kinds[kind]));
-      note($sformatf("round %0d: LLR at %h, HARQ at %h, then a DECODE on slot 1 with LLRs at %h", round,
-                     failed.in_addr, failed.harq_addr, next.in_addr));
+      note($sformatf(
+           "round %0d: SLVERR on beat %0d of the %s of a combining DECODE on slot 0",
+           round,
+           beat,
+           kinds[kind]
+           ));
+      note($sformatf(
+           "round %0d: LLR at %h, HARQ at %h, then a DECODE on slot 1 with LLRs at %h",
+           round,
+           failed.in_addr,
+           failed.harq_addr,
+           next.in_addr
+           ));
       launch(failed, 1'b0);
       launch(next);
       nbl_drain();
@@ -634,8 +651,14 @@ task automatic test_axi_err_stage_next();
       check(fault_answered(fault_at, on_write), $sformatf(
             "round %0d: SLVERR on beat %0d of the %s was answered", round, beat, kinds[kind]));
       error_cycle = first_error_taken(failed, 0);
-      note($sformatf("round %0d: error taken in cycle %0d, next LLR read from cycle %0d", round, error_cycle,
-                     mem.store.first_read(next.in_addr, next.in_addr + next.in_bytes - 1)));
+      note($sformatf(
+           "round %0d: error taken in cycle %0d, next LLR read from cycle %0d",
+           round,
+           error_cycle,
+           mem.store.first_read(
+               next.in_addr, next.in_addr + next.in_bytes - 1
+           )
+           ));
       round++;
     end
   end
