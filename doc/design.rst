@@ -3989,8 +3989,9 @@ With two decode pipelines ``nbl_host`` gains a third read port and a job
 table of 8, and two slots of 48 entries measure 44,141 cells. Its layout
 build at ``PNR_PIPES=2`` therefore holds two slots of 32 entries (35,873
 cells in ``make pnr_synth``), which ``make test_host`` runs as
-8-16-6-2-32-2. Both builds of ``nbl_host`` were laid out on the RTL with the
-second pipeline as a build option:
+8-16-6-2-32-2. The one-pipeline build was laid out on 359c35f and the
+two-pipeline build on 969230e, both with the reset budget and on the present
+RTL of ``nbl_host``:
 
 .. list-table::
    :header-rows: 1
@@ -4000,19 +4001,19 @@ second pipeline as a build option:
      - WC setup / hold (ps)
      - BC setup / hold (ps)
    * - ``PNR_SLOTS=2 PNR_SLOT_ENTRIES=48``
-     - 37,220
-     - +994.5 / +37.1
-     - +1,306.3 / +18.2
+     - 37,277
+     - +1,019.1 / +27.7
+     - +1,302.4 / +18.6
    * - ``PNR_SLOTS=2 PNR_SLOT_ENTRIES=32 PNR_PIPES=2``
-     - 39,569
-     - +865.3 / +27.5
-     - +1,281.8 / +18.0
+     - 39,639
+     - +872.0 / +24.1
+     - +1,280.6 / +18.0
 
-Both have no DRC violation and no unrouted net. Detailed routing of the
-larger build peaks at 11.15 GB. Both runs were made on 2097f67, whose RTL is
-that of 5fa41d6. The first run of the one-pipeline build ended in detailed
-routing when the machine ran out of memory beside a gate-level build, and the
-run of the table resumed from global routing (peak 10.61 GB).
+Both have no DRC violation and no unrouted net. The two-pipeline build has
+recovery slack +932.4 / +1,231.3 ps and removal slack +113.3 / +76.2 ps at
+WC / BC, and took 94.5 minutes with a peak of 11.19 GB on three threads. On
+2097f67, before the second pipeline changed ``nbl_host``, the two builds had
+37,220 and 39,569 cells and setup +994.5 and +865.3 ps at WC.
 
 ``nbl_out`` passes at both builds at full size. ``make pnr PNR_TOP=nbl_out
 PNR_PIPES=2`` on c079144 gave 2,163 cells, setup +1,272.0 / +1,356.6 ps and

@@ -167,7 +167,7 @@ Build with two decode pipelines (`CFG.PIPES = 2`), default code:
 | line and branch coverage of the 38 runs of release 1.2 | 97.7% and 96.1%, on release 1.2 RTL | 90% | `make coverage_top2` |
 | job table | 8 jobs, at least PIPES + 3 | | `make test_host` |
 | host proofs with two cores | `order2`, `progress2` and `progress2slow` pass (k-induction at depths 3, 32 and 47) | | `make formal_host` |
-| layouts of `nbl_host` (two slots of 32 entries) and `nbl_out` | both pass, worst setup +865.3 ps, worst hold +17.7 ps, on earlier RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_PIPES=2` |
+| layouts of `nbl_host` (two slots of 32 entries) and `nbl_out` | both pass, worst setup +872.0 ps, worst hold +17.7 ps; `nbl_host` on the present RTL with recovery +932.4 ps and removal +76.2 ps, `nbl_out` on earlier RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_PIPES=2` |
 | netlist from X | every valid, ready and `irq` output known after reset, on earlier RTL | control outputs known | `make gate_reset GATE_PIPES=2` |
 | netlist decode and encode of `g16_z8_r1` | both match the model, 1,936 cycles, the same 32 lines as the RTL, on earlier RTL | jobs as in RTL | `make gate_test GATE_PIPES=2` |
 
@@ -243,7 +243,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
 - The mapping of unchanged units varies between whole-block runs by up to 0.6% of their area, so the longest stage of the default block moved from 1.629 to 1.584 ns of logic (`nbl_perm`) with no change to its RTL, around the budget of about 1.6 ns.
-- The two-pipeline layouts and gate-level checks ran on RTL before the GF(256) work, and its `nbl_host` netlist has changed since, because only the default build was measured again.
+- The two-pipeline layout of `nbl_out` and the two-pipeline gate-level checks ran on RTL before the GF(256) work, because only the default build and `nbl_host` were measured again.
 - The host proof at PIPES = 2 uses a job table of 4, not 8, because a proof at 8 did not close in 20 minutes.
 - `progress2slow` proves its bound of 47 cycles for one hold time of 10 cycles only, and its counterexample at 46 was not replayed from reset.
 - The free run 2-8-0 of `make test_host_fv` fails at seed 2 for want of a marked overtake. CI runs seed 1.
