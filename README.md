@@ -225,6 +225,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The reset tree of the whole-block timing is built on the unplaced netlist, without wire load, so its delays are lower than those of a placed tree.
 - The timing step of `make synth` with its reset trees has not been run on the two-pipeline or GF(256) block, whose memory in OpenROAD is not known.
 - The syntheses and gate-level checks of the two-pipeline and GF(256) blocks ran on release 1.2 RTL, before the changes to `nbl_ctrl_issue`, `nbl_ratemat` and `nbl_host_slots`, because only the default block was measured again.
+- The GF(256) layout of `nbl_host` ran on release 1.2 RTL, before the change to `nbl_host_slots`, and with a false path on its `rst_n`, because it was not run again.
 - The flow's repair closes removal but not always recovery: a recovery violation of -122.5 ps made by hand on `nbl_out` was repaired to -16.1 ps only.
 - Block rows of degree 1 are tested at GF(64) on the default, LANES 2 and two-pipeline builds, not on the GF(256) build.
 - The release of a claimed check-node row before its handover relies on DELAY plus the handover being shorter than 2 + P1 cycles, which only a simulation assertion checks.
@@ -242,7 +243,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The 2-core CI time was measured with 9 GB in swap, and not again after two unit builds joined `make test`.
 - The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
-- The mapping of unchanged units varies between whole-block runs by up to 0.6% of their area, so the longest stage of the default block moved from 1.629 to 1.584 ns of logic (`nbl_perm`) with no change to its RTL, around the budget of about 1.6 ns.
+- The mapping of unchanged units varies between whole-block runs by about 0.6% of their area, so the longest stage of the default block moved from 1.629 to 1.584 ns of logic (`nbl_perm`) with no change to its RTL, around the budget of about 1.6 ns.
 - The two-pipeline layout of `nbl_out` and the two-pipeline gate-level checks ran on RTL before the GF(256) work, because only the default build and `nbl_host` were measured again.
 - The host proof at PIPES = 2 uses a job table of 4, not 8, because a proof at 8 did not close in 20 minutes.
 - `progress2slow` proves its bound of 47 cycles for one hold time of 10 cycles only, and its counterexample at 46 was not replayed from reset.
