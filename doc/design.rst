@@ -3617,22 +3617,23 @@ load average stayed between 8 and 24, so runtimes are long.
      - stopped in detailed routing for memory
    * - ``nbl_ctrl``
      - LANES 8, NM 24, GF_PMAX 8
-     - 9a34574
+     - 969230e
      - 3
-     - 29,685 + 0
-     - 3,534.5
+     - 29,671 + 0
+     - 3,538.5
      - 41.6 %
-     - +773.3 / +1,214.1
+     - +782.0 / +1,240.9
      - 0 / 0
-     - +24.2 / +17.6
+     - +25.0 / +18.2
      - 0
      - 0
-     - 47.0 min
-     - 8.75 GB
+     - 83.9 min
+     - 9.11 GB
      - passed
 
 The runs of ``nbl_ctrl``, ``nbl_ratemat``, ``nbl_host`` and ``nbl_out``
-of the default build were made with the reset budget of section "Reset
+of the default build, and of ``nbl_ctrl`` at GF_PMAX 8, were made with the
+reset budget of section "Reset
 timing", so they also time the recovery and removal of every reset flop.
 Each was made on the present RTL of its unit. ``nbl_out`` ran on a640be2
 (``make pnr PNR_TOP=nbl_out PNR_THREADS=2``) and passes with 2,138 cells,
@@ -3661,6 +3662,9 @@ removal.
    * - ``nbl_out``
      - +1,410.4 / +1,496.9
      - +24.5 / +28.0
+   * - ``nbl_ctrl`` at GF_PMAX 8
+     - +1,018.8 / +1,296.0
+     - +40.7 / +39.2
 
 ``nbl_vnu`` (one lane) was laid out again on 08069df at the same reduced
 build, because its netlist differs from release 1.1 (section "Units

@@ -184,7 +184,7 @@ GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 | whole block at 400 MHz, slow corner | 3,253,569 cells, 406,155 um2, 301,363 flop bits, 12 RAM macros, slack +0.567 ns (`nbl_vnu`), on release 1.2 RTL | slack 0 or more, and +0.6 ns while its lanes are not laid out | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | whole block at LANES 2 | 957,064 cells, 120,160 um2, 95,704 flop bits, slack +0.557 ns, on release 1.2 RTL | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
 | one `nbl_vnu` lane | 259,034 cells, 31,914 um2, 18,674 flop bits, slack +0.619 ns | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
-| layouts of the changed units | `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr`, `nbl_ctrl`, `nbl_host` and `nbl_app` pass, worst setup +519.0 ps, worst hold +11.2 ps | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` |
+| layouts of the changed units | `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr`, `nbl_ctrl`, `nbl_host` and `nbl_app` pass, worst setup +519.0 ps, worst hold +11.2 ps; `nbl_ctrl` on the present RTL with recovery +1,018.8 ps and removal +39.2 ps, the others on release 1.2 RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` |
 | LANES 2 netlist from X | every valid, ready and `irq` output known after reset, on release 1.2 RTL | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | LANES 2 netlist decode and encode of `g256_z8_r1` | both match the model, 4,725 cycles, the same 43 lines as the RTL, on release 1.2 RTL | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | SRAM | 788,312 bits in 12 RAM wrappers | the 380,000 bits apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (`ram_lib` line) |
@@ -221,7 +221,7 @@ pending marks, FIFOs and DMA buffers are flops (design chapter).
 
 Each line is a missed target, a skipped or weakened check, or a weakness.
 
-- The layouts of `nbl_app`, `nbl_cnu`, `nbl_code`, `nbl_dma`, `nbl_enc`, `nbl_perm`, `nbl_symllr` and `nbl_vnu` ran with a false path on the `rst_n` of the unit, so they time no recovery or removal.
+- The layouts of `nbl_app`, `nbl_cnu`, `nbl_code`, `nbl_dma`, `nbl_enc`, `nbl_perm`, `nbl_symllr` and `nbl_vnu`, those of the GF(256) build but `nbl_ctrl`, and that of `nbl_out` at PIPES = 2 ran with a false path on the `rst_n` of the unit, so they time no recovery or removal.
 - The reset tree of the whole-block timing is built on the unplaced netlist, without wire load, so its delays are lower than those of a placed tree.
 - The timing step of `make synth` with its reset trees has not been run on the two-pipeline or GF(256) block, whose memory in OpenROAD is not known.
 - The syntheses and gate-level checks of the two-pipeline and GF(256) blocks ran on release 1.2 RTL, before the changes to `nbl_ctrl_issue`, `nbl_ratemat` and `nbl_host_slots`, because only the default block was measured again.
