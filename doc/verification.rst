@@ -2678,6 +2678,14 @@ The CI times of the README were measured by ``.ci/run`` on a clean clone.
      - commit
      - wall time and conditions
    * - 2 (``taskset -c 0,1``)
+     - 71cef1a
+     - 7,809 s with an empty HOME and no other job running. The test step
+       took 6,496 s (the builds of the three top-level suites 1,794 s,
+       1,941 s and 1,389 s), coverage 2 s and the mutant step 1,311 s (48
+       rows killed and 11 proved), with formal, lint and elab alongside.
+       Every step passed. A run of the same tree beside two layouts took
+       7,659 s with a test step of 6,510 s
+   * - 2 (``taskset -c 0,1``)
      - 97f21df
      - 4,649 s with an empty HOME and no other job running. The test step
        took 3,969 s (the builds of the three top-level suites 1,371 s,
@@ -2692,9 +2700,13 @@ The CI times of the README were measured by ``.ci/run`` on a clean clone.
      - 1,289 s, the total that the project's CI recorded for that commit on
        an 8-core machine, without step times
 
-The 2-core time was not measured again after ``make test_host`` gained the
-build 8-24-8-2-48 (30 s of CPU with its build) and ``make test_app`` the
-build 2-24-8 (32 s).
+Between the two 2-core runs ``make test_host`` gained the build
+8-24-8-2-48 (30 s of CPU with its build), ``make test_app`` the build 2-24-8
+(32 s), the model the majority-logic tests and cases, and the suites the
+tests of block rows of degree 1, of a commit whose job leaves before the
+fetch point and of a staging job that fails before the next. Together they
+do not explain the 2,527 s that the test step gained, and the cause has not
+been found. The 2-core time is over the 90 minutes that CI must stay under.
 
 Tests outside CI
 ~~~~~~~~~~~~~~~~
