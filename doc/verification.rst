@@ -1008,8 +1008,9 @@ and over all runs.
        it is 0
      - ``read_limit``
    * - ``zero_strobe_beats``
-     - a write beat with WSTRB clear
-     - ``axi_err_wstrb``, ``axi_err_aw``
+     - a write beat with WSTRB clear. ``axi_err_aw`` prints its count and
+       writes none at the seed of the suites
+     - ``axi_err_wstrb``
    * - ``interleaved_read_beats``
      - a read beat of one ID inside a burst of another
      - every test with stalls

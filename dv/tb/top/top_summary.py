@@ -10,7 +10,7 @@ import sys
 EXPECTED_COVER = {
     "multiple_reads_open": ["back_to_back", "harq"],
     "reads_at_limit": ["read_limit"],
-    "zero_strobe_beats": ["axi_err_wstrb", "axi_err_aw"],
+    "zero_strobe_beats": ["axi_err_wstrb"],
     "interleaved_read_beats": ["awgn_decode", "harq", "small_codes"],
     "read_slverr": ["axi_err_llr", "axi_err_aw"],
     "read_decerr": ["axi_err_llr"],
@@ -63,7 +63,7 @@ EXPECTED_COVER_PIPES2 = {
     "rank_below_p": ["small_codes"],
     "decode_read_after_init": ["init_lengths", "short_after_long"],
     "phase1_held_by_check_nodes": ["small_codes", "init_lengths", "short_after_long"],
-    "zero_strobe_beats": ["axi_err_wstrb", "axi_err_aw"],
+    "zero_strobe_beats": ["axi_err_wstrb"],
     "read_slverr": ["axi_err_llr", "axi_err_aw"],
     "read_decerr": ["axi_err_llr"],
     "write_slverr": ["axi_err_out", "axi_err_aw"],
