@@ -2697,9 +2697,25 @@ The CI times of the README were measured by ``.ci/run`` on a clean clone.
        9 GB to swap during the first 16 minutes, until the layout was ended,
        so a machine with free memory would be no slower
    * - 8
+     - e033256
+     - 2,940 s, the total that the project's CI recorded for that commit on
+       the 8-core machine of its runs, without step times
+   * - 8
      - 984255e (the tests of 97f21df)
      - 1,289 s, the total that the project's CI recorded for that commit on
        an 8-core machine, without step times
+
+   * - 2 (``taskset``), each step alone
+     - e033256
+     - Each step of CI timed alone under ``/usr/bin/time`` on 2 cores of its
+       own, on a machine whose other cores ran syntheses, gate-level runs and
+       a layout. ``make test``: 6,256 s of wall time, 10,716 s of CPU (4.5 GB
+       at most). ``make formal``: 716 s, 1,394 s of CPU. ``make lint``:
+       323 s, 639 s of CPU. ``make elab``: 603 s, 670 s of CPU. ``make
+       mutants`` on a tree without the test step's objects in ccache:
+       1,903 s, 3,552 s of CPU, above its share in CI, whose mutant step takes
+       the test step's objects from ccache (1,311 s of wall time in the run of
+       71cef1a)
 
 Between the two 2-core runs ``make test_host`` gained the build
 8-24-8-2-48 (30 s of CPU with its build), ``make test_app`` the build 2-24-8
@@ -2708,6 +2724,22 @@ tests of block rows of degree 1, of a commit whose job leaves before the
 fetch point and of a staging job that fails before the next. Together they
 do not explain the 2,527 s that the test step gained, and the cause has not
 been found. The 2-core time is over the 90 minutes that CI must stay under.
+
+The steps timed alone on e033256 show that the 2-core time is set by the CPU
+time of CI as a whole and not by the order of its steps: formal, lint, elab
+and test take 13,419 s of CPU, and with the mutant step's 2,622 s or more
+(1,311 s on 2 cores in the run of 71cef1a) CI needs about 16,000 s of CPU,
+8,000 s or more of wall time on 2 cores. The test step alone took 104
+minutes on 2 cores. Its largest parts are the three top-level builds (the
+release build took 1,179 s of CPU in a run with every recipe timed, of
+which 276 s and 4.5 GB are the one file of the test coroutine, compiled at
+-O0) and the 58 top-level runs (the 31 of the release build took 1,930 s of
+wall time together). The test coroutine is 445,496 lines, 33 MB, because Verilator
+inlines the firmware tasks of the testbench at every call, nested calls
+included: it holds about 4,800 copies of ``check``, 2,500 of ``reg_write``
+and 1,400 of ``reg_read``. Meeting
+90 minutes on 2 cores needs about a third less CPU time; no cut of that size
+has been made, and none of the tests of CI was moved out for it.
 
 Tests outside CI
 ~~~~~~~~~~~~~~~~
