@@ -289,12 +289,16 @@ Synthesis of the two-pipeline build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth SYN_PIPES=2`` synthesizes the whole block with two pipelines.
-On the RTL of 08069df it gives 1,665,746 cells, 208,688 um2 of standard
-cells, 164,733 flop bits and 23 RAM macros holding 694,752 bits, and a worst
-setup slack of +0.730 ns at 400 MHz at the slow corner, in ``nbl_vnu``. The
-longest stages hold 1.560 ns of logic in ``nbl_vnu`` and 1.530 ns in
-``nbl_perm``. The run took 31 minutes for Yosys at 2.9 GB and 46 minutes in
-all. The table gives each unit inside the block, both cores and every lane
+On the RTL of e033256 it gives 1,675,993 cells, 209,517 um2 of standard
+cells, 164,734 flop bits and 23 RAM macros holding 694,752 bits, and a worst
+setup slack of +0.690 ns at 400 MHz at the slow corner, in ``nbl_perm``. The
+longest stages hold 1.595 ns of logic in ``nbl_perm`` and 1.550 ns in
+``nbl_vnu``. With the reset trees built (section "Reset timing") the worst
+recovery slack is +2.113 ns (``nbl_cnu``) and the worst removal slack
++0.121 ns (glue), and the reset reaches the unit ports 0.110 to 0.198 ns
+after the clock, inside the reset budget. The run took 37 minutes for Yosys
+and 24 minutes of OpenROAD timing at 9.4 GB, 63 minutes in all, beside other
+runs. The table gives each unit inside the block, both cores and every lane
 counted.
 
 .. list-table::
@@ -307,53 +311,53 @@ counted.
      - logic (ns)
      - slack (ns)
    * - ``nbl_vnu``, 16 lanes
-     - 730,096
-     - 90,097
+     - 737,216
+     - 90,937
      - 55,440
-     - 1.560
-     - 0.730
+     - 1.550
+     - 0.742
    * - ``nbl_cnu``, 16 lanes
-     - 449,456
-     - 58,519
+     - 454,272
+     - 58,722
      - 56,400
-     - 0.982
-     - 1.302
+     - 0.966
+     - 1.318
    * - ``nbl_perm``, 2
-     - 168,192
-     - 19,093
+     - 166,871
+     - 18,921
      - 10,726
-     - 1.530
-     - 0.749
+     - 1.595
+     - 0.690
    * - ``nbl_host``
-     - 103,351
-     - 12,639
-     - 12,187
-     - 1.092
-     - 1.198
+     - 103,576
+     - 12,674
+     - 12,188
+     - 1.037
+     - 1.253
    * - ``nbl_dma``
      - 47,333
      - 6,250
      - 6,632
-     - 0.901
-     - 1.354
+     - 0.929
+     - 1.330
    * - ``nbl_ctrl``, 2
-     - 43,195
-     - 5,522
+     - 43,527
+     - 5,542
      - 5,158
-     - 0.982
-     - 1.288
+     - 0.966
+     - 1.304
    * - ``nbl_code``, 2
-     - 37,913
-     - 4,847
+     - 37,343
+     - 4,795
      - 4,878
-     - 1.344
-     - 0.946
+     - 1.327
+     - 0.963
    * - ``nbl_symllr``
      - 8,630
      - 1,269
      - 1,238
-     - 1.024
-     - 1.288
+     - 1.027
+     - 1.286
    * - ``nbl_enc``
      - 6,115
      - 807
@@ -361,41 +365,48 @@ counted.
      - 0.892
      - 1.282
    * - ``nbl_ratemat``
-     - 3,421
-     - 447
+     - 3,378
+     - 439
      - 428
      - 0.989
      - 1.277
    * - ``nbl_out``
-     - 1,724
+     - 1,712
      - 240
      - 268
-     - 0.910
-     - 1.374
+     - 0.888
+     - 1.397
    * - ``nbl_app``, 2
      - 770
      - 91
      - 16
-     - 0.715
-     - 1.524
+     - 0.668
+     - 1.583
    * - glue of both ``nbl_core`` and ``nbl_top``
-     - 65,550
-     - 8,869
+     - 65,250
+     - 8,832
      - 10,569
-     - 0.943
-     - 1.220
+     - 0.958
+     - 1.205
    * - ``nbl_top``
-     - 1,665,746
-     - 208,688
-     - 164,733
-     - 1.560
-     - 0.730
+     - 1,675,993
+     - 209,517
+     - 164,734
+     - 1.595
+     - 0.690
 
-On the RTL of 5fa41d6, before the GF(256) work, the same run gave 1,671,556
-cells, 208,808 um2, 164,732 flop bits and +0.637 ns, with 1.660 ns of logic
-in ``nbl_perm``. The run merges the lanes of both cores into one module
-before mapping (``syn/dedup.tcl``). The register stages of the channel
-vectors and the output rows are in the glue of ``nbl_top``.
+On release 1.2 RTL (08069df) the same run gave 1,665,746 cells, 208,688 um2,
+164,733 flop bits and +0.730 ns, with 1.560 ns of logic in ``nbl_vnu`` and
+1.530 ns in ``nbl_perm``; the RTL changes since then touch ``nbl_ctrl``,
+``nbl_ratemat`` and ``nbl_host`` only (``nbl_ctrl_issue``, ``nbl_ratemat``,
+``nbl_host_slots`` and ``nbl_host_regs``), and not ``nbl_perm``, whose
+longer stage is the mapping variance of the known issues. On the RTL of
+5fa41d6, before the GF(256) work, the run gave 1,671,556 cells, 208,808 um2,
+164,732 flop bits and +0.637 ns, with 1.660 ns of logic in ``nbl_perm``.
+
+The run merges the lanes of both cores into one module before mapping
+(``syn/dedup.tcl``). The register stages of the channel vectors and the
+output rows are in the glue of ``nbl_top``.
 
 Changes in the one-pipeline build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -760,6 +771,15 @@ compaction into ``source_gap``. The block therefore falls 33 ps short of
 the +0.6 ns that it must carry while ``nbl_vnu``, ``nbl_cnu`` and
 ``nbl_perm`` at GF_PMAX 8 are not laid out, and a register in each of those
 three stages of the lane has not been built.
+On the RTL of e033256 the LANES 2 block gives 952,841 cells, 119,790 um2,
+95,705 flop bits and +0.565 ns, 1.724 ns of logic from a copy of the high
+digit into ``s2_take``. With its reset trees (section "Reset timing") the
+worst recovery slack is +2.114 ns and the worst removal slack +0.093 ns
+(glue), and the reset reaches the unit ports 0.114 to 0.166 ns after the
+clock. Yosys took 60 minutes and the OpenROAD timing 17 minutes at 5.5 GB,
+beside other runs. The whole GF(256) block was not synthesized again on that
+RTL, whose changes since 09ab99b are in ``nbl_ctrl_issue``, ``nbl_ratemat``,
+``nbl_host_slots`` and ``nbl_host_regs``.
 ``make synth`` of the default build on cf8fda0, with the count stage, gave
 890,912 cells, 112,302 um2, 91,909 flop bits and 374,592 bits of SRAM with
 +0.661 ns of slack, against 893,668 cells and 112,595 um2 on 63bd40c and
@@ -4188,20 +4208,15 @@ same 32 lines. It took 31 minutes in all with three build jobs
 ``nbl_host``.
 
 On the netlist of the build with two pipelines (``make synth SYN_PIPES=2``
-on 0711ccb, whose RTL is that of 5fa41d6), ``make gate_reset GATE_PIPES=2``
-passes with the same result as the one-pipeline netlist, and ``make
-gate_test GATE_PIPES=2`` passes with 12 checks: the decode is done at cycle
-1,584, the encode at cycle 1,610, and the test ends after 1,936 cycles.
-``make gate_rtl GATE_PIPES=2`` prints the same 32 lines. Its first
-comparison failed on the RTL side, whose ``CONFIG`` read a job table of 4,
-because the testbench instantiated ``nbl_top`` without parameters whenever
-``NBL_GATE`` was defined, so the RTL was built with one pipeline. Only the
-netlist build now defines ``NBL_GATE_NETLIST``, which selects that
-instance, and the RTL side takes the configuration of the testbench. The
-netlist run was not repeated after that change, which leaves its instance
-as it was. The hierarchical Verilator build and run took about 29 minutes with one build
-job. A build with two jobs failed when a compile of the second core's block
-found its precompiled header invalid, a race of the parallel build.
+on e033256), ``make gate_reset GATE_PIPES=2`` passes with the same result as
+the one-pipeline netlist, and ``make gate_test GATE_PIPES=2`` passes with 12
+checks: the decode is done at cycle 1,584, the encode at cycle 1,610, and
+the test ends after 1,936 cycles. ``make gate_rtl GATE_PIPES=2`` prints the
+same 32 lines. Only the netlist build defines ``NBL_GATE_NETLIST``, which
+selects the netlist instance, and the RTL side takes the configuration of
+the testbench, so that its ``CONFIG`` reads the job table of two pipelines.
+``make gatesim GATE_PIPES=2 GATE_JOBS=2`` took 73 minutes beside other runs,
+and its largest process held 15.9 GB.
 
 On the GF(256) build, ``make gate_rtl GATE_GF_PMAX=8 GATE_NM=24`` runs test
 ``gate`` with the first decode (job 0) and the first encode (job 6) of case

@@ -927,7 +927,7 @@ and pass with the fixes.
      - Every unit layout took ``rst_n`` as a false path, where it is the synchronized reset, and ``make synth`` turned recovery and removal off, so no run timed the release of the reset.
      - medium
      - The false path stays only on ``rst_n`` of ``nbl_top``. A unit's ``rst_n`` has a reset-tree budget of 50 to 800 ps, and ``make synth`` builds the reset trees and reports recovery, removal and the arrival at every unit port.
-     - ``make synth`` and ``make pnr`` of ``nbl_ctrl``, ``nbl_ratemat``, ``nbl_host`` and ``nbl_out``.
+     - ``make synth`` of the default, two-pipeline and LANES 2 GF(256) blocks, and ``make pnr`` of ``nbl_ctrl``, ``nbl_ratemat``, ``nbl_host`` and ``nbl_out``.
    * - 134
      - ``make accuracy`` returned 0 whatever the gap, so a run that missed the 0.3 dB target or did not bracket FER 1e-2 passed.
      - low

@@ -2967,6 +2967,5 @@ encode at cycle 4,373, 4,725 cycles in all, and the 43 compared lines the
 same as on the RTL, in 44 minutes on 2 cores with one block verilation at a
 time and 6.8 GB in its largest process.
 
-The default build's ``make gate_test`` has not been run with the three build
-steps above, because no netlist of the default build was made after the
-change.
+The netlists of the default and two-pipeline builds pass ``make gate_test``
+with the same three build steps (design chapter, Gate-level simulation).

@@ -160,16 +160,17 @@ Build with two decode pipelines (`CFG.PIPES = 2`), default code:
 | figure | result | target | measured by |
 |---|---|---|---|
 | cycles per codeword | 15,251.5 in steady state, model 15,185 | at most 16,000, within 2% of the model | `throughput2` in `make test_top2` |
-| whole block at 400 MHz, slow corner | 1,665,746 cells, 208,688 um2, 164,733 flop bits, 23 RAM macros, slack +0.730 ns, longest stage 1.560 ns of logic (`nbl_vnu`), on release 1.2 RTL | slack 0 or more | `make synth SYN_PIPES=2` |
-| area by unit inside the block | `nbl_vnu` 90,097 um2 (16 lanes), `nbl_cnu` 58,519 (16 lanes), `nbl_perm` 19,093 (2), `nbl_host` 12,639, glue 8,869, `nbl_dma` 6,250, `nbl_ctrl` 5,522 (2), `nbl_code` 4,847 (2), `nbl_symllr` 1,269, `nbl_enc` 807, `nbl_ratemat` 447, `nbl_out` 240, `nbl_app` 91 (2), on release 1.2 RTL | least area | `make synth SYN_PIPES=2` |
+| whole block at 400 MHz, slow corner | 1,675,993 cells, 209,517 um2, 164,734 flop bits, 23 RAM macros, slack +0.690 ns, longest stage 1.595 ns of logic (`nbl_perm`) | slack 0 or more | `make synth SYN_PIPES=2` |
+| reset release in the whole block, slow corner | recovery slack +2.113 ns (`nbl_cnu`), removal slack +0.121 ns (glue), reset at the unit ports 0.110 to 0.198 ns after the clock | slack 0 or more, ports within the reset budget | `make synth SYN_PIPES=2` |
+| area by unit inside the block | `nbl_vnu` 90,937 um2 (16 lanes), `nbl_cnu` 58,722 (16 lanes), `nbl_perm` 18,921 (2), `nbl_host` 12,674, glue 8,832, `nbl_dma` 6,250, `nbl_ctrl` 5,542 (2), `nbl_code` 4,795 (2), `nbl_symllr` 1,269, `nbl_enc` 807, `nbl_ratemat` 439, `nbl_out` 240, `nbl_app` 91 (2) | least area | `make synth SYN_PIPES=2` |
 | SRAM | 694,752 bits in 23 RAM wrappers | the 380,000 bits apply to the one-pipeline build | `make synth SYN_PIPES=2` (`ram_lib` line) |
-| top-level tests | the 20 of `make test_top2_ci` pass, and the other 20 passed on release 1.2 RTL | every test passes | `make test_top2` |
+| top-level tests | all 40 pass | every test passes | `make test_top2` |
 | line and branch coverage of the 38 runs of release 1.2 | 97.7% and 96.1%, on release 1.2 RTL | 90% | `make coverage_top2` |
 | job table | 8 jobs, at least PIPES + 3 | | `make test_host` |
 | host proofs with two cores | `order2`, `progress2` and `progress2slow` pass (k-induction at depths 3, 32 and 47) | | `make formal_host` |
 | layouts of `nbl_host` (two slots of 32 entries) and `nbl_out` | both pass, worst setup +872.0 ps, worst hold +17.7 ps; `nbl_host` on the present RTL with recovery +932.4 ps and removal +76.2 ps, `nbl_out` on earlier RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_PIPES=2` |
-| netlist from X | every valid, ready and `irq` output known after reset, on earlier RTL | control outputs known | `make gate_reset GATE_PIPES=2` |
-| netlist decode and encode of `g16_z8_r1` | both match the model, 1,936 cycles, the same 32 lines as the RTL, on earlier RTL | jobs as in RTL | `make gate_test GATE_PIPES=2` |
+| netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset GATE_PIPES=2` |
+| netlist decode and encode of `g16_z8_r1` | both match the model, 1,936 cycles, the same 32 lines as the RTL | jobs as in RTL | `make gate_test GATE_PIPES=2` |
 
 GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 
@@ -182,10 +183,10 @@ GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 | top-level tests | the 7 of `make test_top256_ci` pass, and the other 6 passed on release 1.2 RTL | every test passes | `make test_top256` |
 | line and branch coverage of the 7 CI runs | 97.8% and 96.9% | 90% | `make coverage` |
 | whole block at 400 MHz, slow corner | 3,253,569 cells, 406,155 um2, 301,363 flop bits, 12 RAM macros, slack +0.567 ns (`nbl_vnu`), on release 1.2 RTL | slack 0 or more, and +0.6 ns while its lanes are not laid out | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
-| whole block at LANES 2 | 957,064 cells, 120,160 um2, 95,704 flop bits, slack +0.557 ns, on release 1.2 RTL | slack 0 or more | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
+| whole block at LANES 2 | 952,841 cells, 119,790 um2, 95,705 flop bits, slack +0.565 ns (`nbl_vnu`), recovery slack +2.114 ns, removal slack +0.093 ns, reset at the unit ports 0.114 to 0.166 ns | slack 0 or more, ports within the reset budget | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
 | one `nbl_vnu` lane | 259,034 cells, 31,914 um2, 18,674 flop bits, slack +0.619 ns | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | layouts of the changed units | `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr`, `nbl_ctrl`, `nbl_host` and `nbl_app` pass, worst setup +519.0 ps, worst hold +11.2 ps; `nbl_ctrl` on the present RTL with recovery +1,018.8 ps and removal +39.2 ps, the others on release 1.2 RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` |
-| LANES 2 netlist from X | every valid, ready and `irq` output known after reset, on release 1.2 RTL | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| LANES 2 netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | LANES 2 netlist decode and encode of `g256_z8_r1` | both match the model, 4,725 cycles, the same 43 lines as the RTL, on release 1.2 RTL | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | SRAM | 788,312 bits in 12 RAM wrappers | the 380,000 bits apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (`ram_lib` line) |
 | Eb/N0 gap to floating point at FER 1e-2 | 0.060 dB on `g256_r56`, 0.053 dB on `g128_r56` | at most 0.3 dB | `make accuracy ACC_CODE=g256_r56`, `make accuracy ACC_CODE=g128_r56` |
@@ -223,8 +224,8 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 
 - The layouts of `nbl_app`, `nbl_cnu`, `nbl_code`, `nbl_dma`, `nbl_enc`, `nbl_perm`, `nbl_symllr` and `nbl_vnu`, those of the GF(256) build but `nbl_ctrl`, and that of `nbl_out` at PIPES = 2 ran with a false path on the `rst_n` of the unit, so they time no recovery or removal.
 - The reset tree of the whole-block timing is built on the unplaced netlist, without wire load, so its delays are lower than those of a placed tree.
-- The timing step of `make synth` with its reset trees has not been run on the two-pipeline or GF(256) block, whose memory in OpenROAD is not known.
-- The syntheses and gate-level checks of the two-pipeline and GF(256) blocks ran on release 1.2 RTL, before the changes to `nbl_ctrl_issue`, `nbl_ratemat` and `nbl_host_slots`, because only the default block was measured again.
+- The timing step of `make synth` with its reset trees has not been run on the full GF(256) block, whose memory in OpenROAD is not known (9.4 GB at PIPES = 2, 5.5 GB for the GF(256) block at LANES 2).
+- The synthesis of the full GF(256) block ran on release 1.2 RTL, before the changes to `nbl_ctrl_issue`, `nbl_ratemat` and `nbl_host_slots`, because it was not run again; its LANES 2 block was.
 - The GF(256) layout of `nbl_host` ran on release 1.2 RTL, before the change to `nbl_host_slots`, and with a false path on its `rst_n`, because it was not run again.
 - The flow's repair closes removal but not always recovery: a recovery violation of -122.5 ps made by hand on `nbl_out` was repaired to -16.1 ps only.
 - Block rows of degree 1 are tested at GF(64) on the default, LANES 2 and two-pipeline builds, not on the GF(256) build.
@@ -244,7 +245,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
 - The mapping of unchanged units varies between whole-block runs by about 0.6% of their area, so the longest stage of the default block moved from 1.629 to 1.584 ns of logic (`nbl_perm`) with no change to its RTL, around the budget of about 1.6 ns.
-- The two-pipeline layout of `nbl_out` and the two-pipeline gate-level checks ran on RTL before the GF(256) work, because only the default build and `nbl_host` were measured again.
+- The two-pipeline layout of `nbl_out` ran on RTL before the GF(256) work, because only the default build and `nbl_host` were laid out again.
 - The host proof at PIPES = 2 uses a job table of 4, not 8, because a proof at 8 did not close in 20 minutes.
 - `progress2slow` proves its bound of 47 cycles for one hold time of 10 cycles only, and its counterexample at 46 was not replayed from reset.
 - The free run 2-8-0 of `make test_host_fv` fails at seed 2 for want of a marked overtake. CI runs seed 1.
