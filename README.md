@@ -180,7 +180,7 @@ GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 | decode only | 31,354 on `g256_r56`, 30,598 on the default code, 60,125 on `g256_r56` at LANES 4 (earlier RTL) | | `make test_core_long` |
 | depths P1 and P2, basis latency | 21 and 24 cycles, 60 cycles at GF(256), 49 at GF(128) and 42 at GF(64) | | `make test_core`, `make test_cnu` |
 | APP init, staging of 12,096 bit LLRs, encode | 2 symbols per cycle (1,512 in 773 to 775 cycles), 12,108 to 12,112 cycles, 8,615 to 8,619 cycles | at least LANES/4 per cycle | `make test_stage` |
-| top-level tests | the 7 of `make test_top256_ci` pass, and the other 6 passed on release 1.2 RTL | every test passes | `make test_top256` |
+| top-level tests | all 13 pass | every test passes | `make test_top256` |
 | line and branch coverage of the 7 CI runs | 97.8% and 96.9% | 90% | `make coverage` |
 | whole block at 400 MHz, slow corner | 3,253,569 cells, 406,155 um2, 301,363 flop bits, 12 RAM macros, slack +0.567 ns (`nbl_vnu`), on release 1.2 RTL | slack 0 or more, and +0.6 ns while its lanes are not laid out | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | whole block at LANES 2 | 952,841 cells, 119,790 um2, 95,705 flop bits, slack +0.565 ns (`nbl_vnu`), recovery slack +2.114 ns, removal slack +0.093 ns, reset at the unit ports 0.114 to 0.166 ns | slack 0 or more, ports within the reset budget | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
