@@ -2958,7 +2958,18 @@ largest process. The blocks took from 34 seconds (``nbl_core``) to 371
 seconds (``nbl_vnu``) each, and Verilator reports from 3.8 GB to 5.5 GB
 (``nbl_vnu``) allocated for each.
 
-On the netlist of 09ab99b, the present RTL, ``make gate_reset GATE_LANES=2
+On the netlist of e033256, the present RTL (``make synth SYN_LANES=2
+SYN_NM=24 SYN_GF_PMAX=8``), ``make gatesim GATE_LANES=2 GATE_NM=24
+GATE_GF_PMAX=8 GATE_JOBS=2 GATE_VERILATE_JOBS=1`` gives the same results as
+on 09ab99b below: ``make gate_reset`` passes with 225 data output bits
+unknown after 200 cycles, and ``make gate_test`` passes with 12 checks, the
+decode done at cycle 4,347 and the encode at cycle 4,373, 4,725 cycles in
+all. Its own call of ``make gate_rtl`` was stopped when the machine ran out
+of memory beside other runs, so ``make gate_rtl`` and
+``dv/tb/gate/gate_compare.py`` were run again by hand on the same folder,
+and the 43 compared lines are the same.
+
+On the netlist of 09ab99b, ``make gate_reset GATE_LANES=2
 GATE_NM=24 GATE_GF_PMAX=8`` passes with 225 data output bits unknown after
 200 cycles, in 3.5 minutes at 9.56 GB. ``make gate_rtl`` at the same build
 passes with 12 checks and 4,725 cycles. ``make gate_test`` with the command

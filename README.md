@@ -187,7 +187,7 @@ GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 | one `nbl_vnu` lane | 259,034 cells, 31,914 um2, 18,674 flop bits, slack +0.619 ns | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
 | layouts of the changed units | `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr`, `nbl_ctrl`, `nbl_host` and `nbl_app` pass, worst setup +519.0 ps, worst hold +11.2 ps; `nbl_ctrl` on the present RTL with recovery +1,018.8 ps and removal +39.2 ps, the others on release 1.2 RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` |
 | LANES 2 netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
-| LANES 2 netlist decode and encode of `g256_z8_r1` | both match the model, 4,725 cycles, the same 43 lines as the RTL, on release 1.2 RTL | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
+| LANES 2 netlist decode and encode of `g256_z8_r1` | both match the model, 4,725 cycles, the same 43 lines as the RTL | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | SRAM | 788,312 bits in 12 RAM wrappers | the 380,000 bits apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (`ram_lib` line) |
 | Eb/N0 gap to floating point at FER 1e-2 | 0.060 dB on `g256_r56`, 0.053 dB on `g128_r56` | at most 0.3 dB | `make accuracy ACC_CODE=g256_r56`, `make accuracy ACC_CODE=g128_r56` |
 | the same, `g256_r56` with one punctured block column | 0.338 dB | at most 0.3 dB | `make accuracy ACC_CODE=g256_r56 ACC_OPTIONS="--punct 1"` |
@@ -226,7 +226,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The reset tree of the whole-block timing is built on the unplaced netlist, without wire load, so its delays are lower than those of a placed tree.
 - The timing step of `make synth` with its reset trees has not been run on the full GF(256) block, whose memory in OpenROAD is not known (9.4 GB at PIPES = 2, 5.5 GB for the GF(256) block at LANES 2).
 - The synthesis of the full GF(256) block ran on release 1.2 RTL, before the changes to `nbl_ctrl_issue`, `nbl_ratemat` and `nbl_host_slots`, because it was not run again; its LANES 2 block was.
-- The GF(256) layout of `nbl_host` ran on release 1.2 RTL, before the change to `nbl_host_slots`, and with a false path on its `rst_n`, because it was not run again.
+- The GF(256) layout of `nbl_host` ran on release 1.2 RTL, before the change to `nbl_host_slots`, and with a false path on its `rst_n`, because its run on the present RTL was stopped in detailed routing when the machine ran out of memory beside other runs, and was not repeated.
 - The flow's repair closes removal but not always recovery: a recovery violation of -122.5 ps made by hand on `nbl_out` was repaired to -16.1 ps only.
 - Block rows of degree 1 are tested at GF(64) on the default, LANES 2 and two-pipeline builds, not on the GF(256) build.
 - The release of a claimed check-node row before its handover relies on DELAY plus the handover being shorter than 2 + P1 cycles, which only a simulation assertion checks.
@@ -240,7 +240,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The gate-level checks of the GF(256) build run at LANES 2, because the full netlist outgrows a 24 GB machine in Icarus and Verilator.
 - The two-pipeline and GF(256) builds hold 694,752 and 788,312 bits of SRAM, above the 380,000 bits of the requirements, which apply to the default build.
 - Coverage counts the top-level runs only, at GF(256) the 7 runs of `make test_top256_ci`. Unit tests and the long GF(256) runs are not merged.
-- CI leaves out the tests of `make test_long` to keep its 2-core time. Each passed under its own target, and only `make test_core_long` ran again on the present RTL.
+- CI leaves out the tests of `make test_long` to keep its 2-core time. Each passes under its own target on the present RTL but the staging build 8-24-8 of `make test_stage_long`, whose run was stopped when the machine ran out of memory and was not repeated.
 - CI takes 130 minutes on 2 cores and 49 on 8, over the 90 and 30 it must meet, because its steps need about 16,000 s of CPU, a third more than 90 minutes on 2 cores allows; no cut of that size has been made, and why the test step took 3,969 s in an earlier run of 77 minutes is not known.
 - The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
