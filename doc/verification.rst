@@ -2696,6 +2696,14 @@ The CI times of the README were measured by ``.ci/run`` on a clean clone.
        synthesis and layout processes were held in memory and sent about
        9 GB to swap during the first 16 minutes, until the layout was ended,
        so a machine with free memory would be no slower
+   * - 8 (``taskset -c 0-7``)
+     - 5dda534
+     - 2,554 s with an empty HOME on a clean clone. The test step took 2,177 s
+       (the builds of the three top-level suites 1,203 s, 1,231 s and
+       1,318 s), coverage 3 s and the mutant step 374 s (48 rows killed and
+       11 proved), with formal, lint and elab alongside. Every step passed. A
+       build of ``make gate_rtl`` ran on two of the cores for the first
+       10 minutes
    * - 8
      - e033256
      - 2,940 s, the total that the project's CI recorded for that commit on
