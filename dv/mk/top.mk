@@ -6,7 +6,7 @@ TOPTB_BUILD := $(BUILD)/top
 TOPTB_SEED ?= 3
 TOPTB_CASES := dv/tests/cases
 TOPTB_BFM := dv/bfm/nbl_bfm_pkg.sv dv/bfm/nbl_axil_master_bfm.sv dv/bfm/nbl_axi_mem_bfm.sv dv/bfm/nbl_axi_checker.sv
-TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_sb.svh dv/tb/top/tb_top_tests.svh \
+TOPTB_SOURCES := dv/tb/top/tb_top_pkg.sv dv/tb/top/tb_top.sv dv/tb/top/tb_top_fw.svh dv/tb/top/tb_top_tests.svh \
 	dv/tb/top/tb_top_pipes.svh dv/tb/top/tb_top_pipes_err.svh dv/tb/top/tb_top_gf256.svh
 
 # The GF(256) build (LANES 8, NM 24, GF_PMAX 8, PIPES 1) and its replays. Every GF_PMAX 8 compile sets the field

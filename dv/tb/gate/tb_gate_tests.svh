@@ -15,7 +15,7 @@ task automatic test_gate();
   string code;
   int unsigned jobs[$];
   int unsigned slots[$];
-  nbl_init();
+  fw.nbl_init();
 
   // Take the GF(256) case on a GF(256) build, which holds decodes and encodes of one code
   if (PMAX == 8) begin
@@ -28,13 +28,13 @@ task automatic test_gate();
     encode = committed("enc_g16_z8_r1");
   end
   if (!case_fits(decode) || !case_fits(encode)) return;
-  load_case_code(decode, 0);
-  load_case_code(encode, 1);
+  fw.load_case_code(decode, 0);
+  fw.load_case_code(encode, 1);
   jobs.push_back(first_job(decode, DECODE));
   slots.push_back(0);
   jobs.push_back(first_job(encode, ENCODE));
   slots.push_back(1);
   note($sformatf("gate: one DECODE and one ENCODE on %s", code));
-  run_jobs(jobs, slots, 2);
-  end_checks();
+  fw.run_jobs(jobs, slots, 2);
+  fw.end_checks();
 endtask

@@ -127,7 +127,6 @@ module tb_top;
   always @(posedge clk) if (irq) irq_high_cycles++;
 
   `include "tb_top_fw.svh"
-  `include "tb_top_sb.svh"
   `include "tb_top_gf256.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_pipes.svh"
@@ -355,7 +354,7 @@ module tb_top;
     $display("tb_top: TEST=%s SEED=%0d LANES=%0d NM=%0d GF_PMAX=%0d", test_name, seed, LANES, NM,
              PMAX);
     read_options();
-    apply_reset(8);
+    fw.apply_reset(8);
 `ifdef NBL_GATE
     if (test_name == "gate") test_gate();
     else run_test(test_name);

@@ -178,10 +178,10 @@ task automatic test_throughput2();
   lite.start_delay_max = 0;
   lite.skew_max = 0;
   lite.ready_pct = 100;
-  nbl_init();
+  fw.nbl_init();
   c = committed("awgn_g64_r56_3p5");
   if (!case_fits(c)) return;
-  load_case_code(c, 0);
+  fw.load_case_code(c, 0);
 
   // Measure whole rounds of both cores, so take an even number of jobs
   count = frames_limit == 0 ? 6 : frames_limit;
@@ -193,8 +193,8 @@ task automatic test_throughput2();
           "throughput job runs 10 iterations without early termination");
   end
   note($sformatf("%0d jobs behind one doorbell, no AXI stalls", count));
-  foreach (batch[j]) launch(batch[j], j == count - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == count - 1);
+  fw.nbl_drain();
 
   // Time from the record of job 1 to the record of the last job, the first job left out as the ramp
   first_done = sb.finished[sb.finished.size()-count+1].done_cycle;
@@ -218,7 +218,7 @@ task automatic test_throughput2();
           predicted2_cycles
           ));
   end
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Early termination on alternating hard and easy frames: output in finishing order, records in job order
@@ -229,13 +229,13 @@ task automatic test_et_alternate();
   int unsigned easy[$];
   expect_t batch[$];
   read_pipes_options();
-  nbl_init();
+  fw.nbl_init();
   hard = committed("awgn_g64_r56_3p5");
   easy_high = committed("et1_hi_g64_r56");
   easy_mid = committed("et1_g64_r56");
   if (!case_fits(hard) || !case_fits(easy_high) || !case_fits(easy_mid)) return;
   check(same_code(hard, easy_high) && same_code(hard, easy_mid), "all three cases share the code");
-  load_case_code(hard, 0);
+  fw.load_case_code(hard, 0);
 
   // Hard frames run all 10 iterations, easy ones stop after at most 3 in the model
   easy = {
@@ -254,14 +254,14 @@ task automatic test_et_alternate();
             "easy job %0d stops early in the model (%0d iterations)", j, batch[j].iterations));
   end
   note($sformatf("%0d jobs behind one doorbell, hard and easy in turn", batch.size()));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
 
   // Take the launched entries with their tags, in job order
   take_finished(batch.size(), batch);
   for (int unsigned j = 1; j < batch.size(); j += 2) check_output_order(batch, j - 1, j);
   check_no_held_core(batch);
-  end_checks();
+  fw.end_checks();
 endtask
 
 // DECODE, ENCODE, DECODE, DECODE: order kept, the decodes side by side and the staging overlapped
@@ -276,13 +276,13 @@ task automatic test_dec_enc_dec_dec();
   longint third_staged;
   longint second_output;
   read_pipes_options();
-  nbl_init();
+  fw.nbl_init();
   decodes = committed("awgn_g64_r56_3p5");
   quick   = committed("et1_hi_g64_r56");
   encodes = committed("enc_g64_r56");
   if (!case_fits(decodes) || !case_fits(quick) || !case_fits(encodes)) return;
   check(same_code(decodes, encodes) && same_code(decodes, quick), "all three cases share the code");
-  load_case_code(decodes, 1);
+  fw.load_case_code(decodes, 1);
 
   // Two ten-iteration decodes around the encode, then a short one that waits for a core
   batch.push_back(sb.prepare_job(sb.job_of(decodes, 0), 1));
@@ -290,8 +290,8 @@ task automatic test_dec_enc_dec_dec();
   batch.push_back(sb.prepare_job(sb.job_of(decodes, 1), 1));
   batch.push_back(sb.prepare_job(sb.job_of(quick, 0), 1));
   note("DECODE, ENCODE, DECODE, DECODE behind one doorbell");
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   take_finished(4, batch);
   first_output   = output_started(batch[0]);
   encode_written = output_written(batch[1]);
@@ -324,7 +324,7 @@ task automatic test_dec_enc_dec_dec();
       second_output
       ));
   check_no_held_core(batch);
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Fields that alternate on both cores behind a full completion ring, and a failed completion write retried
@@ -346,12 +346,12 @@ task automatic test_fields_cpl_full();
   localparam int unsigned FAILED_INDEX = 1;
   localparam int unsigned FAILED_RECORD = 5;
   read_pipes_options();
-  nbl_init(16, CQ_ENTRIES);
+  fw.nbl_init(16, CQ_ENTRIES);
   names = '{"core_g64_z21", "core_g16_z15", "core_g32_z31"};
   foreach (names[f]) begin
     fields[f] = committed(names[f]);
     if (!case_fits(fields[f])) return;
-    load_case_code(fields[f], f);
+    fw.load_case_code(fields[f], f);
   end
 
   // GF(64), GF(16) and GF(32) in turn, so consecutive jobs on a core change the field
@@ -362,10 +362,10 @@ task automatic test_fields_cpl_full();
        batch.size(),
        CQ_ENTRIES
        ));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
 
   // Three records fill the ring, and the jobs behind them still decode and write their outputs
-  wait_register(REG_CQ_TAIL, 32'hFFFF, CQ_ENTRIES - 1, 4000, reached);
+  fw.wait_register(REG_CQ_TAIL, 32'hFFFF, CQ_ENTRIES - 1, 4000, reached);
   check(reached, "completion ring full with three records");
   written = 0;
   for (waited = 0; waited < 400000 && written < 8; waited += 200) begin
@@ -379,7 +379,7 @@ task automatic test_fields_cpl_full();
   note($sformatf("outputs of %0d jobs written behind the full ring", written));
   check(written == 8, $sformatf(
         "the 8 jobs of the job table behind the full ring wrote their outputs (%0d)", written));
-  reg_read(REG_CQ_TAIL, value);
+  fw.reg_read(REG_CQ_TAIL, value);
   check(value[15:0] == CQ_ENTRIES - 1, $sformatf(
         "CQ_TAIL stays at %0d while the ring is full (%0d)", CQ_ENTRIES - 1, value[15:0]));
 
@@ -390,37 +390,37 @@ task automatic test_fields_cpl_full();
        "one-shot SLVERR on ring entry %0d, the record of job %0d", FAILED_INDEX, FAILED_RECORD));
   clear_errors = 1'b0;
   while (sb.finished.size() < FAILED_RECORD) begin
-    nbl_poll(got, tag, status, iterations, changed);
-    if (!got) idle_wait(200);
+    fw.nbl_poll(got, tag, status, iterations, changed);
+    if (!got) fw.idle_wait(200);
   end
   value = 0;
   for (int unsigned i = 0; i < 4000 && value == 0; i++) begin
-    reg_read(REG_ERR_STATUS, value);
+    fw.reg_read(REG_ERR_STATUS, value);
     repeat (20) @(posedge clk);
   end
   check(value == ERR_COMPLETION, $sformatf("ERR_STATUS reads %h after the record failed", value));
-  reg_read(REG_ERR_POSITION, value);
+  fw.reg_read(REG_ERR_POSITION, value);
   check(value[31:16] == FAILED_INDEX, $sformatf("ERR_POSITION.CQ_INDEX reads %0d", value[31:16]));
-  reg_read(REG_STATUS, value);
+  fw.reg_read(REG_STATUS, value);
   check(value[1] == 1'b1, "STATUS.HALTED set");
   repeat (2000) @(posedge clk);
-  reg_read(REG_CQ_TAIL, value);
+  fw.reg_read(REG_CQ_TAIL, value);
   check(value[15:0] == FAILED_INDEX, $sformatf(
         "CQ_TAIL stays at %0d (%0d)", FAILED_INDEX, value[15:0]));
-  nbl_poll(got, tag, status, iterations, changed);
+  fw.nbl_poll(got, tag, status, iterations, changed);
   check(!got, "no record is written while the error is set");
 
   // Clear the error, so the record is written again and retire continues
-  reg_write(REG_INT_STATUS, INT_ERROR);
-  reg_write(REG_ERR_STATUS, ERR_COMPLETION);
-  reg_read(REG_STATUS, value);
+  fw.reg_write(REG_INT_STATUS, INT_ERROR);
+  fw.reg_write(REG_ERR_STATUS, ERR_COMPLETION);
+  fw.reg_read(REG_STATUS, value);
   check(value[1] == 1'b0, "STATUS.HALTED clear after the error bit is cleared");
   clear_errors = 1'b1;
-  nbl_drain();
+  fw.nbl_drain();
   check(sb.finished.size() == batch.size(), $sformatf(
         "%0d records, %0d jobs", sb.finished.size(), batch.size()));
   mem.store.clear_faults();
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Rounds of the dispatch test, and the fewest dispatches beside an output that the RTL must count in it
@@ -468,17 +468,17 @@ task automatic test_dispatch_beside_output();
   longint unsigned hits;
   read_pipes_options();
   mem.set_stalls(1'b0);
-  nbl_init();
+  fw.nbl_init();
   c = committed("et1_hi_g64_r56");
   if (!case_fits(c)) return;
-  load_case_code(c, 0);
+  fw.load_case_code(c, 0);
   check(predicted_cycles > 0, "PREDICTED gives the one-core model figure");
   for (int unsigned j = 0; j <= DISPATCH_ROUNDS; j++)
     jobs.push_back(sb.prepare_job(sb.job_of(c, j % sb.cases[c].jobs), 0));
 
   // Hold every write beat, so the first output stops with its rows half read
   mem.w_ready_pct = 0;
-  launch(jobs[0]);
+  fw.launch(jobs[0]);
   wait_output_started(jobs[0]);
   check(output_started(jobs[0]) > 0, "job 0 starts its output");
 
@@ -488,7 +488,7 @@ task automatic test_dispatch_beside_output();
     note($sformatf("round %0d: job %0d output held by WREADY low, job %0d submitted", k, k, k + 1));
 
     // Give the next job time to stage and decode on the empty core
-    launch(next);
+    fw.launch(next);
     for (int unsigned i = 0; i < 50 && last_byte_read(next) < 0; i++) wait_cycles(1000);
     check(last_byte_read(next) > 0, $sformatf("job %0d is staged", k + 1));
     note($sformatf("job %0d staged by %0d", k + 1, staged_at(next)));
@@ -525,7 +525,7 @@ task automatic test_dispatch_beside_output();
           ));
   end
   mem.set_stalls(1'b0);
-  nbl_drain();
+  fw.nbl_drain();
 `ifndef NBL_GATE
   hits = dut.u_host.u_jobs.dispatch_beside_output_hits;
   note($sformatf(
@@ -540,5 +540,5 @@ task automatic test_dispatch_beside_output();
         DISPATCH_HITS_MIN
         ));
 `endif
-  end_checks();
+  fw.end_checks();
 endtask

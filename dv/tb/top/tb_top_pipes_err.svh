@@ -75,10 +75,10 @@ task automatic wait_finished(input int unsigned count);
   int unsigned iterations;
   int unsigned changed;
   while (sb.finished.size() < count && sb.expected.size() > 0) begin
-    nbl_poll(got, tag, status, iterations, changed);
+    fw.nbl_poll(got, tag, status, iterations, changed);
     if (!got) begin
-      idle_wait(200);
-      if (irq) service_interrupts();
+      fw.idle_wait(200);
+      if (irq) fw.service_interrupts();
     end
   end
 endtask
@@ -113,14 +113,14 @@ task automatic test_axi_err_out_cores();
   expect_t batch[$];
   longint unsigned since;
   if (!two_pipes("axi_err_out_cores")) return;
-  nbl_init();
+  fw.nbl_init();
   long_case = committed("awgn_g64_r56_3p5");
   quick = committed("et1_hi_g64_r56");
   short_case = committed("core_g16_z8_r1");
   if (!case_fits(long_case) || !case_fits(quick) || !case_fits(short_case)) return;
   check(same_code(long_case, quick), "the ten-iteration and early-stop frames share the code");
-  load_case_code(short_case, 0);
-  load_case_code(long_case, 1);
+  fw.load_case_code(short_case, 0);
+  fw.load_case_code(long_case, 1);
 
   for (int unsigned failed_core = 0; failed_core < 2; failed_core++) begin
     int unsigned failed;
@@ -153,8 +153,8 @@ task automatic test_axi_err_out_cores();
     note($sformatf("%s: output error, long decode on core %0d, two small decodes behind", what, busy
          ));
     since = mem.cycle;
-    foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-    nbl_drain();
+    foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+    fw.nbl_drain();
     mem.store.clear_faults();
 
     // Check the order of events at the ports
@@ -180,7 +180,7 @@ task automatic test_axi_err_out_cores();
           ));
     check_output_abort(what, batch[failed], since);
   end
-  end_checks();
+  fw.end_checks();
 endtask
 
 // LLR and HARQ read errors in staging while both cores decode
@@ -194,12 +194,12 @@ task automatic test_stage_err_busy();
   longint harq_error;
   longint first_free;
   if (!two_pipes("stage_err_busy")) return;
-  nbl_init();
+  fw.nbl_init();
   long_case  = committed("awgn_g64_r56_3p5");
   short_case = committed("core_g64_z21");
   if (!case_fits(long_case) || !case_fits(short_case)) return;
-  load_case_code(long_case, 1);
-  load_case_code(short_case, 0);
+  fw.load_case_code(long_case, 1);
+  fw.load_case_code(short_case, 0);
 
   // Two ten-iteration decodes fill both cores, then two jobs fail in staging and two decode
   batch.push_back(sb.prepare_job(sb.job_of(long_case, 2), 1));
@@ -219,8 +219,8 @@ task automatic test_stage_err_busy();
   batch[2].status = AXI_ERR;
   batch[3].status = AXI_ERR;
   note("SLVERR at LLR beat 300 of job 2, DECERR at HARQ beat 100 of job 3, both cores decoding");
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   mem.store.clear_faults();
 
   // Check that both errors came while both cores decoded
@@ -247,7 +247,7 @@ task automatic test_stage_err_busy();
         "the failed jobs write no output");
   check(input_done(batch[4]) > 0 && input_done(batch[4]) < first_free, $sformatf(
         "job 4 staged by cycle %0d, before either core finished", input_done(batch[4])));
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Reset in mid-traffic with both cores busy
@@ -269,16 +269,16 @@ task automatic test_reset_busy();
   int unsigned open_reads;
   int unsigned open_writes;
   if (!two_pipes("reset_busy")) return;
-  nbl_init();
+  fw.nbl_init();
   long_case = committed("awgn_g64_r56_3p5");
   quick = committed("et1_hi_g64_r56");
   small_case = committed("core_g32_z31");
   if (!case_fits(long_case) || !case_fits(quick) || !case_fits(small_case)) return;
   check(same_code(long_case, quick), "both cases use the default code");
-  load_case_code(long_case, 1);
+  fw.load_case_code(long_case, 1);
   for (int unsigned j = 0; j < 4; j++)
     batch.push_back(sb.prepare_job(sb.job_of(long_case, 6 + j), 1, 1'b1));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
 
   // Wait until job 2 stages, which it does once job 1 has left for core 1, and traffic is open
   wait_input_started(batch[2], 60000, reached);
@@ -323,46 +323,46 @@ task automatic test_reset_busy();
   check(!read_aborted && read_resp == RESP_OKAY && read_data == 32'(PIPES), $sformatf(
         "first read after reset returns PIPES = %0d (%h, resp %0d)", PIPES, read_data, read_resp));
   lite.access(1'b1, REG_INT_ENABLE, 32'h5, unused, resp, write_aborted);
-  reg_read(REG_INT_ENABLE, value);
+  fw.reg_read(REG_INT_ENABLE, value);
   check(!write_aborted && resp == RESP_OKAY && value == 32'h5,
         "register write right after reset takes effect");
-  reg_write(REG_INT_ENABLE, 0);
+  fw.reg_write(REG_INT_ENABLE, 0);
 
   // Check the build registers and the reset values
-  reg_read(REG_CONFIG, value);
+  fw.reg_read(REG_CONFIG, value);
   check(value == {8'd8, 4'd4, 4'(PMAX), 8'(NM), 8'(LANES)} && value[31:24] == 8, $sformatf(
         "CONFIG reads %h, JOBS %0d", value, value[31:24]));
-  reg_read(REG_PIPES, value);
+  fw.reg_read(REG_PIPES, value);
   check(value == 32'h2, $sformatf("PIPES reads %h", value));
-  reg_read(REG_STATUS, value);
+  fw.reg_read(REG_STATUS, value);
   check(value == 32'h1, $sformatf("STATUS after reset reads %h", value));
-  reg_read(REG_CQ_TAIL, value);
+  fw.reg_read(REG_CQ_TAIL, value);
   check(value == 32'h10000, $sformatf("CQ_TAIL after reset reads %h", value));
-  reg_read(REG_SQ_HEAD, value);
+  fw.reg_read(REG_SQ_HEAD, value);
   check(value == 0, $sformatf("SQ_HEAD after reset reads %h", value));
-  reg_read(REG_LOAD_STATUS, value);
+  fw.reg_read(REG_LOAD_STATUS, value);
   check(value == 0, $sformatf("LOAD_STATUS after reset reads %h", value));
   for (int unsigned s = 0; s < 4; s++) begin
-    reg_read(REG_SLOT_GEOM + 12'(4 * s), value);
+    fw.reg_read(REG_SLOT_GEOM + 12'(4 * s), value);
     check(value == 0, $sformatf("SLOT_GEOM[%0d] after reset reads %h", s, value));
   end
 
   // Decode on both cores after reset
-  nbl_init();
-  load_case_code(long_case, 1);
-  load_case_code(small_case, 2);
+  fw.nbl_init();
+  fw.load_case_code(long_case, 1);
+  fw.load_case_code(small_case, 2);
   after.push_back(sb.prepare_job(sb.job_of(quick, 0), 1, 1'b1));
   after.push_back(sb.prepare_job(sb.job_of(small_case, 7), 2));
   note("an early-stop decode and a small decode after reset, one on each core");
-  foreach (after[j]) launch(after[j], j == after.size() - 1);
-  nbl_drain();
+  foreach (after[j]) fw.launch(after[j], j == after.size() - 1);
+  fw.nbl_drain();
   check(input_done(after[1]) > 0 && input_done(after[1]) < output_start(after[0]),
         "the small decode staged while the first decoded, so it took core 1");
   note_timeline("reset_busy", after);
   foreach (batch[j])
     check(output_writes(batch[j]) == 0, $sformatf(
           "job %0d from before reset writes no output afterwards", j));
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Commit refused because the job on core 1 uses the slot while core 0 is idle
@@ -380,23 +380,23 @@ task automatic test_commit_core1();
   longint second_staged;
   longint bound;
   if (!two_pipes("commit_core1")) return;
-  nbl_init();
+  fw.nbl_init();
   long_case = committed("awgn_g64_r56_3p5");
   new_case  = committed("core_g32_z31");
   if (!case_fits(long_case) || !case_fits(new_case)) return;
-  load_case_code(long_case, 0);
-  load_case_code(long_case, 2);
-  reg_read(REG_SLOT_GEOM + 12'd8, geom_before);
+  fw.load_case_code(long_case, 0);
+  fw.load_case_code(long_case, 2);
+  fw.reg_read(REG_SLOT_GEOM + 12'd8, geom_before);
 
   // Ten-iteration decodes on slot 0 and slot 2, the second staged during the first, so on core 1
   batch.push_back(sb.prepare_job(sb.job_of(long_case, 11), 0));
   batch.push_back(sb.prepare_job(sb.job_of(long_case, 10), 2));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
 
   // Take job 0's record, which leaves core 0 idle and only job 1 in the table once the record's
   // write response has come back, some cycles after the record is in memory
   wait_finished(1);
-  wait_register(REG_STATUS, 32'hF00, 32'h100, 40, reached);
+  fw.wait_register(REG_STATUS, 32'hF00, 32'h100, 40, reached);
   check(reached, "one job in the table once job 0 completed");
   check(input_done(batch[1]) > 0 && input_done(batch[1]) < output_start(batch[0]),
         "job 1 staged while job 0 decoded, so it took core 1");
@@ -406,21 +406,21 @@ task automatic test_commit_core1();
   for (int unsigned i = 0; i < sb.cases[new_case].table_count; i++)
     entries.push_back(sb.table_words[sb.cases[new_case].table_at+i]);
   note("commit into slot 2 while job 1 decodes on core 1 and core 0 is idle");
-  nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
+  fw.nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
   check(load_status[1:0] == LOAD_BAD && load_status[7:4] == 1 && load_status[9:8] == 2, $sformatf(
         "commit refused with SLOT_IN_USE (LOAD_STATUS %h)", load_status));
   check(output_writes(batch[1]) == 0, "job 1 still decoded when the commit was refused");
-  reg_read(REG_SLOT_GEOM + 12'd8, value);
+  fw.reg_read(REG_SLOT_GEOM + 12'd8, value);
   check(value == geom_before, $sformatf("slot 2 keeps its code (%h, was %h)", value, geom_before));
-  reg_write(REG_INT_STATUS, INT_LOAD);
-  nbl_drain();
+  fw.reg_write(REG_INT_STATUS, INT_LOAD);
+  fw.nbl_drain();
   note_timeline("commit_core1", batch);
 
   // Commit again once slot 2 is free and decode the new code on both cores
-  nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
+  fw.nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
   check(load_status[1:0] == LOAD_OK && load_status[9:8] == 2, $sformatf(
         "commit succeeds once slot 2 is free (LOAD_STATUS %h)", load_status));
-  reg_write(REG_INT_STATUS, INT_LOAD);
+  fw.reg_write(REG_INT_STATUS, INT_LOAD);
   batch.delete();
   batch.push_back(sb.prepare_job(sb.job_of(new_case, 0), 2));
   batch.push_back(sb.prepare_job(sb.job_of(new_case, 1), 2));
@@ -432,8 +432,8 @@ task automatic test_commit_core1();
           batch[j].max_iter,
           batch[j].iterations
           ));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   note_timeline("commit_core1", batch);
 
   // Both decodes must have run at once. On one core the second decode would start only after the first
@@ -456,7 +456,7 @@ task automatic test_commit_core1();
         second_output - first_output,
         bound - first_output
         ));
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Commit into an unused slot while both cores decode other slots
@@ -470,19 +470,19 @@ task automatic test_commit_unused();
   logic [31:0] value;
   bit reached;
   if (!two_pipes("commit_unused")) return;
-  nbl_init();
+  fw.nbl_init();
   long_case  = committed("awgn_g64_r56_3p5");
   short_case = committed("core_g64_z21");
   new_case   = committed("core_g32_z31");
   if (!case_fits(long_case) || !case_fits(short_case) || !case_fits(new_case)) return;
-  load_case_code(long_case, 0);
-  load_case_code(short_case, 1);
+  fw.load_case_code(long_case, 0);
+  fw.load_case_code(short_case, 1);
 
   // Two ten-iteration decodes on slot 0 take both cores, and a short decode on slot 1 stages behind
   batch.push_back(sb.prepare_job(sb.job_of(long_case, 12), 0));
   batch.push_back(sb.prepare_job(sb.job_of(long_case, 13), 0));
   batch.push_back(sb.prepare_job(sb.job_of(short_case, 6), 1));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
   wait_input_started(batch[2], 60000, reached);
   check(reached, "job 2 starts staging, so jobs 0 and 1 hold both cores");
 
@@ -490,31 +490,31 @@ task automatic test_commit_unused();
   for (int unsigned i = 0; i < sb.cases[new_case].table_count; i++)
     entries.push_back(sb.table_words[sb.cases[new_case].table_at+i]);
   note("commit into slot 3 while both cores decode slot 0");
-  nbl_load_table(3, sb.cases[new_case].geom, entries, entries.size(), load_status);
+  fw.nbl_load_table(3, sb.cases[new_case].geom, entries, entries.size(), load_status);
   note($sformatf("LOAD_STATUS %h after %0d BUSY reads", load_status, load_busy_reads));
   check(load_status[1:0] == LOAD_OK && load_status[9:8] == 3, $sformatf(
         "commit into the unused slot accepted (LOAD_STATUS %h)", load_status));
   check(output_writes(batch[0]) == 0 && output_writes(batch[1]) == 0,
         "the commit resolved while both cores decoded");
-  reg_read(REG_SLOT_GEOM + 12'd12, value);
+  fw.reg_read(REG_SLOT_GEOM + 12'd12, value);
   check(value == {1'b1, sb.cases[new_case].geom[30:0]}, $sformatf(
         "SLOT_GEOM[3] reads %h after the commit", value));
-  reg_write(REG_INT_STATUS, INT_LOAD);
+  fw.reg_write(REG_INT_STATUS, INT_LOAD);
 
   // Queue decodes of the new code behind the running ones
   for (int unsigned j = 0; j < 2; j++) begin
     batch.push_back(sb.prepare_job(sb.job_of(new_case, 2 + j), 3));
-    launch(batch[$], j == 1);
+    fw.launch(batch[$], j == 1);
   end
-  nbl_drain();
+  fw.nbl_drain();
 
   // Decode the new code once more from empty cores, one job on each
   note("two decodes of the new code from empty cores");
   for (int unsigned j = 0; j < 2; j++) begin
     batch.push_back(sb.prepare_job(sb.job_of(new_case, 4 + j), 3));
-    launch(batch[$], j == 1);
+    fw.launch(batch[$], j == 1);
   end
-  nbl_drain();
+  fw.nbl_drain();
   note_timeline("commit_unused", batch);
-  end_checks();
+  fw.end_checks();
 endtask

@@ -49,22 +49,6 @@ function automatic void case_jobs(int c, int unsigned limit, ref int unsigned jo
   end
 endfunction
 
-// Wait for a register field to reach a value, consuming nothing
-task automatic wait_register(input logic [11:0] addr, input logic [31:0] mask,
-                             input logic [31:0] value, input int unsigned limit,
-                             output bit reached);
-  logic [31:0] data;
-  reached = 1'b0;
-  for (int unsigned i = 0; i < limit; i++) begin
-    reg_read(addr, data);
-    if ((data & mask) == value) begin
-      reached = 1'b1;
-      return;
-    end
-    repeat (50) @(posedge clk);
-  end
-endtask
-
 // Interrupt line against INT_STATUS and INT_ENABLE
 task automatic check_interrupt(input int c, input int unsigned index = 0);
   expect_t entry;
@@ -73,10 +57,10 @@ task automatic check_interrupt(input int c, input int unsigned index = 0);
   int unsigned waited;
   bit reached;
   note("interrupt with INT_ENABLE clear, then set");
-  reg_write(REG_INT_ENABLE, 0);
+  fw.reg_write(REG_INT_ENABLE, 0);
   high_before = irq_high_cycles;
   entry = sb.prepare_job(sb.job_of(c, index), 2);
-  launch(entry);
+  fw.launch(entry);
   waited = 0;
   while (mem.store.read_byte(
       CQ_ADDR + 32'(16 * cq_head) + 8
@@ -86,19 +70,19 @@ task automatic check_interrupt(input int c, input int unsigned index = 0);
   end
   // Wait for the write response too, because the record is in memory as soon as its beat is
   // taken and the block counts the completion only on the response
-  wait_register(REG_INT_STATUS, INT_COMPLETION, INT_COMPLETION, 40, reached);
+  fw.wait_register(REG_INT_STATUS, INT_COMPLETION, INT_COMPLETION, 40, reached);
   check(irq_high_cycles == high_before, "irq stays low while INT_ENABLE is 0");
-  reg_read(REG_INT_STATUS, value);
+  fw.reg_read(REG_INT_STATUS, value);
   check(reached && value[0] == 1'b1, $sformatf(
         "INT_STATUS.COMPLETION set after a record (%h)", value));
-  reg_write(REG_INT_ENABLE, INT_COMPLETION);
+  fw.reg_write(REG_INT_ENABLE, INT_COMPLETION);
   repeat (3) @(posedge clk);
   check(irq == 1'b1, "irq rises once COMPLETION is enabled");
-  reg_write(REG_INT_STATUS, INT_COMPLETION);
+  fw.reg_write(REG_INT_STATUS, INT_COMPLETION);
   repeat (3) @(posedge clk);
   check(irq == 1'b0, "irq falls once COMPLETION is cleared");
-  reg_write(REG_INT_ENABLE, int_enable);
-  nbl_drain();
+  fw.reg_write(REG_INT_ENABLE, int_enable);
+  fw.nbl_drain();
 endtask
 
 // Replay model frames on the default code, or frames FIRST on of the case given with CASE
@@ -108,7 +92,7 @@ task automatic test_awgn_decode();
   int unsigned slots[$];
   int unsigned last;
   string names[$];
-  nbl_init();
+  fw.nbl_init();
   if (replay_dir != "") begin
     c = sb.load_case(replay_dir);
     if (!case_fits(c)) return;
@@ -117,7 +101,7 @@ task automatic test_awgn_decode();
             "FIRST=%0d, but %s holds %0d frames", frames_first, replay_dir, sb.cases[c].jobs));
       return;
     end
-    load_case_code(c, 2);
+    fw.load_case_code(c, 2);
 
     // Decode the first frame in the interrupt check and queue the others
     last = sb.cases[c].jobs;
@@ -134,7 +118,7 @@ task automatic test_awgn_decode();
       c = committed(names[i]);
       if (!case_fits(c)) return;
       if (i == 0) begin
-        load_case_code(c, 2);
+        fw.load_case_code(c, 2);
         check_interrupt(c);
       end
       case_jobs(c, frames_limit == 0 ? 1 : frames_limit, jobs, slots, 2);
@@ -145,8 +129,8 @@ task automatic test_awgn_decode();
     end
   end
   note($sformatf("%0d more frames, up to 3 in flight, half with HARQ write-back", jobs.size()));
-  run_jobs(jobs, slots, 3, 1'b1);
-  end_checks();
+  fw.run_jobs(jobs, slots, 3, 1'b1);
+  fw.end_checks();
 endtask
 
 // Queue jobs at once and check that staging overlapped the previous decode
@@ -154,17 +138,17 @@ task automatic test_back_to_back();
   int c;
   int unsigned count;
   expect_t batch[$];
-  nbl_init();
+  fw.nbl_init();
   c = committed("awgn_g64_r56_3p5");
   if (!case_fits(c)) return;
-  load_case_code(c, 0);
+  fw.load_case_code(c, 0);
   count = frames_limit == 0 ? 3 : frames_limit;
   mem.read_latency_min = 100;
   mem.read_latency_max = 300;
   note($sformatf("%0d jobs behind one doorbell, read latency 100 to 300 cycles", count));
   for (int unsigned j = 0; j < count; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
-  foreach (batch[j]) launch(batch[j], j == count - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == count - 1);
+  fw.nbl_drain();
   for (int unsigned j = 0; j + 1 < count; j++) begin
     longint staged_done;
     longint output_start;
@@ -186,7 +170,7 @@ task automatic test_back_to_back();
     check(staged_done > 0 && output_start > 0 && staged_done < output_start, $sformatf(
           "job %0d staged during the decode of job %0d", j + 1, j));
   end
-  end_checks();
+  fw.end_checks();
 endtask
 
 // GF(16), GF(32) and GF(64) codes in all four slots at once
@@ -195,7 +179,7 @@ task automatic test_small_codes();
   int unsigned jobs[$];
   int unsigned slots[$];
   int unsigned order[$];
-  nbl_init();
+  fw.nbl_init();
   if (PMAX == 8) names = fields256_cases();
   else if (NM == 8) names = '{"nm8_g64_z21", "nm8_g16_z15"};
   else if (NM == 12) names = '{"nm12_g32_z31"};
@@ -236,7 +220,7 @@ task automatic test_small_codes();
     for (int unsigned s = 0; s < 4 && round * 4 + s < names.size(); s++) begin
       c[s] = committed(names[round*4+s]);
       if (!case_fits(c[s])) return;
-      load_case_code(c[s], s);
+      fw.load_case_code(c[s], s);
 
       // Take the first and the last job of a case, which differ in max_iter or layout, unless FRAMES is set
       if (frames_limit != 0) begin
@@ -263,20 +247,20 @@ task automatic test_small_codes();
         mixed_slots.push_back(slots[order[i]]);
       end
       note($sformatf("round %0d: %0d jobs over 4 slots", round, mixed_jobs.size()));
-      run_jobs(mixed_jobs, mixed_slots, 4, 1'b1);
+      fw.run_jobs(mixed_jobs, mixed_slots, 4, 1'b1);
     end
   end
-  end_checks();
+  fw.end_checks();
 endtask
 
 // ENCODE against the model, then the codewords decoded in loopback
 task automatic test_encode();
   string names[$];
-  nbl_init();
+  fw.nbl_init();
   names = '{"enc_g16_z8_r1", "enc_small", "enc_g64_r56"};
   if (PMAX == 5) names = '{"enc_g16_z8_r1", "enc_small"};
   encode_cases(names);
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Encode the jobs of each case, then decode the codewords that the block wrote
@@ -291,11 +275,11 @@ task automatic encode_cases(input string names[$], input bit use_harq = 1'b0);
     c = committed(names[n]);
     loop = generated({"loop_", names[n]});
     if (!case_fits(c) || !case_fits(loop)) return;
-    load_case_code(c, n % 4);
+    fw.load_case_code(c, n % 4);
     case_jobs(c, 0, jobs, slots, n % 4);
     first = sb.finished.size();
     note($sformatf("%s: %0d jobs", names[n], jobs.size()));
-    run_jobs(jobs, slots, 3, use_harq);
+    fw.run_jobs(jobs, slots, 3, use_harq);
 
     // Decode each codeword as the block wrote it
     loop_index = 0;
@@ -323,10 +307,10 @@ task automatic encode_cases(input string names[$], input bit use_harq = 1'b0);
               decode.short_syms == encoded.short_syms,
           $sformatf(
           "loopback LLRs from codeword %0d match the model's (%0d differ)", loop_index, bad));
-      launch(decode);
+      fw.launch(decode);
       loop_index++;
     end
-    nbl_drain();
+    fw.nbl_drain();
   end
 endtask
 
@@ -339,13 +323,13 @@ task automatic test_dec_enc_dec();
   longint first_output;
   longint second_staged;
   longint encode_written;
-  nbl_init();
+  fw.nbl_init();
   decodes = committed("awgn_g64_r56_3p5");
   quick   = committed("et1_hi_g64_r56");
   encodes = committed("enc_g64_r56");
   if (!case_fits(decodes) || !case_fits(quick) || !case_fits(encodes)) return;
   check(same_code(decodes, encodes) && same_code(decodes, quick), "all three cases share the code");
-  load_case_code(decodes, 1);
+  fw.load_case_code(decodes, 1);
 
   // A ten-iteration decode first, so the encode and the next staging fall inside it
   batch.push_back(sb.prepare_job(sb.job_of(decodes, 0), 1));
@@ -353,8 +337,8 @@ task automatic test_dec_enc_dec();
   batch.push_back(sb.prepare_job(sb.job_of(quick, 0), 1));
   batch.push_back(sb.prepare_job(sb.job_of(encodes, 1), 1));
   batch.push_back(sb.prepare_job(sb.job_of(quick, 1), 1));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   first_output =
       mem.store.first_write(batch[0].out_addr, batch[0].out_addr + batch[0].out_bytes - 1);
   second_staged =
@@ -371,7 +355,7 @@ task automatic test_dec_enc_dec();
         "the encode ran during the first decode");
   check(second_staged > 0 && second_staged < first_output,
         "the second decode staged during the first decode");
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Check that two cases carry the same code
@@ -396,24 +380,24 @@ task automatic test_commit_behind_full();
   logic [31:0] value;
   logic [31:0] geom_before;
   bit reached;
-  nbl_init();
+  fw.nbl_init();
 
   // Default-code frames that end OK after two iterations; the new code is GF(32)
   long_case = committed("et1_hi_g64_r56");
   old_case  = long_case;
   new_case  = committed("core_g32_z31");
   if (!case_fits(long_case) || !case_fits(new_case)) return;
-  load_case_code(long_case, 1);
-  load_case_code(old_case, 2);
-  reg_read(REG_SLOT_GEOM + 12'd8, geom_before);
+  fw.load_case_code(long_case, 1);
+  fw.load_case_code(old_case, 2);
+  fw.reg_read(REG_SLOT_GEOM + 12'd8, geom_before);
   for (int unsigned j = 0; j < JOB_TABLE_DEPTH; j++)
     batch.push_back(sb.prepare_job(sb.job_of(long_case, j % sb.cases[long_case].jobs), 1));
   for (int unsigned j = 0; j < 2; j++)
     batch.push_back(sb.prepare_job(sb.job_of(old_case, j % sb.cases[old_case].jobs), 2));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  wait_register(REG_STATUS, 32'hF00, 32'(JOB_TABLE_DEPTH) << 8, 2000, reached);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.wait_register(REG_STATUS, 32'hF00, 32'(JOB_TABLE_DEPTH) << 8, 2000, reached);
   check(reached, $sformatf("job table fills with %0d jobs", JOB_TABLE_DEPTH));
-  reg_read(REG_SQ_HEAD, value);
+  fw.reg_read(REG_SQ_HEAD, value);
   check(value == 32'(JOB_TABLE_DEPTH), $sformatf(
         "two descriptors wait unfetched (SQ_HEAD %0d)", value));
 
@@ -421,23 +405,23 @@ task automatic test_commit_behind_full();
   for (int unsigned i = 0; i < sb.cases[new_case].table_count; i++)
     entries.push_back(sb.table_words[sb.cases[new_case].table_at+i]);
   note("commit into slot 2 behind the full job table");
-  nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
+  fw.nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
   check(load_busy_reads > 0, $sformatf("LOAD_STATUS read BUSY %0d times first", load_busy_reads));
   check(load_status[1:0] == LOAD_BAD && load_status[7:4] == 1 && load_status[9:8] == 2, $sformatf(
         "commit refused with SLOT_IN_USE (LOAD_STATUS %h)", load_status));
-  reg_read(REG_SLOT_GEOM + 12'd8, value);
+  fw.reg_read(REG_SLOT_GEOM + 12'd8, value);
   check(value == geom_before, $sformatf("slot 2 keeps its code (%h, was %h)", value, geom_before));
-  nbl_drain();
+  fw.nbl_drain();
 
   // Once nothing uses the slot the same commit succeeds
-  nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
+  fw.nbl_load_table(2, sb.cases[new_case].geom, entries, entries.size(), load_status);
   check(load_status[1:0] == LOAD_OK, $sformatf(
         "commit succeeds once slot 2 is free (LOAD_STATUS %h)", load_status));
-  reg_read(REG_INT_STATUS, value);
-  reg_write(REG_INT_STATUS, INT_LOAD);
-  launch(sb.prepare_job(sb.job_of(new_case, 0), 2));
-  nbl_drain();
-  end_checks();
+  fw.reg_read(REG_INT_STATUS, value);
+  fw.reg_write(REG_INT_STATUS, INT_LOAD);
+  fw.launch(sb.prepare_job(sb.job_of(new_case, 0), 2));
+  fw.nbl_drain();
+  fw.end_checks();
 endtask
 
 // Commit into a slot whose only queued job retires before the commit reaches its fetch point
@@ -455,51 +439,51 @@ task automatic test_commit_after_leave();
   logic [31:0] last_descriptor;
   longint encode_done;
   longint last_fetch;
-  nbl_init();
+  fw.nbl_init();
   encodes  = committed("enc_g16_z8_r1");
   decodes  = committed("iter12_g32_z10_r1");
   new_case = committed("core_g64_z21");
   if (!case_fits(encodes) || !case_fits(decodes) || !case_fits(new_case)) return;
-  load_case_code(encodes, 0);
-  load_case_code(decodes, 1);
-  reg_read(REG_SLOT_GEOM, geom_before);
-  reg_read(REG_CONFIG, value);
+  fw.load_case_code(encodes, 0);
+  fw.load_case_code(decodes, 1);
+  fw.reg_read(REG_SLOT_GEOM, geom_before);
+  fw.reg_read(REG_CONFIG, value);
   depth = value[31:24];
   check(depth > 0 && depth + 1 < sq_size, $sformatf("CONFIG.JOBS reads %0d", depth));
   if (depth == 0 || depth + 1 >= sq_size) return;
 
   // Queue one ENCODE on slot 0 and a table's worth of DECODEs on slot 1 with fetching stopped
-  reg_write(REG_CTRL, 0);
+  fw.reg_write(REG_CTRL, 0);
   batch.push_back(sb.prepare_job(sb.job_of(encodes, 0), 0));
   for (int unsigned j = 0; j < depth; j++)
     batch.push_back(sb.prepare_job(sb.job_of(decodes, j % sb.cases[decodes].jobs), 1));
   note($sformatf(
        "one ENCODE on slot 0 and %0d DECODEs on slot 1 queued with CTRL.ENABLE at 0", depth));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
 
   // Commit another code into slot 0 while its ENCODE waits unfetched
   for (int unsigned i = 0; i < sb.cases[new_case].table_count; i++)
     entries.push_back(sb.table_words[sb.cases[new_case].table_at+i]);
   note($sformatf("commit of %s into slot 0", sb.cases[new_case].dir));
-  nbl_commit_table(0, sb.cases[new_case].geom, entries, entries.size());
+  fw.nbl_commit_table(0, sb.cases[new_case].geom, entries, entries.size());
   repeat (200) @(posedge clk);
-  reg_read(REG_LOAD_STATUS, load_status);
-  reg_read(REG_SQ_HEAD, head);
+  fw.reg_read(REG_LOAD_STATUS, load_status);
+  fw.reg_read(REG_SQ_HEAD, head);
   check(load_status[1:0] == LOAD_BUSY && head == 0, $sformatf(
         "LOAD_STATUS reads BUSY while nothing is fetched (%h, SQ_HEAD %0d)", load_status, head));
 
   // Enable fetching, so the last DECODE enters the table only once the ENCODE has retired
   note("fetching enabled");
-  reg_write(REG_CTRL, 1);
-  nbl_load_wait(load_status);
+  fw.reg_write(REG_CTRL, 1);
+  fw.nbl_load_wait(load_status);
   note($sformatf("LOAD_STATUS %h after %0d BUSY reads", load_status, load_busy_reads));
   check(load_status == 32'h0000_0013, $sformatf(
         "commit refused with BAD_CODE, SLOT_IN_USE, slot 0 (LOAD_STATUS %h, expected 00000013)",
         load_status
         ));
-  reg_read(REG_SLOT_GEOM, value);
+  fw.reg_read(REG_SLOT_GEOM, value);
   check(value == geom_before, $sformatf("slot 0 keeps its code (%h, was %h)", value, geom_before));
-  nbl_drain();
+  fw.nbl_drain();
 
   // Confirm that the ENCODE's record came before the fetch of the last descriptor
   last_descriptor = SQ_ADDR + 32'(32 * depth);
@@ -515,9 +499,9 @@ task automatic test_commit_after_leave();
 
   // A later ENCODE on slot 0 still uses the old code
   note("ENCODE on slot 0 after the refused commit");
-  launch(sb.prepare_job(sb.job_of(encodes, 1), 0));
-  nbl_drain();
-  end_checks();
+  fw.launch(sb.prepare_job(sb.job_of(encodes, 1), 0));
+  fw.nbl_drain();
+  fw.end_checks();
 endtask
 
 // SLVERR in the middle of an LLR fetch with jobs queued, DECERR at the start of another
@@ -528,12 +512,12 @@ task automatic test_axi_err_llr(input string long_name = "awgn_g64_r56_3p5",
   logic [31:0] error_at;
   longint error_done;
   int quick;
-  nbl_init();
+  fw.nbl_init();
   c = committed(long_name);
   quick = committed(quick_name);
   if (!case_fits(c) || !case_fits(quick)) return;
   check(same_code(c, quick), "the frames of both cases use one code");
-  load_case_code(c, 0);
+  fw.load_case_code(c, 0);
 
   // Job 0 decodes ten iterations while job 1 stages; jobs 2 and 3 wait behind
   batch.push_back(sb.prepare_job(sb.job_of(c, 0), 0));
@@ -547,8 +531,8 @@ task automatic test_axi_err_llr(input string long_name = "awgn_g64_r56_3p5",
   batch[3].status = AXI_ERR;
   note($sformatf(
        "SLVERR at beat 300 of job 1's LLR buffer (%h), DECERR at beat 2 of job 3's", error_at));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   error_done = mem.store.last_read_done(error_at, error_at);
   check(error_done > 0 && error_done < mem.store.first_write(
         batch[0].out_addr, batch[0].out_addr + batch[0].out_bytes - 1), $sformatf(
@@ -560,7 +544,7 @@ task automatic test_axi_err_llr(input string long_name = "awgn_g64_r56_3p5",
   check(mem.store.last_read_done(batch[1].in_addr, batch[1].in_addr + batch[1].in_bytes - 1
         ) <= error_done + 2000, "the failed job stops reading its LLRs");
   mem.store.clear_faults();
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Whether SLVERR was sent for an address: on its R beat, or on the B of the write burst that holds it
@@ -589,7 +573,7 @@ task automatic test_axi_err_stage_next();
   int unsigned round;
   string kinds[3];
   int unsigned points[4];
-  nbl_init();
+  fw.nbl_init();
   attempts = committed("harq_g64_z9_r1");
   decodes  = committed("et1_hi_g32_z10_r1");
   if (!case_fits(attempts) || !case_fits(decodes)) return;
@@ -598,8 +582,8 @@ task automatic test_axi_err_stage_next();
     check(1'b0, "harq_g64_z9_r1 holds no HARQ write-back of its first attempt");
     return;
   end
-  load_case_code(attempts, 0);
-  load_case_code(decodes, 1);
+  fw.load_case_code(attempts, 0);
+  fw.load_case_code(decodes, 1);
   mem.set_stalls(1'b0);
 
   // Fail the LLR read, the HARQ read or the HARQ write-back at a beat of the buffer. The first point of each
@@ -642,9 +626,9 @@ task automatic test_axi_err_stage_next();
            failed.harq_addr,
            next.in_addr
            ));
-      launch(failed, 1'b0);
-      launch(next);
-      nbl_drain();
+      fw.launch(failed, 1'b0);
+      fw.launch(next);
+      fw.nbl_drain();
       mem.store.clear_faults();
 
       // Check that the planted error was answered
@@ -663,17 +647,17 @@ task automatic test_axi_err_stage_next();
     end
   end
   mem.set_stalls(stalls);
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Error on the B response of an output write, and on a HARQ write-back
 task automatic test_axi_err_out();
   int c;
   expect_t batch[$];
-  nbl_init();
+  fw.nbl_init();
   c = committed("et1_hi_g64_r56");
   if (!case_fits(c)) return;
-  load_case_code(c, 3);
+  fw.load_case_code(c, 3);
   for (int unsigned j = 0; j < 4; j++)
     batch.push_back(sb.prepare_job(sb.job_of(c, j % sb.cases[c].jobs), 3, j == 2));
   mem.store.add_fault(batch[0].out_addr + 100, batch[0].out_addr + 100, RESP_SLVERR, 1'b1);
@@ -681,10 +665,10 @@ task automatic test_axi_err_out();
   batch[0].status = AXI_ERR;
   batch[2].status = AXI_ERR;
   note("SLVERR on an output write of job 0, DECERR on a HARQ write-back of job 2");
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   mem.store.clear_faults();
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Errors while write bursts are open: every accepted AW still gets all its W beats
@@ -693,12 +677,12 @@ task automatic test_axi_err_aw();
   int tiny;
   expect_t batch[$];
   longint unsigned early;
-  nbl_init();
+  fw.nbl_init();
   c = committed("awgn_g64_r56_3p5");
   tiny = committed("core_g64_z21");
   if (!case_fits(c) || !case_fits(tiny)) return;
-  load_case_code(c, 0);
-  load_case_code(tiny, 1);
+  fw.load_case_code(c, 0);
+  fw.load_case_code(tiny, 1);
 
   // Take every AW at once but W beats slowly, and answer late, so bursts stay open between AW and W
   mem.aw_ready_pct = 100;
@@ -719,14 +703,14 @@ task automatic test_axi_err_aw();
   note(
       "errors on the first HARQ burst, late in an LLR fetch with HARQ write-back open, and on the first output burst");
   early = protocol.zero_strobe_beats;
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   mem.set_stalls(stalls);
   mem.store.clear_faults();
   note($sformatf("%0d write beats with WSTRB clear", protocol.zero_strobe_beats - early));
   check(mem.errors_with_writes_open > 0, $sformatf(
         "%0d errors answered while write bursts waited for beats", mem.errors_with_writes_open));
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Reset of the block and its bus models in mid-traffic
@@ -746,14 +730,14 @@ task automatic test_reset_mid(input string long_name = "awgn_g64_r56_3p5",
   int unsigned open_reads;
   int unsigned open_writes;
   int quick;
-  nbl_init();
+  fw.nbl_init();
   c = committed(long_name);
   quick = committed(quick_name);
   if (!case_fits(c) || !case_fits(quick)) return;
   check(same_code(c, quick), "both cases use one code");
-  load_case_code(c, 1);
+  fw.load_case_code(c, 1);
   for (int unsigned j = 0; j < 3; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 1, 1'b1));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
 
   // Wait until job 1 stages while job 0 decodes, ideally with reads and a write open
   staged_start = cycle;
@@ -793,20 +777,20 @@ task automatic test_reset_mid(input string long_name = "awgn_g64_r56_3p5",
   check(!read_aborted && read_resp == RESP_OKAY && read_data == ID_VALUE, $sformatf(
         "first read after reset returns ID (%h, resp %0d)", read_data, read_resp));
   lite.access(1'b1, REG_INT_ENABLE, 32'h5, unused, resp, write_aborted);
-  reg_read(REG_INT_ENABLE, value);
+  fw.reg_read(REG_INT_ENABLE, value);
   check(!write_aborted && resp == RESP_OKAY && value == 32'h5,
         "register write right after reset takes effect");
-  reg_write(REG_INT_ENABLE, 0);
+  fw.reg_write(REG_INT_ENABLE, 0);
 
   // Reset values
-  reg_read(REG_STATUS, value);
+  fw.reg_read(REG_STATUS, value);
   check(value == 32'h1, $sformatf("STATUS after reset reads %h", value));
-  reg_read(REG_CQ_TAIL, value);
+  fw.reg_read(REG_CQ_TAIL, value);
   check(value == 32'h10000, $sformatf("CQ_TAIL after reset reads %h", value));
-  reg_read(REG_LOAD_STATUS, value);
+  fw.reg_read(REG_LOAD_STATUS, value);
   check(value == 0, $sformatf("LOAD_STATUS after reset reads %h", value));
   for (int unsigned s = 0; s < 4; s++) begin
-    reg_read(REG_SLOT_GEOM + 12'(4 * s), value);
+    fw.reg_read(REG_SLOT_GEOM + 12'(4 * s), value);
     check(value == 0, $sformatf("SLOT_GEOM[%0d] after reset reads %h", s, value));
   end
   addresses = '{
@@ -827,16 +811,16 @@ task automatic test_reset_mid(input string long_name = "awgn_g64_r56_3p5",
       REG_CODE_DATA
   };
   foreach (addresses[r]) begin
-    reg_read(addresses[r], value);
+    fw.reg_read(addresses[r], value);
     check(value == 0, $sformatf("register %h after reset reads %h", addresses[r], value));
   end
 
   // A new job completes correctly
-  nbl_init();
-  load_case_code(c, 1);
-  launch(sb.prepare_job(sb.job_of(quick, 0), 1, 1'b1));
-  nbl_drain();
-  end_checks();
+  fw.nbl_init();
+  fw.load_case_code(c, 1);
+  fw.launch(sb.prepare_job(sb.job_of(quick, 0), 1, 1'b1));
+  fw.nbl_drain();
+  fw.end_checks();
 endtask
 
 // SLVERR and DECERR on completion writes: retire stops until firmware clears the error
@@ -850,57 +834,57 @@ task automatic test_cpl_err();
   int unsigned iterations;
   int unsigned changed;
   int unsigned count;
-  nbl_init();
+  fw.nbl_init();
   c = committed("core_g64_z21");
   if (!case_fits(c)) return;
-  load_case_code(c, 0);
+  fw.load_case_code(c, 0);
   count = sb.cases[c].jobs;
   for (int unsigned j = 0; j < count; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
   mem.store.add_fault(CQ_ADDR + 32'(16 * 2), CQ_ADDR + 32'(16 * 2), RESP_SLVERR, 1'b1, 1);
   mem.store.add_fault(CQ_ADDR + 32'(16 * 5), CQ_ADDR + 32'(16 * 5), RESP_DECERR, 1'b1, 1);
   note("one-shot SLVERR on completion record 2 and DECERR on record 5");
   clear_errors = 1'b0;
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
   for (int unsigned round = 0; round < 2; round++) begin
     int unsigned failed_index;
     failed_index = round == 0 ? 2 : 5;
 
     // Take records until retire stops on the failed one
     while (cq_head < failed_index) begin
-      nbl_poll(got, tag, status, iterations, changed);
-      if (!got) idle_wait(200);
+      fw.nbl_poll(got, tag, status, iterations, changed);
+      if (!got) fw.idle_wait(200);
     end
     value = 0;
     for (int unsigned i = 0; i < 4000 && value == 0; i++) begin
-      reg_read(REG_ERR_STATUS, value);
+      fw.reg_read(REG_ERR_STATUS, value);
       repeat (20) @(posedge clk);
     end
     check(value == ERR_COMPLETION, $sformatf(
           "ERR_STATUS reads %h after record %0d failed", value, failed_index));
-    reg_read(REG_ERR_POSITION, value);
+    fw.reg_read(REG_ERR_POSITION, value);
     check(value[31:16] == failed_index, $sformatf("ERR_POSITION.CQ_INDEX reads %0d", value[31:16]));
-    reg_read(REG_INT_STATUS, value);
+    fw.reg_read(REG_INT_STATUS, value);
     check(value[1] == 1'b1, "INT_STATUS.ERROR set");
-    reg_read(REG_STATUS, value);
+    fw.reg_read(REG_STATUS, value);
     check(value[1] == 1'b1, "STATUS.HALTED set");
     repeat (2000) @(posedge clk);
-    reg_read(REG_CQ_TAIL, value);
+    fw.reg_read(REG_CQ_TAIL, value);
     check(value[15:0] == failed_index, $sformatf(
           "CQ_TAIL stays at %0d (%0d)", failed_index, value[15:0]));
-    nbl_poll(got, tag, status, iterations, changed);
+    fw.nbl_poll(got, tag, status, iterations, changed);
     check(!got, "no record is written while the error is set");
 
     // Clear the error and let retire continue
-    reg_write(REG_INT_STATUS, INT_ERROR);
-    reg_write(REG_ERR_STATUS, ERR_COMPLETION);
-    reg_read(REG_STATUS, value);
+    fw.reg_write(REG_INT_STATUS, INT_ERROR);
+    fw.reg_write(REG_ERR_STATUS, ERR_COMPLETION);
+    fw.reg_read(REG_STATUS, value);
     check(value[1] == 1'b0, "STATUS.HALTED clear after the error bit is cleared");
   end
   clear_errors = 1'b1;
-  nbl_drain();
+  fw.nbl_drain();
   check(sb.finished.size() == count, $sformatf("%0d records, %0d jobs", sb.finished.size(), count));
   mem.store.clear_faults();
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Code load while the completion ring is full: the load task keeps consuming completions
@@ -912,57 +896,32 @@ task automatic test_load_cpl_full();
   logic [31:0] load_status;
   logic [31:0] value;
   bit reached;
-  nbl_init(16, 4);
+  fw.nbl_init(16, 4);
   c = committed("core_g64_z21");
   other = committed("core_g16_z15");
   if (!case_fits(c) || !case_fits(other)) return;
-  load_case_code(c, 0);
+  fw.load_case_code(c, 0);
   // Three records fill the ring, a full job table waits behind it, and one descriptor more
   for (int unsigned j = 0; j < JOB_TABLE_DEPTH + 4; j++)
     batch.push_back(sb.prepare_job(sb.job_of(c, j % sb.cases[c].jobs), 0));
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
 
-  wait_register(REG_CQ_TAIL, 32'hFFFF, 32'h3, 4000, reached);
+  fw.wait_register(REG_CQ_TAIL, 32'hFFFF, 32'h3, 4000, reached);
   check(reached, "completion ring full with three records");
-  wait_register(REG_STATUS, 32'hF00, 32'(JOB_TABLE_DEPTH) << 8, 4000, reached);
+  fw.wait_register(REG_STATUS, 32'hF00, 32'(JOB_TABLE_DEPTH) << 8, 4000, reached);
   check(reached, "job table full behind the full completion ring");
-  reg_read(REG_SQ_HEAD, value);
+  fw.reg_read(REG_SQ_HEAD, value);
   check(value < JOB_TABLE_DEPTH + 4, $sformatf("descriptors wait unfetched (SQ_HEAD %0d)", value));
   for (int unsigned i = 0; i < sb.cases[other].table_count; i++)
     entries.push_back(sb.table_words[sb.cases[other].table_at+i]);
   note("load into slot 1 with the completion ring full");
-  nbl_load_table(1, sb.cases[other].geom, entries, entries.size(), load_status);
+  fw.nbl_load_table(1, sb.cases[other].geom, entries, entries.size(), load_status);
   check(load_busy_reads > 0, $sformatf("LOAD_STATUS read BUSY %0d times", load_busy_reads));
   check(load_status[1:0] == LOAD_OK && load_status[9:8] == 1, $sformatf(
         "load resolves OK (%h)", load_status));
-  launch(sb.prepare_job(sb.job_of(other, 0), 1));
-  nbl_drain();
-  end_checks();
-endtask
-
-// Refused commits: the expected reason and index, and the slot unchanged
-task automatic refused_commit(input string what, input int unsigned slot, input logic [31:0] geom,
-                              input logic [31:0] entries[$], input int unsigned count,
-                              input int unsigned reason, input int unsigned index,
-                              input bit check_index);
-  logic [31:0] load_status;
-  logic [31:0] previous;
-  logic [31:0] after;
-  reg_read(REG_SLOT_GEOM + 12'(4 * slot), previous);
-  nbl_load_table(slot, geom, entries, count, load_status);
-  reg_read(REG_SLOT_GEOM + 12'(4 * slot), after);
-  check(
-      load_status[1:0] == LOAD_BAD && load_status[7:4] == reason && load_status[9:8] == slot &&
-          (!check_index || load_status[22:16] == index) && after == previous,
-      $sformatf(
-      "%s: LOAD_STATUS %h, expected reason %0d index %0d; slot %h, was %h",
-      what,
-      load_status,
-      reason,
-      index,
-      after,
-      previous
-      ));
+  fw.launch(sb.prepare_job(sb.job_of(other, 0), 1));
+  fw.nbl_drain();
+  fw.end_checks();
 endtask
 
 task automatic test_bad_code();
@@ -975,45 +934,45 @@ task automatic test_bad_code();
   logic [31:0] geom;
   logic [31:0] default_geom;
   byte unsigned descriptor[32];
-  nbl_init();
+  fw.nbl_init();
   c = committed("core_g64_z21");
   if (PMAX == 5) c = committed("core_g32_z31");
   big = committed("awgn_g64_r56_3p5");
   encodes = committed("enc_g16_z8_r1");
   if (!case_fits(c) || big < 0 || !case_fits(encodes)) return;
-  load_case_code(c, 1);
+  fw.load_case_code(c, 1);
   for (int unsigned i = 0; i < sb.cases[c].table_count; i++)
     base.push_back(sb.table_words[sb.cases[c].table_at+i]);
   geom = sb.cases[c].geom;
 
   // Jobs on an empty slot and out-of-code fields, between good jobs
   note("descriptors refused with BAD_CODE between good jobs");
-  launch(sb.prepare_job(sb.job_of(c, 0), 1));
+  fw.launch(sb.prepare_job(sb.job_of(c, 0), 1));
   entry = sb.prepare_job(sb.job_of(c, 1), 3);
   entry.status = BAD_CODE;
-  launch(entry);
+  fw.launch(entry);
   entry = sb.prepare_job(sb.job_of(encodes, 0), 3);
   entry.status = BAD_CODE;
-  launch(entry);
+  fw.launch(entry);
   entry = sb.prepare_job(sb.job_of(c, 1), 1);
   entry.punct_cols = sb.cases[c].cols - sb.cases[c].rows;
   entry.short_syms = 1;
   entry.status = BAD_CODE;
-  launch(entry);
+  fw.launch(entry);
   entry = sb.prepare_job(sb.job_of(c, 1), 1);
   entry.short_syms = sb.cases[c].k;
   entry.status = BAD_CODE;
-  launch(entry);
+  fw.launch(entry);
   entry = sb.prepare_job(sb.job_of(c, 1), 1);
   entry.max_iter = 0;
   entry.status = BAD_CODE;
-  launch(entry);
+  fw.launch(entry);
   entry = sb.prepare_job(sb.job_of(c, 1), 1);
   entry.combine = 1'b1;
   entry.harq_addr = 0;
   entry.status = BAD_CODE;
-  launch(entry);
-  launch(sb.prepare_job(sb.job_of(c, 3), 1));
+  fw.launch(entry);
+  fw.launch(sb.prepare_job(sb.job_of(c, 3), 1));
 
   // An op that is neither DECODE nor ENCODE
   entry = sb.prepare_job(sb.job_of(c, 1), 1);
@@ -1024,54 +983,56 @@ task automatic test_bad_code();
   descriptor[2] = 8'd10;
   descriptor[4] = 8'(next_tag);
   descriptor[5] = 8'(next_tag >> 8);
-  put_word(descriptor, 8, entry.in_addr);
-  put_word(descriptor, 16, entry.out_addr);
+  fw.put_word(descriptor, 8, entry.in_addr);
+  fw.put_word(descriptor, 16, entry.out_addr);
   entry.tag = next_tag;
   next_tag++;
   sb.expected.push_back(entry);
-  submit_raw(descriptor);
-  launch(sb.prepare_job(sb.job_of(c, 4), 1));
-  nbl_drain();
+  fw.submit_raw(descriptor);
+  fw.launch(sb.prepare_job(sb.job_of(c, 4), 1));
+  fw.nbl_drain();
 
   // Commits refused for their geometry
   note("commits refused for geometry and altered faults");
-  refused_commit("p above GF_PMAX", 1, {geom[31:3], 3'(PMAX + 1)}, base, base.size(), 2, 0, 1'b0);
-  refused_commit("p of 3", 1, {geom[31:3], 3'd3}, base, base.size(), 2, 0, 1'b0);
-  refused_commit("Z below LANES", 1, {geom[31:14], 6'(LANES - 1), geom[7:0]}, base, base.size(), 3,
-                 0, 1'b0);
-  refused_commit("no block rows", 1, {geom[31:20], 4'd0, geom[15:0]}, base, base.size(), 4, 0,
-                 1'b0);
-  refused_commit("nine block rows", 1, {geom[31:20], 4'd9, geom[15:0]}, base, base.size(), 4, 0,
-                 1'b0);
-  refused_commit("33 block columns", 1, {2'b00, 6'd33, geom[23:0]}, base, base.size(), 4, 0, 1'b0);
-  refused_commit("rows not below cols", 1, {2'b00, 6'd8, 4'h0, 4'd8, geom[15:0]}, base, base.size(),
-                 4, 0, 1'b0);
-  refused_commit("N above 1512", 1, {2'b00, 6'd25, 4'h0, 4'd2, 2'b00, 6'd63, geom[7:0]}, base,
-                 base.size(), 5, 0, 1'b0);
-  refused_commit("no entries", 1, geom, base, 0, 6, 0, 1'b0);
-  refused_commit("97 entries", 1, geom, base, 97, 6, 0, 1'b0);
-  refused_commit("320 check rows", 1, {2'b00, 6'd6, 4'h0, 4'd5, 2'b00, 6'd63, geom[7:0]}, base,
-                 base.size(), 7, 0, 1'b0);
+  fw.refused_commit("p above GF_PMAX", 1, {geom[31:3], 3'(PMAX + 1)}, base, base.size(), 2, 0,
+                    1'b0);
+  fw.refused_commit("p of 3", 1, {geom[31:3], 3'd3}, base, base.size(), 2, 0, 1'b0);
+  fw.refused_commit("Z below LANES", 1, {geom[31:14], 6'(LANES - 1), geom[7:0]}, base, base.size(),
+                    3, 0, 1'b0);
+  fw.refused_commit("no block rows", 1, {geom[31:20], 4'd0, geom[15:0]}, base, base.size(), 4, 0,
+                    1'b0);
+  fw.refused_commit("nine block rows", 1, {geom[31:20], 4'd9, geom[15:0]}, base, base.size(), 4, 0,
+                    1'b0);
+  fw.refused_commit("33 block columns", 1, {2'b00, 6'd33, geom[23:0]}, base, base.size(), 4, 0,
+                    1'b0);
+  fw.refused_commit("rows not below cols", 1, {2'b00, 6'd8, 4'h0, 4'd8, geom[15:0]}, base,
+                    base.size(), 4, 0, 1'b0);
+  fw.refused_commit("N above 1512", 1, {2'b00, 6'd25, 4'h0, 4'd2, 2'b00, 6'd63, geom[7:0]}, base,
+                    base.size(), 5, 0, 1'b0);
+  fw.refused_commit("no entries", 1, geom, base, 0, 6, 0, 1'b0);
+  fw.refused_commit("97 entries", 1, geom, base, 97, 6, 0, 1'b0);
+  fw.refused_commit("320 check rows", 1, {2'b00, 6'd6, 4'h0, 4'd5, 2'b00, 6'd63, geom[7:0]}, base,
+                    base.size(), 7, 0, 1'b0);
   default_geom = sb.cases[big].geom;
-  refused_commit("5824 edges", 1, default_geom, base, 91, 8, 0, 1'b0);
+  fw.refused_commit("5824 edges", 1, default_geom, base, 91, 8, 0, 1'b0);
 
   // Commits refused entry by entry
   altered = base;
   altered[3][5:0] = 6'(sb.cases[c].z);
-  refused_commit("shift not below Z", 1, geom, altered, altered.size(), 9, 3, 1'b1);
+  fw.refused_commit("shift not below Z", 1, geom, altered, altered.size(), 9, 3, 1'b1);
   altered = base;
   altered[5][13:8] = 6'(sb.cases[c].q - 1);
-  refused_commit("exponent not below q-1", 1, geom, altered, altered.size(), 9, 5, 1'b1);
+  fw.refused_commit("exponent not below q-1", 1, geom, altered, altered.size(), 9, 5, 1'b1);
   altered = base;
   altered[2][20:16] = 5'(sb.cases[c].cols);
-  refused_commit("column not below cols", 1, geom, altered, altered.size(), 9, 2, 1'b1);
+  fw.refused_commit("column not below cols", 1, geom, altered, altered.size(), 9, 2, 1'b1);
   altered = base;
   altered[altered.size()-1][26:24] = 3'(sb.cases[c].rows);
-  refused_commit("row not below rows", 1, geom, altered, altered.size(), 9, altered.size() - 1,
-                 1'b1);
+  fw.refused_commit("row not below rows", 1, geom, altered, altered.size(), 9, altered.size() - 1,
+                    1'b1);
   altered = base;
   altered[1][20:16] = altered[0][20:16];
-  refused_commit("two entries in one column", 1, geom, altered, altered.size(), 11, 1, 1'b1);
+  fw.refused_commit("two entries in one column", 1, geom, altered, altered.size(), 11, 1, 1'b1);
   begin
     int unsigned first_of_row1;
     first_of_row1 = 0;
@@ -1079,26 +1040,27 @@ task automatic test_bad_code();
     altered = base;
     altered[first_of_row1-1] = base[first_of_row1];
     altered[first_of_row1] = base[first_of_row1-1];
-    refused_commit("rows out of order", 1, geom, altered, altered.size(), 10, first_of_row1, 1'b1);
+    fw.refused_commit("rows out of order", 1, geom, altered, altered.size(), 10, first_of_row1,
+                      1'b1);
     altered = base;
     altered[0][20:16] = 5'(sb.cases[c].cols - 1);
     altered[0][5:0] = 6'd3;
-    refused_commit("entry above the diagonal in a parity column", 1, geom, altered, altered.size(),
-                   12, 0, 1'b1);
+    fw.refused_commit("entry above the diagonal in a parity column", 1, geom, altered,
+                      altered.size(), 12, 0, 1'b1);
   end
   altered = base;
   altered[altered.size()-1][5:0] = 6'd4;
-  refused_commit("diagonal with a shift", 1, geom, altered, altered.size(), 12, altered.size() - 1,
-                 1'b1);
+  fw.refused_commit("diagonal with a shift", 1, geom, altered, altered.size(), 12,
+                    altered.size() - 1, 1'b1);
   altered = base;
   void'(altered.pop_back());
-  refused_commit("no diagonal in the last block row", 1, geom, altered, altered.size(), 13,
-                 sb.cases[c].rows - 1, 1'b1);
+  fw.refused_commit("no diagonal in the last block row", 1, geom, altered, altered.size(), 13,
+                    sb.cases[c].rows - 1, 1'b1);
 
   // The slot still decodes with its code
-  launch(sb.prepare_job(sb.job_of(c, 5), 1));
-  nbl_drain();
-  end_checks();
+  fw.launch(sb.prepare_job(sb.job_of(c, 5), 1));
+  fw.nbl_drain();
+  fw.end_checks();
 endtask
 
 // Cycles per codeword without AXI stalls. A tolerance above 0 also bounds the distance from the model's prediction.
@@ -1115,10 +1077,10 @@ task automatic test_throughput(input string name, input int unsigned predicted,
   lite.start_delay_max = 0;
   lite.skew_max = 0;
   lite.ready_pct = 100;
-  nbl_init();
+  fw.nbl_init();
   c = committed(name);
   if (!case_fits(c)) return;
-  load_case_code(c, 0);
+  fw.load_case_code(c, 0);
   count = frames_limit == 0 ? 3 : frames_limit;
   if (count < 3) count = 3;
 
@@ -1140,8 +1102,8 @@ task automatic test_throughput(input string name, input int unsigned predicted,
     check(batch[j].max_iter == 10 && !batch[j].et,
           "throughput job runs 10 iterations without early termination");
   end
-  foreach (batch[j]) launch(batch[j], j == count - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == count - 1);
+  fw.nbl_drain();
   first_done = sb.finished[sb.finished.size()-count+1].done_cycle;
   last_done = sb.finished[sb.finished.size()-1].done_cycle;
   per_codeword = real'(last_done - first_done) / real'(count - 2);
@@ -1163,7 +1125,7 @@ task automatic test_throughput(input string name, input int unsigned predicted,
         100.0 * tolerance,
         predicted
         ));
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Two attempts on one HARQ buffer, the second combined with the first
@@ -1171,22 +1133,22 @@ task automatic test_harq(input string stream = "harq_g64_z21", input bit from_ca
   int c;
   expect_t first;
   expect_t second;
-  nbl_init();
+  fw.nbl_init();
   c = from_cases ? committed(stream) : generated(stream);
   if (!case_fits(c)) return;
-  load_case_code(c, 2);
+  fw.load_case_code(c, 2);
   for (int unsigned pair = 0; 2 * pair + 1 < sb.cases[c].jobs; pair++) begin
     first = sb.prepare_job(sb.job_of(c, 2 * pair), 2, 1'b1);
     second = sb.prepare_job(sb.job_of(c, 2 * pair + 1), 2, 1'b1);
     second.harq_addr = first.harq_addr;
     first.check_harq = pair % 2;
     check(!first.combine && second.combine, "attempts combine as the case says");
-    launch(first);
-    if (pair % 2) nbl_drain();
-    launch(second);
+    fw.launch(first);
+    if (pair % 2) fw.nbl_drain();
+    fw.launch(second);
   end
-  nbl_drain();
-  end_checks();
+  fw.nbl_drain();
+  fw.end_checks();
 endtask
 
 // A short decode right behind a long one, and a long one behind a short one
@@ -1196,7 +1158,7 @@ task automatic test_short_after_long();
   int tiny_case;
   int mid_case;
   expect_t batch[$];
-  nbl_init();
+  fw.nbl_init();
   long_case  = committed("awgn_g64_r56_3p5");
   quick_case = committed("et1_hi_g64_r56");
   tiny_case  = committed("core_g16_z8_r1");
@@ -1212,18 +1174,18 @@ task automatic test_short_after_long();
       ))
     return;
   check(same_code(long_case, quick_case), "both default-code cases share the code");
-  load_case_code(long_case, 0);
-  load_case_code(tiny_case, 1);
-  load_case_code(mid_case, 2);
+  fw.load_case_code(long_case, 0);
+  fw.load_case_code(tiny_case, 1);
+  fw.load_case_code(mid_case, 2);
   batch.push_back(sb.prepare_job(sb.job_of(long_case, 0), 0));
   batch.push_back(sb.prepare_job(sb.job_of(tiny_case, 0), 1));
   batch.push_back(sb.prepare_job(sb.job_of(mid_case, 0), 2));
   batch.push_back(sb.prepare_job(sb.job_of(quick_case, 0), 0));
   batch.push_back(sb.prepare_job(sb.job_of(tiny_case, 1), 1));
   note("default code, one-layer GF(16) code, GF(64) Z=21, default code, one-layer code");
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
-  end_checks();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
+  fw.end_checks();
 endtask
 
 // SLVERR and DECERR on descriptor fetches: fetching halts on the descriptor until firmware clears it
@@ -1236,56 +1198,56 @@ task automatic test_fetch_err();
   int unsigned status;
   int unsigned iterations;
   int unsigned changed;
-  nbl_init();
+  fw.nbl_init();
   c = committed("core_g64_z21");
   if (!case_fits(c)) return;
-  load_case_code(c, 0);
+  fw.load_case_code(c, 0);
   for (int unsigned j = 0; j < 6; j++) batch.push_back(sb.prepare_job(sb.job_of(c, j), 0));
   mem.store.add_fault(SQ_ADDR + 32'(32 * 3 + 8), SQ_ADDR + 32'(32 * 3 + 8), RESP_SLVERR, 1'b0, 1);
   mem.store.add_fault(SQ_ADDR + 32'(32 * 5 + 24), SQ_ADDR + 32'(32 * 5 + 24), RESP_DECERR, 1'b0, 1);
   note("one-shot SLVERR on the fetch of descriptor 3 and DECERR on descriptor 5");
   clear_errors = 1'b0;
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
   for (int unsigned round = 0; round < 2; round++) begin
     int unsigned failed_index;
     failed_index = round == 0 ? 3 : 5;
 
     // Take the jobs before the failed descriptor, then find fetching halted on it
     while (sb.finished.size() < failed_index) begin
-      nbl_poll(got, tag, status, iterations, changed);
-      if (!got) idle_wait(200);
+      fw.nbl_poll(got, tag, status, iterations, changed);
+      if (!got) fw.idle_wait(200);
     end
     value = 0;
     for (int unsigned i = 0; i < 4000 && value == 0; i++) begin
-      reg_read(REG_ERR_STATUS, value);
+      fw.reg_read(REG_ERR_STATUS, value);
       repeat (20) @(posedge clk);
     end
     check(value == ERR_FETCH, $sformatf(
           "ERR_STATUS reads %h after the fetch of descriptor %0d failed", value, failed_index));
-    reg_read(REG_ERR_POSITION, value);
+    fw.reg_read(REG_ERR_POSITION, value);
     check(value[15:0] == failed_index, $sformatf("ERR_POSITION.SQ_INDEX reads %0d", value[15:0]));
-    reg_read(REG_SQ_HEAD, value);
+    fw.reg_read(REG_SQ_HEAD, value);
     check(value == failed_index, $sformatf(
           "SQ_HEAD stays on descriptor %0d (%0d)", failed_index, value));
-    reg_read(REG_INT_STATUS, value);
+    fw.reg_read(REG_INT_STATUS, value);
     check(value[1] == 1'b1, "INT_STATUS.ERROR set");
-    reg_read(REG_STATUS, value);
+    fw.reg_read(REG_STATUS, value);
     check(value[1] == 1'b1, "STATUS.HALTED set");
     repeat (2000) @(posedge clk);
-    nbl_poll(got, tag, status, iterations, changed);
+    fw.nbl_poll(got, tag, status, iterations, changed);
     check(!got, "no job past the failed descriptor completes while the error is set");
 
     // Clear the error: the same descriptor is fetched again
-    reg_write(REG_INT_STATUS, INT_ERROR);
-    reg_write(REG_ERR_STATUS, ERR_FETCH);
-    reg_read(REG_STATUS, value);
+    fw.reg_write(REG_INT_STATUS, INT_ERROR);
+    fw.reg_write(REG_ERR_STATUS, ERR_FETCH);
+    fw.reg_read(REG_STATUS, value);
     check(value[1] == 1'b0, "STATUS.HALTED clear after the error bit is cleared");
   end
   clear_errors = 1'b1;
-  nbl_drain();
+  fw.nbl_drain();
   check(sb.finished.size() == 6, $sformatf("%0d records for 6 jobs", sb.finished.size()));
   mem.store.clear_faults();
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Register access rules
@@ -1293,69 +1255,69 @@ task automatic test_regs();
   logic [31:0] value;
   logic [ 1:0] resp;
   note("reset values and refused writes");
-  reg_read(REG_ID, value);
+  fw.reg_read(REG_ID, value);
   check(value == ID_VALUE, $sformatf("ID reads %h", value));
-  reg_read(REG_CQ_TAIL, value);
+  fw.reg_read(REG_CQ_TAIL, value);
   check(value == 32'h10000, $sformatf("CQ_TAIL reads %h", value));
-  reg_write(REG_ID, 32'h1, RESP_SLVERR);
-  reg_write(REG_STATUS, 32'h0, RESP_SLVERR);
-  reg_read(12'h058, value, RESP_SLVERR);
+  fw.reg_write(REG_ID, 32'h1, RESP_SLVERR);
+  fw.reg_write(REG_STATUS, 32'h0, RESP_SLVERR);
+  fw.reg_read(12'h058, value, RESP_SLVERR);
   check(value == 0, "unmapped offset reads 0");
-  reg_write(12'h0FC, 32'h1, RESP_SLVERR);
+  fw.reg_write(12'h0FC, 32'h1, RESP_SLVERR);
   lite.write(REG_INT_ENABLE, 32'h7, resp, 4'b0011);
-  reg_read(REG_INT_ENABLE, value);
+  fw.reg_read(REG_INT_ENABLE, value);
   check(resp == RESP_SLVERR && value == 0, "partial WSTRB refused and changes nothing");
-  reg_write(REG_SQ_SIZE, 1, RESP_SLVERR);
-  reg_write(REG_SQ_SIZE, 8);
-  reg_write(REG_SQ_TAIL, 8, RESP_SLVERR);
-  reg_write(REG_SQ_TAIL, 7);
-  reg_read(REG_SQ_TAIL, value);
+  fw.reg_write(REG_SQ_SIZE, 1, RESP_SLVERR);
+  fw.reg_write(REG_SQ_SIZE, 8);
+  fw.reg_write(REG_SQ_TAIL, 8, RESP_SLVERR);
+  fw.reg_write(REG_SQ_TAIL, 7);
+  fw.reg_read(REG_SQ_TAIL, value);
   check(value == 7, "SQ_TAIL takes an index below SIZE");
-  reg_write(REG_SQ_SIZE, 8);
-  reg_read(REG_SQ_TAIL, value);
+  fw.reg_write(REG_SQ_SIZE, 8);
+  fw.reg_read(REG_SQ_TAIL, value);
   check(value == 0, "a write to SQ_SIZE clears SQ_TAIL");
-  reg_write(REG_SQ_BASE, 32'h8000_003F);
-  reg_read(REG_SQ_BASE, value);
+  fw.reg_write(REG_SQ_BASE, 32'h8000_003F);
+  fw.reg_read(REG_SQ_BASE, value);
   check(value == 32'h8000_0020, $sformatf("SQ_BASE keeps bits 31:5 (%h)", value));
-  reg_write(REG_CQ_BASE, 32'h8000_803F);
-  reg_read(REG_CQ_BASE, value);
+  fw.reg_write(REG_CQ_BASE, 32'h8000_803F);
+  fw.reg_read(REG_CQ_BASE, value);
   check(value == 32'h8000_8030, $sformatf("CQ_BASE keeps bits 31:4 (%h)", value));
-  reg_write(REG_CTRL, 1);
-  reg_write(REG_SQ_BASE, SQ_ADDR, RESP_SLVERR);
-  reg_write(REG_CQ_SIZE, 4, RESP_SLVERR);
-  reg_write(REG_CTRL, 0);
+  fw.reg_write(REG_CTRL, 1);
+  fw.reg_write(REG_SQ_BASE, SQ_ADDR, RESP_SLVERR);
+  fw.reg_write(REG_CQ_SIZE, 4, RESP_SLVERR);
+  fw.reg_write(REG_CTRL, 0);
 
   // Shadow altered access
-  reg_write(REG_CODE_INDEX, 96, RESP_SLVERR);
-  reg_write(REG_CODE_INDEX, 94);
-  reg_write(REG_CODE_DATA, 32'h0102_0304);
-  reg_write(REG_CODE_DATA, 32'h0201_0203);
-  reg_read(REG_CODE_INDEX, value);
+  fw.reg_write(REG_CODE_INDEX, 96, RESP_SLVERR);
+  fw.reg_write(REG_CODE_INDEX, 94);
+  fw.reg_write(REG_CODE_DATA, 32'h0102_0304);
+  fw.reg_write(REG_CODE_DATA, 32'h0201_0203);
+  fw.reg_read(REG_CODE_INDEX, value);
   check(value == 96, $sformatf("CODE_INDEX increments to 96 (%0d)", value));
-  reg_write(REG_CODE_DATA, 32'h0, RESP_SLVERR);
-  reg_read(REG_CODE_DATA, value);
+  fw.reg_write(REG_CODE_DATA, 32'h0, RESP_SLVERR);
+  fw.reg_read(REG_CODE_DATA, value);
   check(value == 0, "CODE_DATA reads 0 at index 96");
-  reg_write(REG_CODE_INDEX, 94);
-  reg_read(REG_CODE_DATA, value);
+  fw.reg_write(REG_CODE_INDEX, 94);
+  fw.reg_read(REG_CODE_DATA, value);
   check(value == 32'h0102_0304, $sformatf("CODE_DATA reads back entry 94 (%h)", value));
-  reg_read(REG_CODE_INDEX, value);
+  fw.reg_read(REG_CODE_INDEX, value);
   check(value == 94, "a CODE_DATA read does not increment CODE_INDEX");
 
   // Field bits of the build
-  reg_read(REG_BUILD, value);
+  fw.reg_read(REG_BUILD, value);
   check(value == {8'h00, 4'(PIPES), 4'(PMAX), 8'(NM), 8'(LANES)}, $sformatf("BUILD reads %h", value
         ));
-  reg_write(REG_CODE_GEOM, 32'h0000_3F08);
-  reg_read(REG_CODE_GEOM, value);
+  fw.reg_write(REG_CODE_GEOM, 32'h0000_3F08);
+  fw.reg_read(REG_CODE_GEOM, value);
   check(value[3:0] == 4'd8, $sformatf("CODE_GEOM.P of 8 reads %0d at GF_PMAX %0d", value[3:0], PMAX
         ));
-  reg_write(REG_CODE_INDEX, 94);
-  reg_write(REG_CODE_DATA, 32'h0102_FE04);
-  reg_write(REG_CODE_INDEX, 94);
-  reg_read(REG_CODE_DATA, value);
+  fw.reg_write(REG_CODE_INDEX, 94);
+  fw.reg_write(REG_CODE_DATA, 32'h0102_FE04);
+  fw.reg_write(REG_CODE_INDEX, 94);
+  fw.reg_read(REG_CODE_DATA, value);
   check(value[15:8] == (PMAX == 8 ? 8'hFE : 8'h3F), $sformatf(
         "CODE_DATA.EXPONENT of FE reads %h at GF_PMAX %0d", value[15:8], PMAX));
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Summarize a replay of make sim: frames, bit-exact frames, frame error rates and undetected errors.
@@ -1412,24 +1374,6 @@ task automatic replay_summary();
            rtl_undetected, model_undetected);
 endtask
 
-// Submit jobs in batches behind one doorbell each, and take every record of a batch before the next
-task automatic run_batches(input int unsigned jobs[$], input int unsigned slots[$],
-                           input int unsigned size, output expect_t launched[$]);
-  launched.delete();
-  for (int unsigned first = 0; first < jobs.size(); first += size) begin
-    int unsigned last;
-    last = first + size < jobs.size() ? first + size : jobs.size();
-    note($sformatf("jobs %0d to %0d of %0d behind one doorbell", first, last - 1, jobs.size()));
-    for (int unsigned i = first; i < last; i++) begin
-      expect_t entry;
-      entry = sb.prepare_job(jobs[i], slots[i]);
-      launched.push_back(entry);
-      launch(entry, i == last - 1);
-    end
-    nbl_drain();
-  end
-endtask
-
 // One and two layers with Z = LANES, where a layer reads the variables that the layer before it still writes
 task automatic test_layer_hazard();
   string names[4];
@@ -1443,12 +1387,12 @@ task automatic test_layer_hazard();
   int unsigned mixed_jobs[$];
   int unsigned mixed_slots[$];
   expect_t launched[$];
-  nbl_init();
+  fw.nbl_init();
   names = '{"core_g16_z8_r1", "core_g64_z8_r1", "core_g32_z8_r2", "core_g64_z8_r2"};
   foreach (names[s]) begin
     c[s] = committed(names[s]);
     if (!case_fits(c[s])) return;
-    load_case_code(c[s], s);
+    fw.load_case_code(c[s], s);
   end
 
   // Add ties on the GF(16) and GF(32) codes and early stops on the one-layer GF(64) code
@@ -1468,7 +1412,7 @@ task automatic test_layer_hazard();
     if (s == 1) case_jobs(early_gf64, 0, jobs, slots, 1);
     if (s == 2) case_jobs(ties_gf32, 0, jobs, slots, 2);
     note($sformatf("%s: %0d jobs back to back", names[s], jobs.size()));
-    run_batches(jobs, slots, 8, launched);
+    fw.run_batches(jobs, slots, 8, launched);
   end
 
   // Interleave the four codes in a random order
@@ -1482,8 +1426,8 @@ task automatic test_layer_hazard();
     mixed_slots.push_back(slots[order[i]]);
   end
   note($sformatf("%0d jobs of the four codes interleaved", mixed_jobs.size()));
-  run_batches(mixed_jobs, mixed_slots, 8, launched);
-  end_checks();
+  fw.run_batches(mixed_jobs, mixed_slots, 8, launched);
+  fw.end_checks();
 endtask
 
 // Codes with a block row of degree 1, which the commit takes like any other, in slots 0 to 2
@@ -1496,18 +1440,18 @@ task automatic test_degree_one_rows();
   int unsigned mixed_jobs[$];
   int unsigned mixed_slots[$];
   expect_t launched[$];
-  nbl_init();
+  fw.nbl_init();
   names = '{"deg1_last", "deg1_first", "deg1_only"};
 
   // Load the three codes and a one-layer GF(64) code through the registers
   foreach (names[s]) begin
     c[s] = committed(names[s]);
     if (!case_fits(c[s])) return;
-    load_case_code(c[s], s);
+    fw.load_case_code(c[s], s);
   end
   c[3] = committed("core_g64_z8_r1");
   if (!case_fits(c[3])) return;
-  load_case_code(c[3], 3);
+  fw.load_case_code(c[3], 3);
 
   // Run the jobs of each code behind one doorbell, with two decodes of slot 3 queued behind the one-row code
   for (int unsigned s = 0; s < 3; s++) begin
@@ -1516,7 +1460,7 @@ task automatic test_degree_one_rows();
     case_jobs(c[s], 0, jobs, slots, s);
     if (s == 2) case_jobs(c[3], 2, jobs, slots, 3);
     note($sformatf("%s on slot %0d: %0d jobs", names[s], s, jobs.size()));
-    run_batches(jobs, slots, 8, launched);
+    fw.run_batches(jobs, slots, 8, launched);
   end
 
   // Interleave the first decode of every slot in a random order
@@ -1533,8 +1477,8 @@ task automatic test_degree_one_rows();
     mixed_slots.push_back(slots[order[i]]);
   end
   note($sformatf("%0d jobs of the four slots interleaved", mixed_jobs.size()));
-  run_batches(mixed_jobs, mixed_slots, 8, launched);
-  end_checks();
+  fw.run_batches(mixed_jobs, mixed_slots, 8, launched);
+  fw.end_checks();
 endtask
 
 // Early termination with the next iteration started, followed at once by another job
@@ -1551,7 +1495,7 @@ task automatic test_early_stop_next();
   int unsigned staged_before;
   int unsigned early_stops;
   expect_t launched[$];
-  nbl_init();
+  fw.nbl_init();
   hi_default = committed("et1_hi_g64_r56");
   mid_default = committed("et1_g64_r56");
   one_layer = committed("et1_g64_z8_r1");
@@ -1572,10 +1516,10 @@ task automatic test_early_stop_next();
           follower
       ))
     return;
-  load_case_code(hi_default, 0);
-  load_case_code(one_layer, 1);
-  load_case_code(hi_small, 2);
-  load_case_code(follower, 3);
+  fw.load_case_code(hi_default, 0);
+  fw.load_case_code(one_layer, 1);
+  fw.load_case_code(hi_small, 2);
+  fw.load_case_code(follower, 3);
   check(same_code(hi_default, mid_default) && same_code(hi_small, mid_small),
         "the cases of a slot share the code");
 
@@ -1603,7 +1547,7 @@ task automatic test_early_stop_next();
   // Keep staging ahead of the core, so the next job is ready when a decode stops early
   mem.set_stalls(1'b0);
   note($sformatf("%0d jobs, most with et = 1, the slots taken in turn", jobs.size()));
-  run_batches(jobs, slots, 8, launched);
+  fw.run_batches(jobs, slots, 8, launched);
   mem.set_stalls(stalls);
 
   // Count early stops whose successor in the batch was staged before the stop
@@ -1628,7 +1572,7 @@ task automatic test_early_stop_next();
        early_stops
        ));
   check(staged_before > 0, "at least one early stop found the next job staged");
-  end_checks();
+  fw.end_checks();
 endtask
 
 // APP init of a short job right after a long decode, and of a long job right after a short one
@@ -1643,7 +1587,7 @@ task automatic test_init_lengths();
   int unsigned jobs[$];
   int unsigned slots[$];
   expect_t launched[$];
-  nbl_init();
+  fw.nbl_init();
   long_default = committed("awgn_g64_r56_3p5");
   quick_default = committed("et1_hi_g64_r56");
   punct_default = committed("punct_g64_r56");
@@ -1669,10 +1613,10 @@ task automatic test_init_lengths();
     return;
   check(same_code(long_default, quick_default) && same_code(long_default, punct_default
         ) && same_code(tiny, tiny_ties), "the cases of a slot share the code");
-  load_case_code(long_default, 0);
-  load_case_code(long_gf16, 1);
-  load_case_code(short_gf32, 2);
-  load_case_code(tiny, 3);
+  fw.load_case_code(long_default, 0);
+  fw.load_case_code(long_gf16, 1);
+  fw.load_case_code(short_gf32, 2);
+  fw.load_case_code(tiny, 3);
 
   // Alternate codes of 1,512, 1,504, 279 and 32 symbols, with puncturing, shortening and ties
   jobs = '{
@@ -1694,9 +1638,9 @@ task automatic test_init_lengths();
   // Keep staging ahead of the core, so every init follows the previous decode at once
   mem.set_stalls(1'b0);
   note("long and short jobs alternating behind one doorbell");
-  run_batches(jobs, slots, 12, launched);
+  fw.run_batches(jobs, slots, 12, launched);
   mem.set_stalls(stalls);
-  end_checks();
+  fw.end_checks();
 endtask
 
 // GF(16) and GF(32) jobs between GF(64) jobs, the field changing at every job
@@ -1709,7 +1653,7 @@ task automatic test_mixed_fields();
   int unsigned jobs[$];
   int unsigned slots[$];
   expect_t launched[$];
-  nbl_init();
+  fw.nbl_init();
   names = '{
       '{"core_g16_z15", "core_g32_z31", "core_g64_z21"},
       '{"core_g16_c32", "core_g32_r8", "core_g64_z8_r2"}
@@ -1721,13 +1665,13 @@ task automatic test_mixed_fields();
   check(same_code(quick, slow) && same_code(quick, middle),
         "the default-code cases share the code");
   default_cases = '{'{quick, slow}, '{middle, quick}};
-  load_case_code(quick, 0);
+  fw.load_case_code(quick, 0);
   for (int unsigned round = 0; round < 2; round++) begin
     int c[3];
     for (int unsigned s = 0; s < 3; s++) begin
       c[s] = committed(names[round][s]);
       if (!case_fits(c[s])) return;
-      load_case_code(c[s], s + 1);
+      fw.load_case_code(c[s], s + 1);
     end
 
     // Change the field at every job, with the default code at every other job
@@ -1750,9 +1694,9 @@ task automatic test_mixed_fields();
          names[round][2],
          names[round][1]
          ));
-    run_batches(jobs, slots, 8, launched);
+    fw.run_batches(jobs, slots, 8, launched);
   end
-  end_checks();
+  fw.end_checks();
 endtask
 
 // A finished decode waits for the retirement of the job before it while a failed job or an encode passes
@@ -1760,12 +1704,12 @@ task automatic test_handover_bubble();
   int decodes;
   int mixed;
   expect_t batch[$];
-  nbl_init();
+  fw.nbl_init();
   decodes = committed("core_g64_z21");
   mixed   = committed("mixed_g64_z21");
   if (!case_fits(decodes) || !case_fits(mixed)) return;
   check(same_code(decodes, mixed), "both cases use the same code");
-  load_case_code(decodes, 0);
+  fw.load_case_code(decodes, 0);
 
   // Answer writes late, so job 0 stays in retirement while job 1 has finished its decode
   mem.write_latency_min = 3000;
@@ -1779,8 +1723,8 @@ task automatic test_handover_bubble();
   mem.store.add_fault(batch[2].in_addr + 32, batch[2].in_addr + 32, RESP_SLVERR, 1'b0);
   batch[2].status = AXI_ERR;
   note("decode, decode, decode failing in its LLR fetch, decode, with write responses late");
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   mem.store.clear_faults();
 
   // Decode, decode, encode, decode
@@ -1790,13 +1734,13 @@ task automatic test_handover_bubble();
   batch.push_back(sb.prepare_job(sb.job_of(mixed, 1), 0));
   batch.push_back(sb.prepare_job(sb.job_of(decodes, 6), 0));
   note("decode, decode, encode, decode, with write responses late");
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
 
   // Wait for the late responses, because the last record is in memory before its write response
   for (int unsigned i = 0; i < 10000 && mem.open_transfers() != 0; i++) @(posedge clk);
   mem.set_stalls(stalls);
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Failed jobs of other fields pass execute while an output runs, and the next decode sets another field
@@ -1807,14 +1751,14 @@ task automatic test_bubble_field_change();
   int unsigned bubbles;
   int unsigned field_changes;
   expect_t batch[$];
-  nbl_init();
+  fw.nbl_init();
   gf64 = committed("core_g64_z21");
   gf32 = committed("core_g32_z31");
   gf16 = committed("core_g16_z15");
   if (!case_fits(gf64) || !case_fits(gf32) || !case_fits(gf16)) return;
-  load_case_code(gf64, 0);
-  load_case_code(gf32, 1);
-  load_case_code(gf16, 2);
+  fw.load_case_code(gf64, 0);
+  fw.load_case_code(gf32, 1);
+  fw.load_case_code(gf16, 2);
 
   // Answer writes late, so an output stays in retirement while the next decode finishes
   mem.write_latency_min = 3000;
@@ -1832,8 +1776,8 @@ task automatic test_bubble_field_change();
   batch[2].status = AXI_ERR;
   batch[4].status = AXI_ERR;
   note("GF(64), GF(32), failing GF(16), GF(64), failing GF(32), GF(16), with write responses late");
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   mem.store.clear_faults();
   for (int unsigned i = 0; i < 10000 && mem.open_transfers() != 0; i++) @(posedge clk);
   mem.set_stalls(stalls);
@@ -1854,8 +1798,8 @@ task automatic test_bubble_field_change();
   batch[1].status = AXI_ERR;
   batch[4].status = AXI_ERR;
   note("GF(64), failing GF(16), GF(32), GF(16), failing GF(64), GF(32), with W beats taken at 5%");
-  foreach (batch[j]) launch(batch[j], j == batch.size() - 1);
-  nbl_drain();
+  foreach (batch[j]) fw.launch(batch[j], j == batch.size() - 1);
+  fw.nbl_drain();
   mem.store.clear_faults();
   for (int unsigned i = 0; i < 10000 && mem.open_transfers() != 0; i++) @(posedge clk);
   mem.set_stalls(stalls);
@@ -1869,7 +1813,7 @@ task automatic test_bubble_field_change();
   check(field_changes > 0, $sformatf(
         "a decode of another field was accepted while an output ran (%0d times)", field_changes));
 `endif
-  end_checks();
+  fw.end_checks();
 endtask
 
 // The init of the next job against an output that reads the APP slowly, with rows that need no staged LLRs
@@ -1882,7 +1826,7 @@ task automatic test_init_slow_output();
   int unsigned jobs[$];
   int unsigned slots[$];
   expect_t launched[$];
-  nbl_init();
+  fw.nbl_init();
   long_default = committed("awgn_g64_r56_3p5");
   punct_default = committed("punct_g64_r56");
   short_gf32 = committed("short_g32_z31");
@@ -1901,10 +1845,10 @@ task automatic test_init_slow_output();
       ))
     return;
   check(same_code(long_default, punct_default), "both default-code cases share the code");
-  load_case_code(long_default, 0);
-  load_case_code(short_gf32, 1);
-  load_case_code(tiny, 2);
-  load_case_code(partial_gf16, 3);
+  fw.load_case_code(long_default, 0);
+  fw.load_case_code(short_gf32, 1);
+  fw.load_case_code(tiny, 2);
+  fw.load_case_code(partial_gf16, 3);
 
   // Take W beats rarely, so the output of each decode still reads the APP while the next init runs
   mem.w_ready_pct = 5;
@@ -1922,9 +1866,9 @@ task automatic test_init_slow_output();
   };
   slots = '{0, 0, 0, 1, 0, 2, 0, 3};
   note("default-code decodes followed by punctured, shortened and small jobs, W beats taken at 5%");
-  run_batches(jobs, slots, 8, launched);
+  fw.run_batches(jobs, slots, 8, launched);
   mem.set_stalls(stalls);
-  end_checks();
+  fw.end_checks();
 endtask
 
 task automatic run_test(input string name);
@@ -2077,13 +2021,13 @@ task automatic wstrb_case(input string what, input expect_t failed, input expect
   failed.status = AXI_ERR;
   mem.store.add_fault(fault_at, fault_at, resp, on_write);
   first_record = cq_head;
-  launch(failed, 1'b0);
-  launch(next, 1'b0);
+  fw.launch(failed, 1'b0);
+  fw.launch(next, 1'b0);
   mem.store.take_snapshot();
   mem.store.start_write_record();
   start = mem.cycle;
-  nbl_doorbell();
-  nbl_drain();
+  fw.nbl_doorbell();
+  fw.nbl_drain();
   for (int unsigned i = 0; i < 20000 && mem.open_transfers() != 0; i++) @(posedge clk);
   mem.store.stop_write_record();
   mem.store.clear_faults();
@@ -2242,12 +2186,12 @@ task automatic test_axi_err_wstrb();
   int unsigned zero_total;
   expect_t failed;
   expect_t next;
-  nbl_init();
+  fw.nbl_init();
   quick = committed("et1_hi_g64_r56");
   tiny  = committed("core_g64_z21");
   if (!case_fits(quick) || !case_fits(tiny)) return;
-  load_case_code(quick, 0);
-  load_case_code(tiny, 1);
+  fw.load_case_code(quick, 0);
+  fw.load_case_code(tiny, 1);
 
   // Take AR and AW at once and W beats rarely
   mem.ar_ready_pct = 100;
@@ -2287,7 +2231,7 @@ task automatic test_axi_err_wstrb();
   note($sformatf("%0d write beats with WSTRB clear after an error", zero_total));
   mem.hold_w_on_error = 1'b0;
   mem.set_stalls(stalls);
-  end_checks();
+  fw.end_checks();
 endtask
 
 // Long read latency on combined decodes behind one doorbell: the block reaches 8 reads outstanding
@@ -2296,10 +2240,10 @@ task automatic test_read_limit();
   expect_t first;
   expect_t second;
   int unsigned pairs;
-  nbl_init();
+  fw.nbl_init();
   c = generated("harq_g64_z21");
   if (!case_fits(c)) return;
-  load_case_code(c, 2);
+  fw.load_case_code(c, 2);
   mem.ar_ready_pct = 100;
   mem.r_valid_pct = 100;
   mem.read_latency_min = 200;
@@ -2312,10 +2256,10 @@ task automatic test_read_limit();
     second.harq_addr = first.harq_addr;
     first.check_harq = 1'b0;
     check(!first.combine && second.combine, "attempts combine as the case says");
-    launch(first, 1'b0);
-    launch(second, pair == pairs - 1);
+    fw.launch(first, 1'b0);
+    fw.launch(second, pair == pairs - 1);
   end
-  nbl_drain();
+  fw.nbl_drain();
   mem.set_stalls(stalls);
   cover_point("reads_at_limit", protocol.reads_at_limit);
   note($sformatf(
@@ -2327,5 +2271,5 @@ task automatic test_read_limit();
         "8 reads outstanding reached (peak %0d)", protocol.reads_open_peak));
   check(protocol.reads_open_peak <= 8, $sformatf(
         "never more than 8 reads outstanding (peak %0d)", protocol.reads_open_peak));
-  end_checks();
+  fw.end_checks();
 endtask
