@@ -3652,8 +3652,8 @@ load average stayed between 8 and 24, so runtimes are long.
      - passed
 
 The runs of ``nbl_ctrl``, ``nbl_ratemat``, ``nbl_host`` and ``nbl_out``
-of the default build, and of ``nbl_ctrl`` at GF_PMAX 8, were made with the
-reset budget of section "Reset
+of the default build, and of ``nbl_ctrl`` and ``nbl_host`` at GF_PMAX 8,
+were made with the reset budget of section "Reset
 timing", so they also time the recovery and removal of every reset flop.
 Each was made on the present RTL of its unit. ``nbl_out`` ran on a640be2
 (``make pnr PNR_TOP=nbl_out PNR_THREADS=2``) and passes with 2,138 cells,
@@ -3685,6 +3685,9 @@ removal.
    * - ``nbl_ctrl`` at GF_PMAX 8
      - +1,018.8 / +1,296.0
      - +40.7 / +39.2
+   * - ``nbl_host`` at GF_PMAX 8, two slots of 48 entries
+     - +937.5 / +1,250.9
+     - +44.0 / +40.4
 
 ``nbl_vnu`` (one lane) was laid out again on 08069df at the same reduced
 build, because its netlist differs from release 1.1 (section "Units
@@ -3880,11 +3883,18 @@ whole-block timing run needed the memory, and 13.44 GB.
 ``nbl_host`` at this build is laid out at two slots of 48 entries
 (``make pnr PNR_TOP=nbl_host PNR_GF_PMAX=8 PNR_NM=24 PNR_SLOTS=2
 PNR_SLOT_ENTRIES=48``), the build that ``make test_host`` runs as
-8-24-8-2-48. It has 36,839 cells in synthesis and 40,155 after layout,
-4,905.7 um2, and passes with setup +994.8 / +1,306.2 ps and hold
-+38.8 / +18.2 ps at WC / BC, no DRC violation and no unrouted net. Its run
-took 107.6 minutes with two threads and 11.11 GB, on 984255e, whose
-``nbl_host`` is that of the present RTL.
+8-24-8-2-48, with the reset budget of section "Reset timing". On the present
+RTL (fb1cd00, with ``PNR_THREADS=4``) it has 36,709 cells in synthesis and
+40,096 after layout, 4,891.6 um2 at 42.3 % utilization, and passes with
+setup +1,009.1 / +1,301.3 ps, hold +33.4 / +18.2 ps, recovery
++937.5 / +1,250.9 ps and removal +44.0 / +40.4 ps at WC / BC, no DRC
+violation and no unrouted net. The passes of its detailed router ended with
+9,835, 919, 511, 7 and 0 violations. The run took 51.8 minutes and
+11.68 GB; a run of ``make test`` shared the machine for its last half hour.
+On the release 1.2 RTL (984255e), before the change to ``nbl_host_slots``
+and with a false path on its ``rst_n``, the same build had 36,839 cells in
+synthesis and 40,155 after layout, 4,905.7 um2, setup +994.8 / +1,306.2 ps
+and hold +38.8 / +18.2 ps.
 
 The ports are constrained by the same 500 ps and 50 ps on every unit, which
 is not yet a budget split between neighbouring units.

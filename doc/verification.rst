@@ -35,8 +35,9 @@ Testbench structure
    * - ``dv/tb/top/tb_top.sv``
      - the testbench module, interrupt monitor and cycle watchdog
    * - ``dv/tb/top/tb_top_fw.svh``
-     - firmware tasks ``nbl_init``, ``nbl_load_code``, ``nbl_submit``,
-       ``nbl_poll`` and ``nbl_drain``
+     - firmware state, and the firmware object ``fw`` with the tasks
+       ``nbl_init``, ``nbl_load_code``, ``nbl_submit``, ``nbl_poll``,
+       ``nbl_drain``, ``launch`` and ``end_checks``
    * - ``dv/tb/top/tb_top_pkg.sv``
      - case store and scoreboard
    * - ``dv/tb/top/tb_top_tests.svh``
@@ -123,10 +124,14 @@ which builds ``tb_top`` once, writes the model streams with ``make
 top_cases``, and runs every test as its own simulation, as many at once as
 ``make -j`` allows. The build collects line and branch coverage and counts
 the cover properties of the design. Its design files are compiled at ``-O1``
-with Verilator's functions split at 1,000 statements, while the files that
-hold the test coroutines are compiled at ``-O0``, because the inlined test
-tasks form one coroutine of over 100,000 lines that ``-O1`` does not compile
-in reasonable time (``dv/tb/top/tb_compile.sh``). Each run prints its wall time when it ends. The summary
+with Verilator's functions split at 1,000 statements and the runtime
+library at ``-O2``, while the files that hold only test coroutines are
+compiled at ``-O0`` (``dv/tb/top/tb_compile.sh``). The firmware tasks of
+the testbench (register access, submission, polling, code loads and the
+end-of-test checks) are the methods of one object, ``fw``, because Verilator
+inlines a module task at every call: as module tasks, nested in the calls of
+the tests, they made a test coroutine of 445,496 lines and 33 MB, and as
+methods the coroutine is 48,526 lines. Each run prints its wall time when it ends. The summary
 then lists every test with its result, wall time and simulated cycles, sums
 the cover points over the runs that passed, and ends with ``N passed, M
 failed``, where M counts failed tests and cover points never hit. The
@@ -200,12 +205,19 @@ Its runs use about as much CPU as one run, about 7 s per frame of the
 default code, because the evaluation of the design takes about 85% of it
 (``perf record`` of the replay build). A build with Verilator's
 ``--threads 4`` ran more than ten times slower on the shared machine.
-Verilator's ``-O3``, alone or with an ``-O2`` runtime library and a finer
-``--output-split``, saved about 4% of CPU in runs side by side with the
-present build, which is within the noise of the machine, so neither is used.
-Functions that hold about 7% of the CPU (the evaluation loop and a few of the
-design's sequential blocks) share the files of the test coroutines, which
-``dv/tb/top/tb_compile.sh`` compiles at ``-O0``.
+Verilator's ``-O3``, alone or with a finer ``--output-split``, saved about
+4% of CPU in runs side by side with the build of that time, which is within
+the noise of the machine, so it is not used. The evaluation loop and the
+sequential blocks of the testbench module share files with the test
+coroutines, so ``dv/tb/top/tb_compile.sh`` compiles those files at ``-O1``
+and keeps ``-O0`` for files that hold only test coroutines. The
+assertion-control queries that every assertion makes on every clock
+(``VerilatedContext::assertCtlGet`` and ``assertOnMask``) took 9.8% of a
+``perf record`` of ``throughput``, and the script compiles the runtime
+library that holds them at ``-O2`` rather than Verilator's ``-Os``. Run side
+by side on two cores of the same machine, ``throughput`` took 43.5 s of CPU
+on the present build against 48.9 s on the build before these changes, and
+the ``-O2`` runtime library alone took 44.7 s against 45.1 s.
 
 The plusargs are ``TEST``, ``SEED``, ``FRAMES`` (limit on the frames per
 case), ``CASE`` (a case folder to replay), ``FIRST`` (the first frame of

@@ -35,6 +35,6 @@ done
 } > tb_compile.mk
 echo "tb_compile: $(echo $slow | wc -w) test file(s) at -O0, the others at $opt and the runtime library at -O2, $jobs jobs"
 
-# The runtime library is compiled at -O2, against -Os by default, because the checks of assertion control that
-# every assertion calls on every clock took about 10% of a run
+# The runtime library is compiled at -O2, against -Os by default, because it holds the queries of assertion
+# control that every assertion makes on every clock
 env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f tb_compile.mk -j"$jobs" OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL=-O2

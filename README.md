@@ -185,7 +185,7 @@ GF(256) build (`CFG_GF256`, with LANES = 8, NM = 24 and GF_PMAX = 8):
 | whole block at 400 MHz, slow corner | 3,253,569 cells, 406,155 um2, 301,363 flop bits, 12 RAM macros, slack +0.567 ns (`nbl_vnu`), on release 1.2 RTL | slack 0 or more, and +0.6 ns while its lanes are not laid out | `make synth SYN_GF_PMAX=8 SYN_NM=24` |
 | whole block at LANES 2 | 952,841 cells, 119,790 um2, 95,705 flop bits, slack +0.565 ns (`nbl_vnu`), recovery slack +2.114 ns, removal slack +0.093 ns, reset at the unit ports 0.114 to 0.166 ns | slack 0 or more, ports within the reset budget | `make synth SYN_LANES=2 SYN_NM=24 SYN_GF_PMAX=8` |
 | one `nbl_vnu` lane | 259,034 cells, 31,914 um2, 18,674 flop bits, slack +0.619 ns | goal 32,000 um2 | `make synth SYN_TOP=nbl_vnu SYN_GF_PMAX=8 SYN_NM=24` |
-| layouts of the changed units | `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr`, `nbl_ctrl`, `nbl_host` and `nbl_app` pass, worst setup +519.0 ps, worst hold +11.2 ps; `nbl_ctrl` on the present RTL with recovery +1,018.8 ps and removal +39.2 ps, the others on release 1.2 RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` |
+| layouts of the changed units | `nbl_out`, `nbl_enc`, `nbl_code`, `nbl_symllr`, `nbl_ctrl`, `nbl_host` and `nbl_app` pass, worst setup +519.0 ps, worst hold +11.2 ps; `nbl_ctrl` and `nbl_host` on the present RTL with worst recovery +937.5 ps and worst removal +39.2 ps, the others on release 1.2 RTL | every net routed, no DRC violation, slack 0 or more | `make pnr PNR_TOP=<unit> PNR_GF_PMAX=8 PNR_NM=24` |
 | LANES 2 netlist from X | every valid, ready and `irq` output known after reset | control outputs known | `make gate_reset GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | LANES 2 netlist decode and encode of `g256_z8_r1` | both match the model, 4,725 cycles, the same 43 lines as the RTL | jobs as in RTL | `make gate_test GATE_LANES=2 GATE_NM=24 GATE_GF_PMAX=8` |
 | SRAM | 788,312 bits in 12 RAM wrappers | the 380,000 bits apply to the default build | `make synth SYN_GF_PMAX=8 SYN_NM=24` (`ram_lib` line) |
@@ -222,11 +222,10 @@ pending marks, FIFOs and DMA buffers are flops (design chapter).
 
 Each line is a missed target, a skipped or weakened check, or a weakness.
 
-- The layouts of `nbl_app`, `nbl_cnu`, `nbl_code`, `nbl_dma`, `nbl_enc`, `nbl_perm`, `nbl_symllr` and `nbl_vnu`, those of the GF(256) build but `nbl_ctrl`, and that of `nbl_out` at PIPES = 2 ran with a false path on the `rst_n` of the unit, so they time no recovery or removal.
+- The layouts of `nbl_app`, `nbl_cnu`, `nbl_code`, `nbl_dma`, `nbl_enc`, `nbl_perm`, `nbl_symllr` and `nbl_vnu`, those of the GF(256) build but `nbl_ctrl` and `nbl_host`, and that of `nbl_out` at PIPES = 2 ran with a false path on the `rst_n` of the unit, so they time no recovery or removal.
 - The reset tree of the whole-block timing is built on the unplaced netlist, without wire load, so its delays are lower than those of a placed tree.
 - The timing step of `make synth` with its reset trees has not been run on the full GF(256) block, whose memory in OpenROAD is not known (9.4 GB at PIPES = 2, 5.5 GB for the GF(256) block at LANES 2).
 - The synthesis of the full GF(256) block ran on release 1.2 RTL, before the changes to `nbl_ctrl_issue`, `nbl_ratemat` and `nbl_host_slots`, because it was not run again; its LANES 2 block was.
-- The GF(256) layout of `nbl_host` ran on release 1.2 RTL, before the change to `nbl_host_slots`, and with a false path on its `rst_n`, because its run on the present RTL was stopped in detailed routing when the machine ran out of memory beside other runs, and was not repeated.
 - The flow's repair closes removal but not always recovery: a recovery violation of -122.5 ps made by hand on `nbl_out` was repaired to -16.1 ps only.
 - Block rows of degree 1 are tested at GF(64) on the default, LANES 2 and two-pipeline builds, not on the GF(256) build.
 - The release of a claimed check-node row before its handover relies on DELAY plus the handover being shorter than 2 + P1 cycles, which only a simulation assertion checks.
