@@ -2691,6 +2691,17 @@ The CI times of the README were measured by ``.ci/run`` on a clean clone.
      - commit
      - wall time and conditions
    * - 2 (``taskset -c 0,1``)
+     - 39b4ca5
+     - 4,513 s with an empty HOME on a clean clone. The test step took
+       3,783 s (the builds of the three top-level suites 1,072 s, 1,417 s and
+       1,217 s side by side), coverage 2 s and the mutant step 722 s (48 rows
+       killed and 11 proved), with formal, lint and elab alongside until
+       about 36 minutes (formal 2,167 s). Every step passed. The other six
+       cores ran a top-level build with five runs and ``make gate_rtl`` for
+       the first 15 minutes, ``make test_stage_long`` at 8-24-8 for the first
+       20 and ``make test_top2_long`` with ``make test_top256_long`` for
+       15 minutes after that
+   * - 2 (``taskset -c 0,1``)
      - 71cef1a
      - 7,809 s with an empty HOME and no other job running. The test step
        took 6,496 s (the builds of the three top-level suites 1,794 s,
@@ -2737,29 +2748,20 @@ The CI times of the README were measured by ``.ci/run`` on a clean clone.
        the test step's objects from ccache (1,311 s of wall time in the run of
        71cef1a)
 
-Between the two 2-core runs ``make test_host`` gained the build
-8-24-8-2-48 (30 s of CPU with its build), ``make test_app`` the build 2-24-8
-(32 s), the model the majority-logic tests and cases, and the suites the
-tests of block rows of degree 1, of a commit whose job leaves before the
-fetch point and of a staging job that fails before the next. Together they
-do not explain the 2,527 s that the test step gained, and the cause has not
-been found. The 2-core time is over the 90 minutes that CI must stay under.
-
-The steps timed alone on e033256 show that the 2-core time is set by the CPU
-time of CI as a whole and not by the order of its steps: formal, lint, elab
-and test take 13,419 s of CPU, and with the mutant step's 2,622 s or more
-(1,311 s on 2 cores in the run of 71cef1a) CI needs about 16,000 s of CPU,
-8,000 s or more of wall time on 2 cores. The test step alone took 104
-minutes on 2 cores. Its largest parts are the three top-level builds (the
-release build took 1,179 s of CPU in a run with every recipe timed, of
-which 276 s and 4.5 GB are the one file of the test coroutine, compiled at
--O0) and the 58 top-level runs (the 31 of the release build took 1,930 s of
-wall time together). The test coroutine is 445,496 lines, 33 MB, because Verilator
-inlines the firmware tasks of the testbench at every call, nested calls
-included: it holds about 4,800 copies of ``check``, 2,500 of ``reg_write``
-and 1,400 of ``reg_read``. Meeting
-90 minutes on 2 cores needs about a third less CPU time; no cut of that size
-has been made, and none of the tests of CI was moved out for it.
+The 2-core time fell from 7,809 s on 71cef1a to 4,513 s on 39b4ca5, with
+no test taken out of CI. Two changes to the top-level testbench and its
+compile were made between them. The firmware tasks became the methods of one
+object (section "Running the tests"), which took the test coroutine of each
+top-level build from 445,496 lines to 48,526, and the build of the default
+suite from 696 s of CPU and 4.5 GB to 392 s and 1.0 GB on this machine.
+``tb_compile.sh`` compiles at ``-O0`` only the files that hold nothing but
+test coroutines, so the evaluation loop and the sequential blocks of the
+testbench module are compiled at ``-O1``, which took 11% off the CPU of a
+pair of ``throughput`` runs side by side. How much of the fall comes from
+the machine was not measured: the run of 71cef1a was on another machine,
+and ``make test`` at ``-j4`` on this one took about 6,700 s of CPU (the sum
+of its recipes), where the test step of e033256, timed alone on a shared
+machine, took 10,716 s.
 
 Tests outside CI
 ~~~~~~~~~~~~~~~~
