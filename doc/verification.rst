@@ -2690,6 +2690,14 @@ The CI times of the README were measured by ``.ci/run`` on a clean clone.
    * - cores
      - commit
      - wall time and conditions
+   * - 8 (``taskset -c 0-7``)
+     - babb1be
+     - 1,180 s with an empty HOME on a clean clone and no other job running.
+       The test step took 959 s (the builds of the three top-level suites
+       378 s, 572 s and 597 s), coverage 1 s and the mutant step 214 s
+       (48 rows killed and 11 proved), with formal (652 s), lint and elab
+       alongside. Every step passed. The commits after 39b4ca5 change
+       documents only
    * - 2 (``taskset -c 0,1``)
      - 39b4ca5
      - 4,513 s with an empty HOME on a clean clone. The test step took
@@ -2748,8 +2756,9 @@ The CI times of the README were measured by ``.ci/run`` on a clean clone.
        the test step's objects from ccache (1,311 s of wall time in the run of
        71cef1a)
 
-The 2-core time fell from 7,809 s on 71cef1a to 4,513 s on 39b4ca5, with
-no test taken out of CI. Two changes to the top-level testbench and its
+The 2-core time fell from 7,809 s on 71cef1a to 4,513 s on 39b4ca5, and
+the 8-core time from 2,554 s on 5dda534 to 1,180 s, with no test taken out
+of CI. Two changes to the top-level testbench and its
 compile were made between them. The firmware tasks became the methods of one
 object (section "Running the tests"), which took the test coroutine of each
 top-level build from 445,496 lines to 48,526, and the build of the default
@@ -2766,7 +2775,7 @@ machine, took 10,716 s.
 Tests outside CI
 ~~~~~~~~~~~~~~~~
 
-CI must end within 120 minutes on 2 cores and aims at 90, with room for
+CI must stay under 90 minutes on 2 cores and aims at 30 on 8, with room for
 the tests that later changes add. A run of ``make test`` with every recipe
 timed gave about 10,270 s of CPU before the last cuts: the three top-level
 builds 778, 1,111 and 1,118 s, the runs of the release build 1,107 s, of the
@@ -3002,3 +3011,8 @@ time and 6.8 GB in its largest process.
 
 The netlists of the default and two-pipeline builds pass ``make gate_test``
 with the same three build steps (design chapter, Gate-level simulation).
+
+These netlist runs predate the firmware object of the top-level testbench
+(39b4ca5), whose test ``gate`` they share. ``make gate_rtl`` of the default
+build passes with that testbench, with 12 checks and 1,941 cycles as before;
+``make gate_test`` has not been run on a netlist since.

@@ -198,7 +198,7 @@ Checks over every build:
 | figure | result | target | measured by |
 |---|---|---|---|
 | mutant rows | 48 killed by their tests, 13 proved equivalent (M57 and M60 outside CI), M17 waived | every row killed or proved, at most 2 waived | `make mutants` |
-| CI wall time | 75 minutes on 2 cores, and 43 minutes on 8 cores before the testbench change | at most 30 minutes on 8 cores, under 90 on 2 | `.ci/run` (`make ci`) |
+| CI wall time | 75 minutes on 2 cores, 20 minutes on 8 cores | at most 30 minutes on 8 cores, under 90 on 2 | `.ci/run` (`make ci`) |
 
 The design, model and verification chapters give the conditions of each figure.
 
@@ -240,7 +240,7 @@ Each line is a missed target, a skipped or weakened check, or a weakness.
 - The two-pipeline and GF(256) builds hold 694,752 and 788,312 bits of SRAM, above the 380,000 bits of the requirements, which apply to the default build.
 - Coverage counts the top-level runs only, at GF(256) the 7 runs of `make test_top256_ci`. Unit tests and the long GF(256) runs are not merged.
 - CI leaves out the tests of `make test_long` to keep its 2-core time. Each passes under its own target on the present RTL.
-- CI took 43 minutes on 8 cores before the testbench change, over the 30 it aims at.
+- `make gate_test` has not been run on a netlist since the firmware tasks of the top-level testbench became the methods of one object; `make gate_rtl` passes on that testbench with the same 1,941 cycles.
 - The equivalence checks against release 1.1 cover the default build of each unit, not the reduced builds that are laid out.
 - The two-pipeline front end stages one beat in 16 cycles. It paces decodes shorter than about 19,800 cycles, which gain less than twice.
 - The mapping of unchanged units varies between whole-block runs by about 0.6% of their area, so the longest stage of the default block moved from 1.629 to 1.584 ns of logic (`nbl_perm`) with no change to its RTL, around the budget of about 1.6 ns.
